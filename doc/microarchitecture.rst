@@ -1,0 +1,180 @@
+Microarchitecture
+=================
+
+This document describes how the units of Aboyne-SM divide the work and what
+each boundary between them promises. The boundaries are SystemVerilog
+interfaces in ``rtl/if``, and every shared type and size is in
+``rtl/common/aby_pkg.sv``. Both builds come from the same RTL. The small build
+has 16 lanes, so every datapath carries ``LANES`` words per cycle and a warp
+instruction moves through a unit as ``BEATS`` = 32 / ``LANES`` beats, beat 0
+holding threads 0 to ``LANES`` - 1.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - unit
+     - work
+   * - F1, F2, D
+     - ``aby_fetch``
+     - instruction cache, decode into ``uop_t``, two-entry buffer per warp
+   * - I
+     - ``aby_sched``
+     - warp selection, scoreboard, active mask from SIMT control, sequence number
+   * - R
+     - ``aby_rfc``
+     - RFC tag match and data read for the sources, DEAD hints, removal of a global load's destination entry
+   * - C
+     - ``aby_mrf``
+     - collectors, bank arbitration, MRF reads, in-order dispatch per warp
+   * - X
+     - ``aby_alu``, ``aby_fpu``, ``aby_div``, ``aby_lsu``
+     - execution, one beat per cycle
+   * - W
+     - ``aby_rfc``
+     - destination match against current tags, RFC or MRF write, completion to the scheduler
+
+Register numbering
+------------------
+
+Inside the core a warp register is a 6-bit number (``reg_t``). Integer
+register xi is number i and FP register fj is number NX + j, where NX is the
+kernel's integer register count. Number 0 is the hidden register that holds
+each thread's packed index (x in bits 9:0, y in 19:10, z in 25:20), since x0
+is never stored. The decoder maps architectural registers to these numbers,
+so the scheduler, the register path and the units see only warp register
+numbers. ``rd_fp`` tells the testbench which file the destination belongs
+to. A source that the instruction does not read (x0 included) has its enable
+low and is delivered to the unit as zero.
+
+Boundaries
+----------
+
+Unless a boundary says otherwise, a transfer happens in a cycle in which both
+``valid`` and ``ready`` are high, ``valid`` never waits for ``ready``, and a
+source holds its payload stable while ``valid`` is high and ``ready`` low.
+Pulses (signals without ``ready``) are taken in the cycle they are high.
+
+Context (``aby_ctx_if``)
+  The control unit holds the parameters of the running kernel (``kparam``),
+  the CTA of each warp slot, each warp's number within its CTA, each CTA
+  slot's index and shared-memory base, the run-time configuration (active
+  limit, RFC bypass) and the halt request. ``kernel_start`` pulses once before
+  the first CTA of a kernel, after the previous kernel is done; the caches
+  invalidate on it. ``kill_valid`` pulses with a CTA slot when a fault kills
+  that CTA, and ``warp_killed`` stays high for its warps until their slots
+  are freed. Results of killed warps are discarded where they arrive.
+  ``l1_writes_pending`` is high while any global write is not yet
+  acknowledged on B.
+
+Launch (``aby_launch_if``)
+  ``valid`` pulses once per warp with its slot, CTA slot, start PC and
+  initial mask (active and live). The control unit writes the warp's hidden
+  register through its write port into the MRF write queue before the
+  launch pulse, and only launches into a slot that the scheduler has
+  reported free. ``done_valid`` pulses when a warp has ended (exit or kill)
+  and has no instruction in flight and no write-queue entry. The slot is then
+  free.
+
+Instruction buffer (``aby_ibuf_if``)
+  ``head[w]`` is the oldest buffered instruction of warp w, valid when
+  ``head_valid[w]``. A pop removes it in that cycle, and the next buffered
+  instruction may be presented in the next cycle. ``active`` marks the warps
+  of the active pool, the only warps that fetch works for. Fetch follows the
+  sequential path only. A redirect from SIMT control drops the warp's buffer
+  in the cycle it is seen, and fetch continues at the redirect PC.
+
+Issue (``aby_issue_if``)
+  Up to ``ISSUE_W`` instructions a cycle. In the large build slot 0 carries
+  instructions for the integer lanes, the divider and the load-store unit,
+  and slot 1 carries FP lane instructions, never from the same warp in one
+  cycle. The small build has slot 0 only. ``ready`` does not depend on
+  ``valid``. ``issue_t`` carries the decoded instruction, warp, sequence
+  number (a per-warp count of issued instructions, modulo 256), the active
+  mask and the warp's RFC slot.
+
+Operands (``aby_operand_if``)
+  The instruction after the R stage, with a hit bit per source and the
+  RFC data of each hit (32 threads).
+
+Execute (``aby_exec_if``)
+  One beat of an instruction with its three operands for the beat's lanes.
+  A unit accepts the beats of one instruction in order, beat 0 first.
+  Instructions of one warp reach the units in issue order.
+
+Write-back (``aby_wb_if``)
+  One beat of a result, or the completion of an instruction without a result
+  through this path. ``wr_en`` says the beat carries register data for
+  ``rd``. ``rd_en`` with ``last`` says the scoreboard entry of ``rd`` is to
+  be cleared. ``last`` marks the final beat and completes the instruction.
+  Every issued instruction completes exactly once, on exactly one write-back
+  port: integer and control instructions and DEAD on the integer port, FP
+  lane and SFU instructions and fcsr accesses on the FP port, integer and FP
+  division and square root on the divider port, and every memory instruction
+  on the load-store port. A global load or atomic completes with ``wr_en``
+  low after all of its data has been accepted by the MRF write queue. The
+  write-back stage always accepts the integer and FP ports (their ``ready``
+  is high unless the write queue is full).
+
+Completion (``aby_done_if``)
+  One entry per write-back port, valid in the cycle that the final beat of an
+  instruction is written. The scheduler clears the scoreboard bit of ``rd``
+  when ``rd_en`` is set and counts the instruction as finished.
+
+MRF write queue (``aby_mrfwr_if``)
+  One beat of a write to warp register ``rd`` with a lane mask. Entries are
+  written to the banks in the order they were accepted, across all ports in
+  the order rfc0, rfc1, lsu, ctrl within a cycle. Reads of a register with a
+  queued write wait for it.
+
+Slots (``aby_slot_if``)
+  The scheduler gives RFC slot s to warp w with ``assign_valid``. A flush of
+  a slot writes back its dirty live entries (``flush_drop`` low) or drops
+  them (``flush_drop`` high, for a killed warp), frees the slot and pulses
+  ``flush_done``. The scheduler only flushes a slot whose warp has no
+  short-latency result in flight.
+
+SIMT control (``aby_simt_if``, ``aby_branch_if``, ``aby_redirect_if``)
+  The integer lanes send every control instruction (branches, JAL, JALR, SSY,
+  SYNC, PRED, BAR, EXIT) to SIMT control with its per-lane outcome, one beat
+  at a time. SIMT control updates the masks and the stack, sends the next PC
+  to fetch, and pulses ``resolve`` to the scheduler, which issues nothing
+  more from a warp between a control instruction's issue and its resolve.
+  A BAR resolves when the barrier releases, and ``bar_wait`` is high while
+  the warp waits. ``exit_valid`` pulses when a warp's live mask becomes
+  empty. ``active_mask[w]`` is the mask that the next instruction of w
+  issues with.
+
+Load-store to scheduler (``aby_lsu_sched_if``)
+  ``check_valid`` pulses when every lane of a memory instruction has passed
+  the address checks, or with ``check_fault`` when one has failed. The
+  scheduler issues nothing more from the warp until then. ``mark_valid``
+  marks a destination register long-latency, because the L1 reported a miss
+  for part of its load or atomic.
+
+Data memory (``aby_dmem_if``)
+  One request per 128-byte line: kind, operation, warp, a tag of the
+  load-store unit's choice, the line, the lanes in it with their byte offsets
+  and their store data (``req_data2`` is the swap value of AMOCAS). Load and
+  atomic data returns with the tag, the lanes and the data aligned to each
+  lane's word. ``miss_valid`` reports a tag whose request missed. A store
+  request completes on acceptance, a fence request returns a response with
+  no lanes when it is done.
+
+Instruction fill (``aby_ifill_if``)
+  A line request, answered by the line's four 256-bit beats in order.
+
+Faults (``aby_fault_if``)
+  A pulse with cause, PC, lowest faulting lane and warp. The control unit
+  records the first fault, counts the rest and kills the CTA.
+
+Counters (``aby_count_if``)
+  Event counts of the current cycle, summed into 64-bit counters.
+
+Debug (``aby_debug_if``)
+  ``halted`` is high once a requested halt has drained. The control unit
+  selects a warp, register and lane, and reads the PC, masks and register
+  value.

@@ -1,0 +1,37 @@
+rtl/cfg/small/aby_cfg_pkg.sv
+rtl/common/aby_pkg.sv
+rtl/common/aby_sram_1p.sv
+rtl/common/aby_clock_gate.sv
+rtl/if/aby_branch_if.sv
+rtl/if/aby_count_if.sv
+rtl/if/aby_ctx_if.sv
+rtl/if/aby_debug_if.sv
+rtl/if/aby_dmem_if.sv
+rtl/if/aby_done_if.sv
+rtl/if/aby_exec_if.sv
+rtl/if/aby_fault_if.sv
+rtl/if/aby_fcsr_if.sv
+rtl/if/aby_ibuf_if.sv
+rtl/if/aby_ifill_if.sv
+rtl/if/aby_issue_if.sv
+rtl/if/aby_launch_if.sv
+rtl/if/aby_lsu_sched_if.sv
+rtl/if/aby_mrfwr_if.sv
+rtl/if/aby_operand_if.sv
+rtl/if/aby_redirect_if.sv
+rtl/if/aby_simt_if.sv
+rtl/if/aby_slot_if.sv
+rtl/if/aby_wb_if.sv
+rtl/if/aby_wq_if.sv
+rtl/ctrl/aby_ctrl.sv
+rtl/fetch/aby_fetch.sv
+rtl/sched/aby_sched.sv
+rtl/simt/aby_simt.sv
+rtl/rfc/aby_rfc.sv
+rtl/mrf/aby_mrf.sv
+rtl/alu/aby_alu.sv
+rtl/fpu/aby_fpu.sv
+rtl/div/aby_div.sv
+rtl/lsu/aby_lsu.sv
+rtl/l1d/aby_l1d.sv
+rtl/top/aby_sm.sv

@@ -1,0 +1,29 @@
+// Address-check completion and long-latency marks from the load-store unit to the scheduler
+interface aby_lsu_sched_if;
+  import aby_pkg::*;
+
+  logic check_valid;
+  warp_t check_warp;
+  logic check_fault;
+  logic mark_valid;
+  warp_t mark_warp;
+  reg_t mark_rd;
+
+  modport lsu (
+    output check_valid,
+    output check_warp,
+    output check_fault,
+    output mark_valid,
+    output mark_warp,
+    output mark_rd
+  );
+
+  modport sched (
+    input check_valid,
+    input check_warp,
+    input check_fault,
+    input mark_valid,
+    input mark_warp,
+    input mark_rd
+  );
+endinterface

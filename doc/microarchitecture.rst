@@ -151,7 +151,9 @@ SIMT control (``aby_simt_if``, ``aby_branch_if``, ``aby_redirect_if``)
 Load-store to scheduler (``aby_lsu_sched_if``)
   ``check_valid`` pulses when every lane of a memory instruction has passed
   the address checks, or with ``check_fault`` when one has failed. The
-  scheduler issues nothing more from the warp until then. ``mark_valid``
+  scheduler issues nothing more from the warp until then. ``check_global``
+  says that the instruction accesses global memory, so its completion no
+  longer holds up a demotion of the warp. ``mark_valid``
   marks a destination register long-latency, because the L1 reported a miss
   for part of its load or atomic.
 

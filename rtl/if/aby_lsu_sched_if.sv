@@ -5,6 +5,7 @@ interface aby_lsu_sched_if;
   logic check_valid;
   warp_t check_warp;
   logic check_fault;
+  logic check_global;
   logic mark_valid;
   warp_t mark_warp;
   reg_t mark_rd;
@@ -13,6 +14,7 @@ interface aby_lsu_sched_if;
     output check_valid,
     output check_warp,
     output check_fault,
+    output check_global,
     output mark_valid,
     output mark_warp,
     output mark_rd
@@ -22,6 +24,7 @@ interface aby_lsu_sched_if;
     input check_valid,
     input check_warp,
     input check_fault,
+    input check_global,
     input mark_valid,
     input mark_warp,
     input mark_rd

@@ -47,6 +47,7 @@ module aby_lsu
   assign sched.check_valid = '0;
   assign sched.check_warp = '0;
   assign sched.check_fault = '0;
+  assign sched.check_global = '0;
   assign sched.mark_valid = '0;
   assign sched.mark_warp = '0;
   assign sched.mark_rd = '0;

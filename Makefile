@@ -13,7 +13,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
                        --x-assign unique --x-initial unique -j $(JOBS) -O2 \
                        -CFLAGS "-O2" -Iinclude
 
-.PHONY: all lint elab test test-unit test-top unit clean
+.PHONY: all lint elab test test-unit test-top unit model clean
 
 all: lint elab test
 
@@ -57,3 +57,15 @@ test-top:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Model checking of the L1's same-line ordering and MSHR rules (outside CI)
+MODELS := $(wildcard dv/model_check/*.m)
+
+model:
+	@test -n "$(MODELS)" || { echo "FAIL model: no Murphi models"; exit 1; }
+	@mkdir -p $(BUILD_DIR)/model
+	@set -e; for m in $(MODELS); do n=$$(basename $$m .m); \
+	  rumur --output $(BUILD_DIR)/model/$$n.c $$m; \
+	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$n $(BUILD_DIR)/model/$$n.c -lpthread; \
+	  timeout 300 $(BUILD_DIR)/model/$$n; \
+	done

@@ -1,37 +1,229 @@
-// Placeholder for aby_alu: ports only, outputs tied off until the unit is built
+// Integer and branch lanes. A beat enters stage 1 when it is accepted and
+// leaves stage 2 on write-back two cycles later, in order, and a control
+// instruction sends its per-lane outcome to SIMT control in that same cycle.
+// While write-back holds off, both stages keep their beats and exec.ready falls.
 module aby_alu
   import aby_pkg::*;
 (
-  input  logic clk,
-  input  logic rst_n,
-  aby_ctx_if.unit ctx,
-  aby_exec_if.unit exec,
-  aby_wb_if.unit wb,
-  aby_branch_if.alu branch
+    input logic clk,
+    input logic rst_n,
+    aby_ctx_if.unit ctx,
+    aby_exec_if.unit exec,
+    aby_wb_if.unit wb,
+    aby_branch_if.alu branch
 );
 
-  assign exec.ready = '0;
-  assign wb.valid = '0;
-  assign wb.warp = '0;
-  assign wb.seq = '0;
-  assign wb.pc = '0;
-  assign wb.mask = '0;
-  assign wb.rd = '0;
-  assign wb.rd_en = '0;
-  assign wb.rd_fp = '0;
-  assign wb.wr_en = '0;
-  assign wb.fma_acc = '0;
-  assign wb.beat = '0;
-  assign wb.last = '0;
-  assign wb.data = '0;
-  assign branch.valid = '0;
-  assign branch.warp = '0;
-  assign branch.op = ALU_ADD;
-  assign branch.pc = '0;
-  assign branch.imm = '0;
-  assign branch.mask = '0;
-  assign branch.beat = '0;
-  assign branch.taken = '0;
-  assign branch.target = '0;
+  localparam logic [31:0] LINK_OFFSET = 32'd4;
+
+  // Per-beat instruction fields carried down the pipeline
+  typedef struct packed {
+    warp_t       warp;
+    seq_t        seq;
+    logic [31:0] pc;
+    logic [31:0] imm;
+    mask_t       mask;
+    alu_op_e     op;
+    reg_t        rd;
+    logic        rd_en;
+    logic        rd_fp;
+    logic        fma_acc;
+    logic        is_ctrl;
+    beat_t       beat;
+    lane_mask_t  lanes;
+    logic [31:0] target;
+  } header_t;
+
+  function automatic lane_mask_t beat_lanes(mask_t mask, beat_t beat);
+    lane_mask_t lanes;
+    lanes = '0;
+    for (int i = 0; i < BEATS; i++) begin
+      if (32'(beat) == i) begin
+        lanes = mask[i*LANES+:LANES];
+      end
+    end
+    return lanes;
+  endfunction
+
+  // Pipeline control
+  logic    stage1_valid;
+  logic    stage2_valid;
+  logic    stage1_load;
+  logic    stage2_load;
+  logic    stage2_advance;
+  header_t stage1;
+  header_t stage2;
+
+  assign stage2_advance = !stage2_valid || wb.ready;
+  assign exec.ready = rst_n && (!stage1_valid || stage2_advance);
+  assign stage1_load = exec.valid && exec.ready;
+  assign stage2_load = rst_n && stage1_valid && stage2_advance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage1_valid <= 1'b0;
+      stage2_valid <= 1'b0;
+    end else begin
+      if (exec.ready) begin
+        stage1_valid <= exec.valid;
+      end
+      if (stage2_advance) begin
+        stage2_valid <= stage1_valid;
+      end
+    end
+  end
+
+  // Decode of the incoming beat
+  alu_op_e           op;
+  id_sel_e           id_sel;
+  logic              is_mul;
+  logic              lane_data;
+  lane_mask_t        lanes;
+  logic       [31:0] pc_imm;
+
+  assign op = alu_op_e'(exec.inst.uop.op);
+  assign id_sel = id_sel_e'(exec.inst.uop.imm[3:0]);
+  assign is_mul = op inside {ALU_MUL, ALU_MULH, ALU_MULHSU, ALU_MULHU};
+  assign lane_data = !(op inside {ALU_JAL, ALU_SSY, ALU_SYNC, ALU_BAR, ALU_EXIT, ALU_NOP});
+  assign lanes = beat_lanes(exec.inst.mask, exec.beat);
+  assign pc_imm = exec.inst.uop.pc + exec.inst.uop.imm;
+
+  // Values shared by every lane of the beat
+  ctaid_t        cta_index;
+  logic   [31:0] identity;
+  logic   [31:0] uniform;
+
+  assign cta_index = ctx.cta_id[ctx.warp_cta[exec.inst.warp]];
+
+  always_comb begin
+    identity = '0;
+    case (id_sel)
+      ID_CTAID_X:  identity = 32'(cta_index.x);
+      ID_CTAID_Y:  identity = 32'(cta_index.y);
+      ID_CTAID_Z:  identity = 32'(cta_index.z);
+      ID_NTID_X:   identity = 32'(ctx.kparam.cta_x);
+      ID_NTID_Y:   identity = 32'(ctx.kparam.cta_y);
+      ID_NTID_Z:   identity = 32'(ctx.kparam.cta_z);
+      ID_NCTAID_X: identity = 32'(ctx.kparam.grid_x);
+      ID_NCTAID_Y: identity = 32'(ctx.kparam.grid_y);
+      ID_NCTAID_Z: identity = 32'(ctx.kparam.grid_z);
+      ID_WARP:     identity = 32'(ctx.warp_index[exec.inst.warp]);
+      ID_ARG:      identity = ctx.kparam.arg_ptr;
+      default:     identity = '0;
+    endcase
+  end
+
+  always_comb begin
+    case (op)
+      ALU_LUI:   uniform = exec.inst.uop.imm;
+      ALU_AUIPC: uniform = pc_imm;
+      default:   uniform = identity;
+    endcase
+  end
+
+  // Stage 1 header
+  logic stage1_lane_data;
+
+  always_ff @(posedge clk) begin
+    if (stage1_load) begin
+      stage1.warp      <= exec.inst.warp;
+      stage1.seq       <= exec.inst.seq;
+      stage1.pc        <= exec.inst.uop.pc;
+      stage1.imm       <= exec.inst.uop.imm;
+      stage1.mask      <= exec.inst.mask;
+      stage1.op        <= op;
+      stage1.rd        <= exec.inst.uop.rd;
+      stage1.rd_en     <= exec.inst.uop.rd_en;
+      stage1.rd_fp     <= exec.inst.uop.rd_fp;
+      stage1.fma_acc   <= exec.inst.uop.fma_acc;
+      stage1.is_ctrl   <= exec.inst.uop.is_ctrl;
+      stage1.beat      <= exec.beat;
+      stage1.lanes     <= lanes;
+      stage1.target    <= pc_imm;
+      stage1_lane_data <= lane_data;
+    end
+  end
+
+  // Stage 2 header and link address
+  logic [31:0] stage2_link;
+
+  always_ff @(posedge clk) begin
+    if (stage2_load) begin
+      stage2      <= stage1;
+      stage2_link <= stage1.pc + LINK_OFFSET;
+    end
+  end
+
+  // Lanes
+  lane_data_t value;
+  lane_mask_t taken;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    aby_alu_lane #(
+        .LANE(lane)
+    ) u_lane (
+        .clk          (clk),
+        .stage1_en    (stage1_load && lanes[lane] && lane_data && !is_mul),
+        .stage1_mul_en(stage1_load && lanes[lane] && is_mul),
+        .stage2_en    (stage2_load && stage1.lanes[lane] && stage1_lane_data),
+        .op           (op),
+        .id_sel       (id_sel),
+        .use_imm      (exec.inst.uop.use_imm),
+        .imm          (exec.inst.uop.imm),
+        .uniform      (uniform),
+        .beat         (exec.beat),
+        .a            (exec.a[lane]),
+        .b            (exec.b[lane]),
+        .stage1_op    (stage1.op),
+        .value        (value[lane]),
+        .taken        (taken[lane])
+    );
+  end
+
+  // Write-back
+  logic link;
+
+  assign link = stage2.op inside {ALU_JAL, ALU_JALR};
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      wb.data[lane] = link ? stage2_link : value[lane];
+    end
+  end
+
+  assign wb.valid = stage2_valid;
+  assign wb.warp = stage2.warp;
+  assign wb.seq = stage2.seq;
+  assign wb.pc = stage2.pc;
+  assign wb.mask = stage2.mask;
+  assign wb.rd = stage2.rd;
+  assign wb.rd_en = stage2.rd_en;
+  assign wb.rd_fp = stage2.rd_fp;
+  assign wb.wr_en = stage2.rd_en;
+  assign wb.fma_acc = stage2.fma_acc;
+  assign wb.beat = stage2.beat;
+  assign wb.last = (32'(stage2.beat) == BEATS - 1);
+
+  // Control outcome, sent with the write-back of the beat
+  assign branch.valid = stage2_valid && wb.ready && stage2.is_ctrl;
+  assign branch.warp = stage2.warp;
+  assign branch.op = stage2.op;
+  assign branch.pc = stage2.pc;
+  assign branch.imm = stage2.imm;
+  assign branch.mask = stage2.mask;
+  assign branch.beat = stage2.beat;
+
+  logic jump;
+  logic condition;
+
+  assign jump = (stage2.op == ALU_JAL);
+  assign condition = stage2.op inside {ALU_BEQ, ALU_BNE, ALU_BLT, ALU_BGE, ALU_BLTU, ALU_BGEU,
+                                       ALU_JALR, ALU_PRED};
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      branch.taken[lane]  = stage2.lanes[lane] && (jump || (condition && taken[lane]));
+      branch.target[lane] = (stage2.op == ALU_JALR) ? value[lane] : stage2.target;
+    end
+  end
 
 endmodule

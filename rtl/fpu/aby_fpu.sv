@@ -1,29 +1,271 @@
-// Placeholder for aby_fpu: ports only, outputs tied off until the unit is built
+// The FP lanes run every FMA-lane, misc and fcsr op in four stages, so their
+// results leave in issue order and never collide. SFU results leave through
+// the same output stage. While the SFU holds a beat no new beat is accepted,
+// and its result takes stage 4 once stage 3 is empty. The whole pipeline
+// holds while write-back is not ready.
 module aby_fpu
   import aby_pkg::*;
 (
-  input  logic clk,
-  input  logic rst_n,
-  aby_launch_if.sink launch,
-  aby_exec_if.unit exec,
-  aby_wb_if.unit wb,
-  aby_fcsr_if.owner fcsr
+    input logic              clk,
+    input logic              rst_n,
+          aby_launch_if.sink launch,
+          aby_exec_if.unit   exec,
+          aby_wb_if.unit     wb,
+          aby_fcsr_if.owner  fcsr
 );
 
-  assign exec.ready = '0;
-  assign wb.valid = '0;
-  assign wb.warp = '0;
-  assign wb.seq = '0;
-  assign wb.pc = '0;
-  assign wb.mask = '0;
-  assign wb.rd = '0;
-  assign wb.rd_en = '0;
-  assign wb.rd_fp = '0;
-  assign wb.wr_en = '0;
-  assign wb.fma_acc = '0;
-  assign wb.beat = '0;
-  assign wb.last = '0;
-  assign wb.data = '0;
-  assign fcsr.frm = '0;
+  localparam int unsigned STAGES = 4;
+
+  typedef struct packed {
+    warp_t       warp;
+    seq_t        seq;
+    logic [31:0] pc;
+    mask_t       mask;
+    reg_t        rd;
+    logic        rd_en;
+    logic        rd_fp;
+    logic        fma_acc;
+    beat_t       beat;
+    fpu_op_e     op;
+    lane_mask_t  lanes;
+  } header_t;
+
+  function automatic lane_mask_t beat_lanes(mask_t mask, beat_t beat);
+    lane_mask_t lanes;
+    lanes = '0;
+    for (int i = 0; i < BEATS; i++) begin
+      if (32'(beat) == i) begin
+        lanes = mask[i*LANES+:LANES];
+      end
+    end
+    return lanes;
+  endfunction
+
+  function automatic logic is_fma_op(fpu_op_e op);
+    return op inside {FPU_FADD, FPU_FSUB, FPU_FMUL, FPU_FMADD, FPU_FMSUB, FPU_FNMSUB, FPU_FNMADD};
+  endfunction
+
+  function automatic logic [2:0] legal_frm(logic [2:0] value);
+    return (value > RM_RMM) ? RM_RNE : value;
+  endfunction
+
+  // Incoming beat
+  fpu_op_e op;
+  header_t incoming;
+  logic is_sfu;
+  logic is_csr;
+
+  always_comb begin
+    op = fpu_op_e'(exec.inst.uop.op);
+    is_sfu = op inside {FPU_FRCP, FPU_FRSQRT, FPU_FLOG2, FPU_FEXP2};
+    is_csr = op inside {FPU_CSRRW, FPU_CSRRS, FPU_CSRRC};
+    incoming.warp = exec.inst.warp;
+    incoming.seq = exec.inst.seq;
+    incoming.pc = exec.inst.uop.pc;
+    incoming.mask = exec.inst.mask;
+    incoming.rd = exec.inst.uop.rd;
+    incoming.rd_en = exec.inst.uop.rd_en;
+    incoming.rd_fp = exec.inst.uop.rd_fp;
+    incoming.fma_acc = exec.inst.uop.fma_acc;
+    incoming.beat = exec.beat;
+    incoming.op = op;
+    incoming.lanes = beat_lanes(exec.inst.mask, exec.beat);
+  end
+
+  // Pipeline control
+  logic advance;
+  logic accept;
+  logic lane_load;
+  logic sfu_start;
+  logic sfu_busy;
+  logic sfu_done;
+  logic sfu_take;
+  logic [STAGES-1:0] stage_valid;
+  header_t [STAGES-1:0] stage;
+  logic out_is_sfu;
+  logic wb_fire;
+  header_t out;
+
+  assign advance = !stage_valid[STAGES-1] || wb.ready;
+  assign exec.ready = rst_n && advance && !sfu_busy;
+  assign accept = exec.valid && exec.ready;
+  assign lane_load = accept && !is_sfu;
+  assign sfu_start = accept && is_sfu;
+  assign sfu_take = advance && !stage_valid[STAGES-2] && sfu_done && sfu_busy && !out_is_sfu;
+  assign wb_fire = wb.valid && wb.ready;
+  assign out = stage[STAGES-1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid <= '0;
+      out_is_sfu <= 1'b0;
+      sfu_busy <= 1'b0;
+    end else begin
+      if (advance) begin
+        stage_valid <= {stage_valid[STAGES-2] || sfu_take, stage_valid[STAGES-3:0], lane_load};
+        out_is_sfu  <= sfu_take;
+      end
+      if (sfu_start) begin
+        sfu_busy <= 1'b1;
+      end else if (wb_fire && out_is_sfu) begin
+        sfu_busy <= 1'b0;
+      end
+    end
+  end
+
+  // Stage headers. The SFU beat keeps its header in sfu_header until it
+  // takes the output stage.
+  header_t sfu_header;
+
+  always_ff @(posedge clk) begin
+    if (sfu_start) begin
+      sfu_header <= incoming;
+    end
+    if (advance) begin
+      stage[0] <= incoming;
+      for (int i = 1; i < STAGES - 1; i++) begin
+        stage[i] <= stage[i-1];
+      end
+      stage[STAGES-1] <= sfu_take ? sfu_header : stage[STAGES-2];
+    end
+  end
+
+  // Per-thread fcsr
+  logic [LANES-1:0][2:0] thread_frm;
+  lane_flags_t thread_flags;
+  logic [LANES-1:0][2:0] write_frm;
+  lane_flags_t write_flags;
+  logic write_frm_en;
+  logic write_flags_en;
+  lane_data_t lane_a;
+  logic [LANES-1:0][2:0] lane_rm;
+  lane_flags_t out_flags;
+
+  // fcsr access: the old value goes down the lane as operand a, and the new
+  // one is written when the beat is accepted. The scheduler serializes these
+  // instructions, so no FP result of the warp is in flight.
+  always_comb begin
+    logic [11:0] csr;
+    logic [ 7:0] source;
+    logic [ 7:0] previous;
+    logic [ 7:0] updated;
+    csr = exec.inst.uop.imm[11:0];
+    write_frm_en = csr == CSR_FRM || csr == CSR_FCSR;
+    write_flags_en = csr == CSR_FFLAGS || csr == CSR_FCSR;
+    for (int lane = 0; lane < LANES; lane++) begin
+      case (csr)
+        CSR_FFLAGS: previous = {3'd0, thread_flags[lane]};
+        CSR_FRM: previous = {5'd0, thread_frm[lane]};
+        default: previous = {thread_frm[lane], thread_flags[lane]};
+      endcase
+      source = exec.inst.uop.use_imm ? 8'(exec.inst.uop.imm[16:12]) : exec.a[lane][7:0];
+      case (op)
+        FPU_CSRRS: updated = previous | source;
+        FPU_CSRRC: updated = previous & ~source;
+        default:   updated = source;
+      endcase
+      write_flags[lane] = updated[4:0];
+      write_frm[lane] = legal_frm((csr == CSR_FRM) ? updated[2:0] : updated[7:5]);
+      lane_a[lane] = is_csr ? 32'(previous) : exec.a[lane];
+      lane_rm[lane] = (exec.inst.uop.rm == RM_DYN) ? thread_frm[lane] : exec.inst.uop.rm;
+    end
+  end
+
+  aby_fpu_fcsr u_fcsr (
+      .clk            (clk),
+      .launch_valid   (launch.valid),
+      .launch_warp    (launch.warp),
+      .read_warp      (exec.inst.warp),
+      .read_beat      (exec.beat),
+      .read_frm       (thread_frm),
+      .read_flags     (thread_flags),
+      .div_warp       (fcsr.frm_warp),
+      .div_frm        (fcsr.frm),
+      .write_valid    (accept && is_csr),
+      .write_warp     (exec.inst.warp),
+      .write_beat     (exec.beat),
+      .write_mask     (incoming.lanes),
+      .write_frm_en   (write_frm_en),
+      .write_flags_en (write_flags_en),
+      .write_frm      (write_frm),
+      .write_flags    (write_flags),
+      .fpu_flags_valid(wb_fire),
+      .fpu_flags_warp (wb.warp),
+      .fpu_flags_beat (wb.beat),
+      .fpu_flags_mask (out.lanes),
+      .fpu_flags      (out_flags),
+      .div_flags_valid(fcsr.flags_valid),
+      .div_flags_warp (fcsr.flags_warp),
+      .div_flags_beat (fcsr.flags_beat),
+      .div_flags_mask (fcsr.flags_mask),
+      .div_flags      (fcsr.flags)
+  );
+
+  // FMA and misc lanes
+  lane_data_t  lane_result;
+  lane_flags_t lane_flags;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    logic [STAGES-1:0] fma_enable;
+    logic [STAGES-1:0] misc_enable;
+
+    always_comb begin
+      fma_enable[0]  = lane_load && incoming.lanes[lane] && is_fma_op(op);
+      misc_enable[0] = lane_load && incoming.lanes[lane] && !is_fma_op(op);
+      for (int i = 1; i < STAGES; i++) begin
+        fma_enable[i] = advance && stage_valid[i-1] && stage[i-1].lanes[lane] &&
+            is_fma_op(stage[i-1].op);
+        misc_enable[i] = advance && stage_valid[i-1] && stage[i-1].lanes[lane] &&
+            !is_fma_op(stage[i-1].op);
+      end
+    end
+
+    aby_fpu_lane u_lane (
+        .clk        (clk),
+        .fma_enable (fma_enable),
+        .misc_enable(misc_enable),
+        .op         (op),
+        .rm         (lane_rm[lane]),
+        .a          (lane_a[lane]),
+        .b          (exec.b[lane]),
+        .c          (exec.c[lane]),
+        .out_is_fma (is_fma_op(out.op)),
+        .result     (lane_result[lane]),
+        .flags      (lane_flags[lane])
+    );
+  end
+
+  // Special-function unit
+  lane_data_t  sfu_result;
+  lane_flags_t sfu_flags;
+
+  aby_fpu_sfu u_sfu (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (sfu_start),
+      .func    (2'(op - FPU_FRCP)),
+      .lanes   (incoming.lanes),
+      .operands(exec.a),
+      .take    (sfu_take),
+      .done    (sfu_done),
+      .results (sfu_result),
+      .flags   (sfu_flags)
+  );
+
+  // Write-back
+  assign out_flags = out_is_sfu ? sfu_flags : lane_flags;
+  assign wb.valid = stage_valid[STAGES-1];
+  assign wb.warp = out.warp;
+  assign wb.seq = out.seq;
+  assign wb.pc = out.pc;
+  assign wb.mask = out.mask;
+  assign wb.rd = out.rd;
+  assign wb.rd_en = out.rd_en;
+  assign wb.rd_fp = out.rd_fp;
+  assign wb.wr_en = out.rd_en;
+  assign wb.fma_acc = out.fma_acc;
+  assign wb.beat = out.beat;
+  assign wb.last = 32'(out.beat) == BEATS - 1;
+  assign wb.data = out_is_sfu ? sfu_result : lane_result;
 
 endmodule

@@ -1,0 +1,216 @@
+// SFU accuracy test: every case against an mpmath reference, error in ulp
+module tb_sfu;
+  import aby_pkg::*;
+
+  localparam int unsigned MAX_CASES = 131072;
+  localparam int unsigned FUNCS = 4;
+  localparam real ULP_LIMIT = 2.0;
+  localparam real TWO_TO_128 = 340282366920938463463374607431768211456.0;
+  localparam real SMALLEST_NORMAL = 1.1754943508222875e-38;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  logic start;
+  logic [1:0] func;
+  lane_mask_t lanes;
+  lane_data_t operands;
+  logic take;
+  logic done;
+  lane_data_t results;
+  lane_flags_t flags;
+
+  aby_fpu_sfu u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (start),
+      .func    (func),
+      .lanes   (lanes),
+      .operands(operands),
+      .take    (take),
+      .done    (done),
+      .results (results),
+      .flags   (flags)
+  );
+
+  // Cases
+  logic [1:0] case_func[MAX_CASES];
+  word_t case_input[MAX_CASES];
+  logic case_exact[MAX_CASES];
+  word_t case_result[MAX_CASES];
+  logic [4:0] case_flags[MAX_CASES];
+  real case_reference[MAX_CASES];
+  real case_ulp[MAX_CASES];
+  int case_count;
+
+  int errors;
+  int checked[FUNCS];
+  real worst[FUNCS];
+  word_t worst_input[FUNCS];
+  string names[FUNCS] = '{"FRCP", "FRSQRT", "FLOG2", "FEXP2"};
+
+  task automatic load(string name);
+    int fd;
+    int fields;
+    logic [31:0] f, x, kind, result, fl;
+    logic [63:0] reference, ulp;
+    fd = $fopen(name, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", name);
+    case_count = 0;
+    while (!$feof(
+        fd
+    )) begin
+      fields = $fscanf(fd, "%h %h %h %h %h %h %h\n", f, x, kind, result, fl, reference, ulp);
+      if (fields != 7) break;
+      case_func[case_count] = f[1:0];
+      case_input[case_count] = x;
+      case_exact[case_count] = kind[0];
+      case_result[case_count] = result;
+      case_flags[case_count] = fl[4:0];
+      case_reference[case_count] = $bitstoreal(reference);
+      case_ulp[case_count] = $bitstoreal(ulp);
+      case_count++;
+    end
+    $fclose(fd);
+    if (case_count == 0) $fatal(1, "%s: no cases", name);
+  endtask
+
+  function automatic real pow2(int exponent);
+    real scale;
+    scale = 1.0;
+    for (int i = 0; i < exponent; i++) scale = scale * 2.0;
+    for (int i = 0; i > exponent; i--) scale = scale / 2.0;
+    return scale;
+  endfunction
+
+  function automatic real value_of(word_t bits);
+    real magnitude;
+    if (bits[30:23] == 8'hFF) begin
+      magnitude = TWO_TO_128;
+    end else if (bits[30:23] == 8'd0) begin
+      magnitude = real'(bits[22:0]) * pow2(-149);
+    end else begin
+      magnitude = real'({1'b1, bits[22:0]}) * pow2(int'(bits[30:23]) - 150);
+    end
+    return bits[31] ? -magnitude : magnitude;
+  endfunction
+
+  task automatic check(int index, word_t got, logic [4:0] got_flags);
+    int  f;
+    real error;
+    f = int'(case_func[index]);
+    checked[f]++;
+    if (case_exact[index]) begin
+      if (got !== case_result[index] || got_flags !== case_flags[index]) begin
+        if (errors < 40) begin
+          $display("ERROR: %s(%08h) = %08h flags %02h, expected %08h flags %02h", names[f],
+                   case_input[index], got, got_flags, case_result[index], case_flags[index]);
+        end
+        errors++;
+      end
+      return;
+    end
+    if (got[30:23] == 8'hFF && got[22:0] != '0) begin
+      error = 1.0e9;
+    end else if (got[30:0] == '0 && case_reference[index] < SMALLEST_NORMAL &&
+                 case_reference[index] > -SMALLEST_NORMAL) begin
+      error = 0.0;
+    end else begin
+      error = (value_of(got) - case_reference[index]) / case_ulp[index];
+      if (error < 0.0) error = -error;
+    end
+    if (error > worst[f]) begin
+      worst[f] = error;
+      worst_input[f] = case_input[index];
+    end
+    if (error > ULP_LIMIT || got_flags != '0) begin
+      if (errors < 40) begin
+        $display("ERROR: %s(%08h) = %08h flags %02h, reference %e, error %f ulp", names[f],
+                 case_input[index], got, got_flags, case_reference[index], error);
+      end
+      errors++;
+    end
+  endtask
+
+  // One beat through the SFU
+  task automatic run_beat(logic [1:0] which, int index[LANES], lane_mask_t mask);
+    int wait_cycles;
+    start = 1'b1;
+    func  = which;
+    lanes = mask;
+    for (int lane = 0; lane < LANES; lane++) begin
+      operands[lane] = mask[lane] ? case_input[index[lane]] : $urandom;
+    end
+    @(negedge clk);
+    start = 1'b0;
+    operands = 'x;
+    wait_cycles = 0;
+    while (!done) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 100) $fatal(1, "SFU never finished");
+    end
+    // Result must hold until taken
+    repeat ($urandom % 3) @(negedge clk);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (mask[lane]) check(index[lane], results[lane], flags[lane]);
+    end
+    take = 1'b1;
+    @(negedge clk);
+    take = 1'b0;
+  endtask
+
+  initial begin
+    int seed;
+    errors = 0;
+    for (int f = 0; f < FUNCS; f++) begin
+      checked[f] = 0;
+      worst[f] = 0.0;
+      worst_input[f] = '0;
+    end
+    start = 1'b0;
+    take = 1'b0;
+    func = '0;
+    lanes = '0;
+    operands = '0;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    load("sfu_cases.hex");
+
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    for (int f = 0; f < FUNCS; f++) begin
+      int index  [LANES];
+      int filled;
+      filled = 0;
+      for (int i = 0; i < case_count; i++) begin
+        if (int'(case_func[i]) == f) begin
+          index[filled] = i;
+          filled++;
+          if (filled == LANES) begin
+            lane_mask_t mask;
+            mask = ($urandom % 8 == 0) ? lane_mask_t'({$urandom, $urandom}) : '1;
+            run_beat(2'(f), index, mask);
+            if (mask != '1) run_beat(2'(f), index, ~mask);
+            filled = 0;
+          end
+        end
+      end
+      if (filled != 0) run_beat(2'(f), index, lane_mask_t'((64'd1 << filled) - 1));
+    end
+
+    for (int f = 0; f < FUNCS; f++) begin
+      $display("%-7s %6d cases, worst error %.3f ulp at input %08h", names[f], checked[f],
+               worst[f], worst_input[f]);
+    end
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS tb_sfu");
+    $finish;
+  end
+
+endmodule

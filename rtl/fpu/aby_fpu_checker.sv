@@ -1,0 +1,130 @@
+// Handshake, beat order and write-back sharing checks of the FP lanes
+module aby_fpu_checker
+  import aby_pkg::*;
+#(
+    localparam int unsigned HEADER_W = WARP_W + $bits(seq_t) + 32 + THREADS + REG_W + 4
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      exec_valid,
+    input logic                      exec_ready,
+    input warp_t                     exec_warp,
+    input beat_t                     exec_beat,
+    input logic                      wb_valid,
+    input logic                      wb_ready,
+    input warp_t                     wb_warp,
+    input beat_t                     wb_beat,
+    input logic                      wb_last,
+    input logic       [HEADER_W-1:0] wb_header,
+    input lane_data_t                wb_data,
+    input logic                      lane_load,
+    input logic                      sfu_start,
+    input logic                      sfu_take,
+    input logic                      sfu_busy,
+    input logic                      sfu_done,
+    input logic                      stage3_valid,
+    input logic                      out_is_sfu
+);
+
+  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned LANE_DEPTH = 4;
+
+  logic exec_fire;
+  logic wb_fire;
+  beat_t [WARPS-1:0] exec_expected;
+  beat_t [WARPS-1:0] wb_expected;
+  logic [COUNT_W-1:0] beats_in_flight;
+
+  assign exec_fire = exec_valid && exec_ready;
+  assign wb_fire   = wb_valid && wb_ready;
+
+  // Expected beat per warp and beats in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      exec_expected <= '0;
+      wb_expected <= '0;
+      beats_in_flight <= '0;
+    end else begin
+      if (exec_fire) begin
+        exec_expected[exec_warp] <= (32'(exec_beat) == BEATS - 1) ? '0 : exec_beat + 1'b1;
+      end
+      if (wb_fire) begin
+        wb_expected[wb_warp] <= wb_last ? '0 : wb_beat + 1'b1;
+      end
+      beats_in_flight <= beats_in_flight + COUNT_W'(exec_fire) - COUNT_W'(wb_fire);
+    end
+  end
+
+  // Write-back handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_valid && !wb_ready |=> wb_valid && $stable(
+      wb_beat
+  ) && $stable(
+      wb_last
+  ) && $stable(
+      wb_header
+  ) && $stable(
+      wb_data
+  ))
+  else $error("wb payload changed while stalled");
+
+  // One last beat per instruction, beats in order
+  assert property (@(posedge clk) disable iff (!rst_n) wb_fire |-> wb_beat == wb_expected[wb_warp])
+  else $error("wb beat out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wb_valid |-> wb_last == (32'(wb_beat) == BEATS - 1))
+  else $error("wb last does not mark the final beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> beats_in_flight != '0)
+  else $error("wb beat without an accepted beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n) beats_in_flight <= COUNT_W'(LANE_DEPTH + 1))
+  else $error("more beats in flight than the pipeline holds");
+
+  assert property (@(posedge clk) disable iff (!rst_n) exec_fire |-> exec_beat == exec_expected[exec_warp])
+  else $error("exec beat out of order");
+
+  // SFU and FMA lanes share the output stage without collision
+  assert property (@(posedge clk) disable iff (!rst_n) sfu_take |-> !stage3_valid)
+  else $error("SFU result and lane result meet at the output stage");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sfu_busy |-> !exec_ready)
+  else $error("beat accepted while the SFU holds one");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(lane_load && sfu_start))
+  else $error("one beat sent to the lanes and the SFU");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sfu_done |-> sfu_busy)
+  else $error("SFU result without an SFU beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sfu_take |=> out_is_sfu && wb_valid)
+  else $error("SFU result taken but not presented");
+
+  assert property (@(posedge clk) !rst_n |-> !exec_ready)
+  else $error("exec ready during reset");
+
+endmodule
+
+bind aby_fpu aby_fpu_checker u_checker (
+    .clk(clk),
+    .rst_n(rst_n),
+    .exec_valid(exec.valid),
+    .exec_ready(exec.ready),
+    .exec_warp(exec.inst.warp),
+    .exec_beat(exec.beat),
+    .wb_valid(wb.valid),
+    .wb_ready(wb.ready),
+    .wb_warp(wb.warp),
+    .wb_beat(wb.beat),
+    .wb_last(wb.last),
+    .wb_header({wb.warp, wb.seq, wb.pc, wb.mask, wb.rd, wb.rd_en, wb.rd_fp, wb.wr_en, wb.fma_acc}),
+    .wb_data(wb.data),
+    .lane_load(lane_load),
+    .sfu_start(sfu_start),
+    .sfu_take(sfu_take),
+    .sfu_busy(sfu_busy),
+    .sfu_done(sfu_done),
+    .stage3_valid(stage_valid[2]),
+    .out_is_sfu(out_is_sfu)
+);

@@ -1,0 +1,21 @@
+rtl/common/aby_pkg.sv
+rtl/common/aby_sram_1p.sv
+rtl/if/aby_ctx_if.sv
+rtl/if/aby_launch_if.sv
+rtl/if/aby_issue_if.sv
+rtl/if/aby_operand_if.sv
+rtl/if/aby_slot_if.sv
+rtl/if/aby_exec_if.sv
+rtl/if/aby_wb_if.sv
+rtl/if/aby_done_if.sv
+rtl/if/aby_mrfwr_if.sv
+rtl/if/aby_wq_if.sv
+rtl/if/aby_count_if.sv
+rtl/if/aby_debug_if.sv
+rtl/rfc/aby_rfc.sv
+rtl/rfc/aby_rfc_checker.sv
+rtl/mrf/aby_mrf_bank.sv
+rtl/mrf/aby_mrf_wq.sv
+rtl/mrf/aby_mrf.sv
+rtl/mrf/aby_mrf_checker.sv
+dv/unit/regpath/tb_regpath.sv

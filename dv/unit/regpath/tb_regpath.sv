@@ -1,0 +1,1372 @@
+// Register path testbench: aby_rfc and aby_mrf against a per-warp register model
+module tb_regpath;
+  import aby_pkg::*;
+
+  localparam int TW = RFC_SLOTS + 3;
+  localparam int NREG = 16;
+  localparam int NB = MRF_BANKS;
+  localparam int ROWS_PER_WARP = NREG * BEATS / NB;
+  localparam int UNITS = 4;
+  localparam int U_ALU = 0;
+  localparam int U_FPU = 1;
+  localparam int U_DIV = 2;
+  localparam int U_LSU = 3;
+
+  // Instruction kinds of the stimulus
+  localparam int K_ALU = 0;
+  localparam int K_FPU = 1;
+  localparam int K_FMA = 2;
+  localparam int K_DIV = 3;
+  localparam int K_SLD = 4;
+  localparam int K_GLD = 5;
+  localparam int K_ST = 6;
+  localparam int K_DEAD = 7;
+  localparam int K_FLUSH = 8;
+  localparam int K_PROMOTE = 9;
+
+  typedef struct {
+    int kind;
+    int rs[3];
+    bit en[3];
+    int rd;
+    bit rd_en;
+    bit [31:0] mask;
+    bit [2:0] dead_en;
+    int latency;
+    int group;
+    int start_delay;
+    int beat_gap;
+  } tinst_t;
+
+  typedef struct {
+    tinst_t ti;
+    int warp;
+    int seq;
+    int index;
+    bit killed;
+    bit dispatched;
+    int next_beat;
+    bit [31:0] exp[3][THREADS];
+    bit def[3][THREADS];
+  } rec_t;
+
+  typedef struct {
+    int key;
+    int due;
+  } job_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // Interfaces
+  aby_ctx_if ctx ();
+  aby_launch_if launch ();
+  aby_issue_if issue ();
+  aby_operand_if operand ();
+  aby_slot_if slot ();
+  aby_exec_if exec_alu ();
+  aby_exec_if exec_fpu ();
+  aby_exec_if exec_div ();
+  aby_exec_if exec_lsu ();
+  aby_wb_if wb_alu ();
+  aby_wb_if wb_fpu ();
+  aby_wb_if wb_div ();
+  aby_wb_if wb_lsu ();
+  aby_done_if done ();
+  aby_mrfwr_if mrfwr_rfc0 ();
+  aby_mrfwr_if mrfwr_rfc1 ();
+  aby_mrfwr_if mrfwr_lsu ();
+  aby_mrfwr_if mrfwr_ctrl ();
+  aby_wq_if wq ();
+  aby_count_if count ();
+  aby_debug_if dbg ();
+
+  aby_rfc u_rfc (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .ctx    (ctx.unit),
+    .issue  (issue.dst),
+    .operand(operand.src),
+    .slot   (slot.rfc),
+    .wb_alu (wb_alu.wb),
+    .wb_fpu (wb_fpu.wb),
+    .wb_div (wb_div.wb),
+    .wb_lsu (wb_lsu.wb),
+    .done   (done.wb),
+    .mrfwr0 (mrfwr_rfc0.src),
+    .mrfwr1 (mrfwr_rfc1.src),
+    .count  (count.rfc)
+  );
+
+  aby_mrf u_mrf (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .ctx     (ctx.unit),
+    .launch  (launch.sink),
+    .operand (operand.dst),
+    .exec_alu(exec_alu.src),
+    .exec_fpu(exec_fpu.src),
+    .exec_div(exec_div.src),
+    .exec_lsu(exec_lsu.src),
+    .wr_rfc0 (mrfwr_rfc0.dst),
+    .wr_rfc1 (mrfwr_rfc1.dst),
+    .wr_lsu  (mrfwr_lsu.dst),
+    .wr_ctrl (mrfwr_ctrl.dst),
+    .wq      (wq.mrf),
+    .count   (count.mrf),
+    .dbg     (dbg.mrf)
+  );
+
+  // Reference register file
+  bit [31:0] ref_value[TW][NREG][THREADS];
+  bit ref_def[TW][NREG][THREADS];
+  int pend_wr[TW][NREG];
+  int inflight[TW];
+  int blocking[TW];
+  int next_seq[TW];
+  int next_index[TW];
+  int disp_order[TW][$];
+  tinst_t prog[TW][$];
+  int unsigned wrng[TW];
+  int unsigned digest[TW];
+  bit frozen[TW];
+  bit killed[TW];
+  bit has_slot[TW];
+  int slot_of[TW];
+  int slot_owner[RFC_SLOTS];
+  rec_t recs[int];
+
+  // Loop bounds kept in variables so the simulator does not unroll the loops
+  int n_threads = THREADS;
+  int n_lanes = LANES;
+  int n_regs = NREG;
+  int n_sources = 3;
+  int n_units = UNITS;
+  int n_warps = TW;
+
+  // Run control
+  int unsigned program_salt;
+  bit gen_random;
+  bit allow_kill;
+  bit allow_churn;
+  int budget[TW];
+  int cycle;
+  int errors;
+
+  // Counters
+  longint cnt_hits, cnt_misses, cnt_elided, cnt_reads, cnt_writes, cnt_conflicts;
+  longint exp_sources;
+  longint beat0_writes;
+  longint dead_hints;
+
+  function automatic int unsigned mix(int unsigned x);
+    x = x ^ (x >> 16);
+    x = x * 32'h7feb352d;
+    x = x ^ (x >> 15);
+    x = x * 32'h846ca68b;
+    x = x ^ (x >> 16);
+    return x;
+  endfunction
+
+  function automatic int unsigned wrand(int w);
+    int unsigned x;
+    x = wrng[w];
+    x = x ^ (x << 13);
+    x = x ^ (x >> 17);
+    x = x ^ (x << 5);
+    wrng[w] = x;
+    return x;
+  endfunction
+
+  function automatic int key_of(int w, int seq);
+    return w * 256 + seq;
+  endfunction
+
+  task automatic fail(string msg);
+    $display("ERROR cycle %0d: %s", cycle, msg);
+    errors++;
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // Random instruction of a warp, drawn from the warp's own generator so the
+  // stream is the same in every phase
+  function automatic tinst_t random_inst(int w);
+    tinst_t ti;
+    int pick;
+    pick = int'(wrand(w) % 100);
+    ti.kind = (pick < 32) ? K_ALU : (pick < 47) ? K_FPU : (pick < 55) ? K_FMA :
+              (pick < 60) ? K_DIV : (pick < 69) ? K_SLD : (pick < 80) ? K_GLD :
+              (pick < 86) ? K_ST : K_DEAD;
+    for (int j = 0; j < n_sources; j++) begin
+      ti.rs[j] = int'(wrand(w) % NREG);
+      ti.en[j] = (wrand(w) % 10) < 7;
+    end
+    ti.rd = 1 + int'(wrand(w) % (NREG - 1));
+    ti.rd_en = 1'b1;
+    ti.mask = '1;
+    if ((wrand(w) % 10) < 3) begin
+      ti.mask = wrand(w);
+      if ((wrand(w) % 2) == 0) ti.mask = ti.mask | 32'h0000_ffff;
+      if (ti.mask == 0) ti.mask = 32'h1;
+    end
+    ti.dead_en = '0;
+    ti.latency = 0;
+    ti.group = 0;
+    ti.start_delay = 0;
+    ti.beat_gap = -1;
+    case (ti.kind)
+      K_ALU, K_DIV: ti.en[2] = 1'b0;
+      K_FMA: begin
+        ti.rs[2] = ti.rd;
+        ti.en[2] = 1'b1;
+      end
+      K_SLD, K_GLD: begin
+        ti.en[1] = 1'b0;
+        ti.en[2] = 1'b0;
+      end
+      K_ST: begin
+        ti.en[2] = 1'b0;
+        ti.rd_en = 1'b0;
+      end
+      K_DEAD: begin
+        for (int j = 0; j < n_sources; j++) begin
+          ti.rs[j] = 1 + int'(wrand(w) % (NREG - 1));
+          ti.en[j] = 1'b0;
+        end
+        ti.dead_en = 3'(wrand(w));
+        ti.rd_en   = 1'b0;
+      end
+      default: ;
+    endcase
+    return ti;
+  endfunction
+
+  function automatic tinst_t make_inst(int kind, int rd, int rs0, int rs1, int rs2,
+                                       bit [31:0] mask);
+    tinst_t ti;
+    ti.kind = kind;
+    ti.rs[0] = (rs0 < 0) ? 0 : rs0;
+    ti.rs[1] = (rs1 < 0) ? 0 : rs1;
+    ti.rs[2] = (rs2 < 0) ? 0 : rs2;
+    ti.en[0] = rs0 >= 0;
+    ti.en[1] = rs1 >= 0;
+    ti.en[2] = rs2 >= 0;
+    ti.rd = (rd < 0) ? 0 : rd;
+    ti.rd_en = rd >= 0;
+    ti.mask = mask;
+    ti.dead_en = '0;
+    ti.latency = 0;
+    ti.group = 0;
+    ti.start_delay = 0;
+    ti.beat_gap = -1;
+    return ti;
+  endfunction
+
+  function automatic int unit_of(int kind);
+    case (kind)
+      K_FPU, K_FMA: return U_FPU;
+      K_DIV: return U_DIV;
+      K_SLD, K_GLD, K_ST: return U_LSU;
+      default: return U_ALU;
+    endcase
+  endfunction
+
+  function automatic bit is_action(int kind);
+    return kind == K_FLUSH || kind == K_PROMOTE;
+  endfunction
+
+  function automatic bit inst_ready(int w, tinst_t ti);
+    for (int j = 0; j < n_sources; j++) begin
+      if (ti.en[j] && pend_wr[w][ti.rs[j]] != 0) return 1'b0;
+      if (ti.dead_en[j] && pend_wr[w][ti.rs[j]] != 0) return 1'b0;
+    end
+    if (ti.rd_en && pend_wr[w][ti.rd] != 0) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic issue_t to_issue(int w, int seq, tinst_t ti);
+    issue_t inst;
+    inst = '0;
+    inst.warp = warp_t'(w);
+    inst.seq = seq_t'(seq);
+    inst.mask = ti.mask;
+    inst.has_slot = has_slot[w];
+    inst.slot = rfc_slot_t'(slot_of[w]);
+    inst.uop.pc = 32'(next_index[w] * 4);
+    case (unit_of(
+      ti.kind
+    ))
+      U_FPU:   inst.uop.unit = UNIT_FPU;
+      U_DIV:   inst.uop.unit = UNIT_DIV;
+      U_LSU:   inst.uop.unit = UNIT_LSU;
+      default: inst.uop.unit = UNIT_ALU;
+    endcase
+    inst.uop.rs1 = reg_t'(ti.rs[0]);
+    inst.uop.rs2 = reg_t'(ti.rs[1]);
+    inst.uop.rs3 = reg_t'(ti.rs[2]);
+    inst.uop.rs1_en = ti.en[0];
+    inst.uop.rs2_en = ti.en[1];
+    inst.uop.rs3_en = ti.en[2];
+    inst.uop.rd = reg_t'(ti.rd);
+    inst.uop.rd_en = ti.rd_en;
+    inst.uop.is_mem = unit_of(ti.kind) == U_LSU;
+    inst.uop.fma_acc = ti.kind == K_FMA;
+    inst.uop.dead = ti.kind == K_DEAD;
+    inst.uop.dead_en = ti.dead_en;
+    return inst;
+  endfunction
+
+  // Reference state of a freshly launched warp
+  task automatic reset_warp(int w);
+    for (int r = 0; r < n_regs; r++) begin
+      for (int t = 0; t < n_threads; t++) begin
+        ref_value[w][r][t] = (r == HIDDEN_REG) ? mix(32'(w * 1000 + t)) : 32'h0;
+        ref_def[w][r][t]   = 1'b1;
+      end
+      pend_wr[w][r] = 0;
+    end
+  endtask
+
+  // Issue lanes
+  bit lane_busy[ISSUE_W];
+  int lane_warp[ISSUE_W];
+
+  // Units: pending completions and write-back drivers
+  job_t done_jobs[UNITS][$];
+  bit port_busy[UNITS];
+  int port_key[UNITS];
+  int port_beat[UNITS];
+  int port_gap[UNITS];
+  bit port_data_phase[UNITS];
+  int exec_ready_pct[UNITS];
+
+  // Global load data drivers
+  job_t lsu_data_jobs[$];
+  bit gld_busy;
+  int gld_key;
+  int gld_beat;
+
+  // Group release for same-cycle write-backs
+  int group_size[int];
+
+  // Flush jobs
+  typedef struct {
+    int warp;
+    bit drop;
+  } flush_job_t;
+  flush_job_t flush_jobs[$];
+  int fl_state;
+  int fl_warp;
+  bit fl_drop;
+
+  // Relaunch
+  int rl_state;
+  int rl_warp;
+  int rl_beat;
+
+  bit assigned;
+
+  function automatic bit [31:0] result_value(rec_t rc, int t);
+    int unsigned h;
+    h = mix(32'(rc.warp * 7919 + rc.index * 104729 + t));
+    for (int j = 0; j < n_sources; j++) begin
+      if (rc.ti.en[j] && rc.def[j][t]) h = mix(h ^ rc.exp[j][t]);
+    end
+    return h;
+  endfunction
+
+  function automatic int latency_of(int kind);
+    case (kind)
+      K_ALU, K_DEAD: return 2;
+      K_FPU, K_FMA: return 4;
+      K_DIV: return 6 + int'($urandom % 16);
+      K_SLD: return 3 + int'($urandom % 40);
+      K_GLD: return 10 + int'($urandom % 60);
+      default: return 3 + int'($urandom % 10);
+    endcase
+  endfunction
+
+  function automatic bit free_slot_exists(output int s_out);
+    for (int s = 0; s < RFC_SLOTS; s++) begin
+      if (slot_owner[s] < 0) begin
+        s_out = s;
+        return 1'b1;
+      end
+    end
+    s_out = -1;
+    return 1'b0;
+  endfunction
+
+  // Operand check of one dispatched beat
+  task automatic check_exec(int u, issue_t inst, beat_t beat, lane_data_t a, lane_data_t b,
+                            lane_data_t c);
+    int key;
+    int w;
+    lane_data_t ops[3];
+    key = key_of(int'(inst.warp), int'(inst.seq));
+    w = int'(inst.warp);
+    ops[0] = a;
+    ops[1] = b;
+    ops[2] = c;
+    if (!recs.exists(key)) begin
+      fail($sformatf("unit %0d dispatched unknown warp %0d seq %0d", u, w, inst.seq));
+      return;
+    end
+    if (unit_of(recs[key].ti.kind) != u)
+      fail($sformatf("warp %0d seq %0d on wrong unit", w, inst.seq));
+    if (int'(beat) != recs[key].next_beat) begin
+      fail($sformatf(
+           "warp %0d seq %0d beat %0d, expected %0d", w, inst.seq, beat, recs[key].next_beat));
+    end
+    if (beat == 0) begin
+      if (disp_order[w].size() == 0 || disp_order[w][0] != int'(inst.seq)) begin
+        fail($sformatf("warp %0d seq %0d dispatched out of issue order", w, inst.seq));
+      end else begin
+        void'(disp_order[w].pop_front());
+      end
+    end
+    recs[key].next_beat++;
+    if (!recs[key].killed && !killed[w]) begin
+      for (int l = 0; l < n_lanes; l++) begin
+        int t;
+        t = int'(beat) * LANES + l;
+        if (!recs[key].ti.mask[t]) continue;
+        for (int j = 0; j < n_sources; j++) begin
+          if (!recs[key].ti.en[j]) begin
+            if (ops[j][l] != 0)
+              fail($sformatf("warp %0d seq %0d source %0d disabled but not zero", w, inst.seq, j));
+          end else if (recs[key].def[j][t]) begin
+            if (ops[j][l] != recs[key].exp[j][t]) begin
+              fail($sformatf(
+                   "warp %0d seq %0d src %0d (x%0d) thread %0d: got %08x expected %08x",
+                   w,
+                   inst.seq,
+                   j,
+                   recs[key].ti.rs[j],
+                   t,
+                   ops[j][l],
+                   recs[key].exp[j][t]
+                   ));
+            end
+            digest[w] = digest[w] * 31 + ops[j][l];
+          end
+        end
+      end
+    end
+    if (recs[key].next_beat == BEATS) begin
+      job_t job;
+      recs[key].dispatched = 1'b1;
+      if (recs[key].ti.kind == K_GLD && !recs[key].killed) blocking[w]--;
+      job.key = key;
+      job.due = cycle +
+        ((recs[key].ti.latency > 0) ? recs[key].ti.latency : latency_of(recs[key].ti.kind));
+      if (recs[key].ti.kind == K_GLD) lsu_data_jobs.push_back(job);
+      else done_jobs[u].push_back(job);
+    end
+  endtask
+
+  // Completion of an instruction, applied when its last write-back beat is taken
+  task automatic complete(int key);
+    int w;
+    w = recs[key].warp;
+    if (recs[key].ti.rd_en) pend_wr[w][recs[key].ti.rd]--;
+    inflight[w]--;
+    if (recs[key].ti.kind != K_GLD && !recs[key].killed) blocking[w]--;
+    recs.delete(key);
+  endtask
+
+  // Drive helpers
+  task automatic drive_wb(int p, bit valid, rec_t rc, int beat, bit wr_en, bit last);
+    warp_t wp;
+    lane_data_t d;
+    mask_t m;
+    wp = warp_t'(rc.warp);
+    m  = rc.ti.mask;
+    for (int l = 0; l < n_lanes; l++) begin
+      int t;
+      t = beat * LANES + l;
+      d[l] = m[t] ? result_value(rc, t) : $urandom;
+    end
+    case (p)
+      U_ALU: begin
+        wb_alu.valid <= valid;
+        wb_alu.warp <= wp;
+        wb_alu.seq <= seq_t'(rc.seq);
+        wb_alu.mask <= m;
+        wb_alu.rd <= reg_t'(rc.ti.rd);
+        wb_alu.rd_en <= rc.ti.rd_en;
+        wb_alu.wr_en <= wr_en;
+        wb_alu.fma_acc <= 1'b0;
+        wb_alu.beat <= beat_t'(beat);
+        wb_alu.last <= last;
+        wb_alu.data <= d;
+        wb_alu.pc <= '0;
+        wb_alu.rd_fp <= 1'b0;
+      end
+      U_FPU: begin
+        wb_fpu.valid <= valid;
+        wb_fpu.warp <= wp;
+        wb_fpu.seq <= seq_t'(rc.seq);
+        wb_fpu.mask <= m;
+        wb_fpu.rd <= reg_t'(rc.ti.rd);
+        wb_fpu.rd_en <= rc.ti.rd_en;
+        wb_fpu.wr_en <= wr_en;
+        wb_fpu.fma_acc <= rc.ti.kind == K_FMA;
+        wb_fpu.beat <= beat_t'(beat);
+        wb_fpu.last <= last;
+        wb_fpu.data <= d;
+        wb_fpu.pc <= '0;
+        wb_fpu.rd_fp <= 1'b1;
+      end
+      U_DIV: begin
+        wb_div.valid <= valid;
+        wb_div.warp <= wp;
+        wb_div.seq <= seq_t'(rc.seq);
+        wb_div.mask <= m;
+        wb_div.rd <= reg_t'(rc.ti.rd);
+        wb_div.rd_en <= rc.ti.rd_en;
+        wb_div.wr_en <= wr_en;
+        wb_div.fma_acc <= 1'b0;
+        wb_div.beat <= beat_t'(beat);
+        wb_div.last <= last;
+        wb_div.data <= d;
+        wb_div.pc <= '0;
+        wb_div.rd_fp <= 1'b0;
+      end
+      default: begin
+        wb_lsu.valid <= valid;
+        wb_lsu.warp <= wp;
+        wb_lsu.seq <= seq_t'(rc.seq);
+        wb_lsu.mask <= m;
+        wb_lsu.rd <= reg_t'(rc.ti.rd);
+        wb_lsu.rd_en <= rc.ti.rd_en;
+        wb_lsu.wr_en <= wr_en;
+        wb_lsu.fma_acc <= 1'b0;
+        wb_lsu.beat <= beat_t'(beat);
+        wb_lsu.last <= last;
+        wb_lsu.data <= d;
+        wb_lsu.pc <= '0;
+        wb_lsu.rd_fp <= 1'b0;
+      end
+    endcase
+  endtask
+
+  function automatic bit has_data(rec_t rc);
+    return rc.ti.rd_en && rc.ti.kind != K_GLD && rc.ti.kind != K_ST && rc.ti.kind != K_DEAD;
+  endfunction
+
+  // Begin sending an instruction's result on its port
+  task automatic start_port(int p, int key);
+    bit data_phase;
+    port_busy[p] = 1'b1;
+    port_key[p] = key;
+    port_beat[p] = 0;
+    port_gap[p] = 0;
+    data_phase = has_data(recs[key]);
+    port_data_phase[p] = data_phase;
+    drive_wb(p, 1'b1, recs[key], data_phase ? 0 : BEATS - 1, data_phase, !data_phase || BEATS == 1);
+  endtask
+
+  function automatic bit wb_fire(int p);
+    case (p)
+      U_ALU:   return wb_alu.valid && wb_alu.ready;
+      U_FPU:   return wb_fpu.valid && wb_fpu.ready;
+      U_DIV:   return wb_div.valid && wb_div.ready;
+      default: return wb_lsu.valid && wb_lsu.ready;
+    endcase
+  endfunction
+
+  function automatic bit wb_valid(int p);
+    case (p)
+      U_ALU:   return wb_alu.valid;
+      U_FPU:   return wb_fpu.valid;
+      U_DIV:   return wb_div.valid;
+      default: return wb_lsu.valid;
+    endcase
+  endfunction
+
+  // Apply an accepted result beat to the reference
+  task automatic apply_beat(int key, int beat, bit [31:0] mask);
+    int w;
+    w = recs[key].warp;
+    if (recs[key].killed || killed[w]) return;
+    for (int l = 0; l < n_lanes; l++) begin
+      int t;
+      t = beat * LANES + l;
+      if (mask[t]) begin
+        ref_value[w][recs[key].ti.rd][t] = result_value(recs[key], t);
+        ref_def[w][recs[key].ti.rd][t]   = 1'b1;
+      end
+    end
+  endtask
+
+  // Issue the next instruction of warp w on lane i
+  task automatic issue_one(int i, int w);
+    tinst_t ti;
+    rec_t   rc;
+    ti = prog[w].pop_front();
+    rc.ti = ti;
+    rc.warp = w;
+    rc.seq = next_seq[w];
+    rc.index = next_index[w];
+    rc.killed = 1'b0;
+    rc.dispatched = 1'b0;
+    rc.next_beat = 0;
+    for (int j = 0; j < n_sources; j++) begin
+      for (int t = 0; t < n_threads; t++) begin
+        rc.exp[j][t] = ti.en[j] ? ref_value[w][ti.rs[j]][t] : 32'h0;
+        rc.def[j][t] = ti.en[j] ? ref_def[w][ti.rs[j]][t] : 1'b1;
+      end
+      if (ti.en[j]) exp_sources++;
+    end
+    if (ti.kind == K_DEAD) begin
+      for (int j = 0; j < n_sources; j++) begin
+        if (ti.dead_en[j]) begin
+          dead_hints++;
+          for (int t = 0; t < n_threads; t++) begin
+            if (ti.mask[t]) ref_def[w][ti.rs[j]][t] = 1'b0;
+          end
+        end
+      end
+    end
+    if (ti.group != 0) begin
+      if (!group_size.exists(ti.group)) group_size[ti.group] = 0;
+      group_size[ti.group]++;
+    end
+    recs[key_of(w, next_seq[w])] = rc;
+    issue.valid[i] <= 1'b1;
+    issue.inst[i]  <= to_issue(w, next_seq[w], ti);
+    disp_order[w].push_back(next_seq[w]);
+    next_seq[w] = (next_seq[w] + 1) % 256;
+    next_index[w]++;
+    if (ti.rd_en) pend_wr[w][ti.rd]++;
+    inflight[w]++;
+    blocking[w]++;
+    lane_busy[i] = 1'b1;
+    lane_warp[i] = w;
+  endtask
+
+  // Per-cycle engine
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      issue.valid <= '0;
+      wb_alu.valid <= 1'b0;
+      wb_fpu.valid <= 1'b0;
+      wb_div.valid <= 1'b0;
+      wb_lsu.valid <= 1'b0;
+      mrfwr_lsu.valid <= 1'b0;
+      mrfwr_ctrl.valid <= 1'b0;
+      slot.assign_valid <= 1'b0;
+      slot.flush_valid <= 1'b0;
+      launch.valid <= 1'b0;
+      dbg.rd_req <= 1'b0;
+    end else begin
+      cycle++;
+
+      // Counters
+      cnt_hits += count.rfc_hits;
+      cnt_misses += count.rfc_misses;
+      cnt_elided += count.elided;
+      cnt_reads += count.mrf_reads;
+      cnt_writes += count.mrf_writes;
+      cnt_conflicts += count.bank_conflicts;
+      if (mrfwr_rfc0.valid && mrfwr_rfc0.ready && mrfwr_rfc0.beat == 0) beat0_writes++;
+      if (mrfwr_rfc1.valid && mrfwr_rfc1.ready && mrfwr_rfc1.beat == 0) beat0_writes++;
+      if (mrfwr_lsu.valid && mrfwr_lsu.ready && mrfwr_lsu.beat == 0) beat0_writes++;
+      if (mrfwr_ctrl.valid && mrfwr_ctrl.ready && mrfwr_ctrl.beat == 0) beat0_writes++;
+      if (mrfwr_rfc0.valid && !mrfwr_rfc0.ready) fail("rfc0 write raised without ready");
+      if (mrfwr_rfc1.valid && !mrfwr_rfc1.ready) fail("rfc1 write raised without ready");
+
+      // Dispatch checks
+      if (exec_alu.valid && exec_alu.ready)
+        check_exec(U_ALU, exec_alu.inst, exec_alu.beat, exec_alu.a, exec_alu.b, exec_alu.c);
+      if (exec_fpu.valid && exec_fpu.ready)
+        check_exec(U_FPU, exec_fpu.inst, exec_fpu.beat, exec_fpu.a, exec_fpu.b, exec_fpu.c);
+      if (exec_div.valid && exec_div.ready)
+        check_exec(U_DIV, exec_div.inst, exec_div.beat, exec_div.a, exec_div.b, exec_div.c);
+      if (exec_lsu.valid && exec_lsu.ready)
+        check_exec(U_LSU, exec_lsu.inst, exec_lsu.beat, exec_lsu.a, exec_lsu.b, exec_lsu.c);
+      exec_alu.ready <= ($urandom % 100) < exec_ready_pct[U_ALU];
+      exec_fpu.ready <= ($urandom % 100) < exec_ready_pct[U_FPU];
+      exec_div.ready <= ($urandom % 100) < exec_ready_pct[U_DIV];
+      exec_lsu.ready <= ($urandom % 100) < exec_ready_pct[U_LSU];
+
+      // Write-back ports: completion, beats, done
+      for (int p = 0; p < n_units; p++) begin
+        if (wb_fire(p)) begin
+          int key;
+          key = port_key[p];
+          if (port_data_phase[p]) apply_beat(key, port_beat[p], recs[key].ti.mask);
+          if (!done.valid[p] && (!port_data_phase[p] || port_beat[p] == BEATS - 1)) begin
+            fail($sformatf("port %0d: last beat taken without done", p));
+          end
+          if (!port_data_phase[p] || port_beat[p] == BEATS - 1) begin
+            if (done.warp[p] != warp_t'(recs[key].warp) || done.rd_en[p] != recs[key].ti.rd_en ||
+                (recs[key].ti.rd_en && done.rd[p] != reg_t'(recs[key].ti.rd))) begin
+              fail($sformatf("port %0d: done carries the wrong instruction", p));
+            end
+            drive_wb(p, 1'b0, recs[key], 0, 1'b0, 1'b0);
+            complete(key);
+            port_busy[p] = 1'b0;
+          end else begin
+            port_beat[p]++;
+            port_gap[p] = (recs[key].ti.beat_gap >= 0) ? recs[key].ti.beat_gap :
+                          (($urandom % 3 == 0) ? int'($urandom % 3) : 0);
+            if (port_gap[p] == 0) begin
+              drive_wb(p, 1'b1, recs[key], port_beat[p], 1'b1, port_beat[p] == BEATS - 1);
+            end else begin
+              drive_wb(p, 1'b0, recs[key], port_beat[p], 1'b1, port_beat[p] == BEATS - 1);
+            end
+          end
+        end else if (done.valid[p]) begin
+          fail($sformatf("port %0d: done without a last beat", p));
+        end else if (port_busy[p] && !wb_valid(p)) begin
+          if (port_gap[p] > 0) port_gap[p]--;
+          if (port_gap[p] == 0) begin
+            drive_wb(p, 1'b1, recs[port_key[p]], port_beat[p], 1'b1, port_beat[p] == BEATS - 1);
+          end
+        end
+      end
+
+      // Grouped completions start together
+      foreach (group_size[g]) begin
+        int members;
+        bit all_due;
+        members = 0;
+        all_due = 1'b1;
+        for (int p = 0; p < n_units; p++) begin
+          foreach (done_jobs[p][i]) begin
+            if (recs[done_jobs[p][i].key].ti.group == g) begin
+              members++;
+              if (done_jobs[p][i].due > cycle || port_busy[p]) all_due = 1'b0;
+            end
+          end
+        end
+        if (members == group_size[g] && all_due) begin
+          for (int p = 0; p < n_units; p++) begin
+            foreach (done_jobs[p][i]) begin
+              if (recs[done_jobs[p][i].key].ti.group == g) begin
+                done_jobs[p][i].due = cycle + recs[done_jobs[p][i].key].ti.start_delay;
+                recs[done_jobs[p][i].key].ti.group = 0;
+              end
+            end
+          end
+          group_size.delete(g);
+          break;
+        end
+      end
+
+      // Idle ports pick any due completion, so a port completes out of order
+      for (int p = 0; p < n_units; p++) begin
+        if (!port_busy[p]) begin
+          int cand[$];
+          cand.delete();
+          foreach (done_jobs[p][i]) begin
+            if (done_jobs[p][i].due <= cycle && recs[done_jobs[p][i].key].ti.group == 0)
+              cand.push_back(i);
+          end
+          if (cand.size() > 0) begin
+            int pick;
+            pick = cand[$urandom%cand.size()];
+            start_port(p, done_jobs[p][pick].key);
+            done_jobs[p].delete(pick);
+          end
+        end
+      end
+
+      // Global load data through the LSU write port, then completion
+      if (mrfwr_lsu.valid && mrfwr_lsu.ready) begin
+        apply_beat(gld_key, gld_beat, recs[gld_key].ti.mask);
+        gld_beat++;
+        if (gld_beat == BEATS) begin
+          job_t job;
+          mrfwr_lsu.valid <= 1'b0;
+          gld_busy = 1'b0;
+          job.key  = gld_key;
+          job.due  = cycle + 1;
+          done_jobs[U_LSU].push_back(job);
+        end else begin
+          mrfwr_lsu.beat <= beat_t'(gld_beat);
+          mrfwr_lsu.mask <= recs[gld_key].ti.mask[gld_beat*LANES+:LANES];
+          for (int l = 0; l < n_lanes; l++) begin
+            mrfwr_lsu.data[l] <= result_value(recs[gld_key], gld_beat * LANES + l);
+          end
+        end
+      end
+      if (!gld_busy) begin
+        foreach (lsu_data_jobs[i]) begin
+          if (lsu_data_jobs[i].due <= cycle) begin
+            gld_busy = 1'b1;
+            gld_key  = lsu_data_jobs[i].key;
+            gld_beat = 0;
+            lsu_data_jobs.delete(i);
+            mrfwr_lsu.valid <= 1'b1;
+            mrfwr_lsu.warp <= warp_t'(recs[gld_key].warp);
+            mrfwr_lsu.rd <= reg_t'(recs[gld_key].ti.rd);
+            mrfwr_lsu.seq <= seq_t'(recs[gld_key].seq);
+            mrfwr_lsu.beat <= '0;
+            mrfwr_lsu.mask <= recs[gld_key].ti.mask[LANES-1:0];
+            for (int l = 0; l < n_lanes; l++) begin
+              mrfwr_lsu.data[l] <= result_value(recs[gld_key], l);
+            end
+            break;
+          end
+        end
+      end
+
+      // Issue lanes
+      for (int i = 0; i < ISSUE_W; i++) begin
+        if (lane_busy[i] && issue.valid[i] && issue.ready[i]) begin
+          lane_busy[i] = 1'b0;
+          issue.valid[i] <= 1'b0;
+        end
+      end
+      for (int i = 0; i < ISSUE_W; i++) begin
+        if (!lane_busy[i] && ($urandom % 100) < 85) begin
+          int cand[$];
+          cand.delete();
+          for (int w = 0; w < n_warps; w++) begin
+            if (frozen[w] || killed[w]) continue;
+            if (ISSUE_W > 1 && lane_busy[1-i] && lane_warp[1-i] == w) continue;
+            if (prog[w].size() == 0 && gen_random && budget[w] > 0) begin
+              prog[w].push_back(random_inst(w));
+              budget[w]--;
+            end
+            if (prog[w].size() == 0 || is_action(prog[w][0].kind)) continue;
+            if (ISSUE_W > 1 && ((unit_of(prog[w][0].kind) == U_FPU) != (i == 1))) continue;
+            if (!inst_ready(w, prog[w][0])) continue;
+            cand.push_back(w);
+          end
+          if (cand.size() > 0) issue_one(i, cand[$urandom%cand.size()]);
+        end
+      end
+
+      // Slot assignment is a one-cycle pulse
+      slot.assign_valid <= 1'b0;
+      launch.valid <= 1'b0;
+      assigned = 1'b0;
+
+      // Scripted slot actions at the head of a warp's program
+      for (int w = 0; w < n_warps; w++) begin
+        if (prog[w].size() > 0 && prog[w][0].kind == K_FLUSH && !frozen[w]) begin
+          void'(prog[w].pop_front());
+          if (has_slot[w]) begin
+            flush_job_t job;
+            job.warp = w;
+            job.drop = 1'b0;
+            flush_jobs.push_back(job);
+            frozen[w] = 1'b1;
+          end
+        end else if (prog[w].size() > 0 && prog[w][0].kind == K_PROMOTE && !frozen[w] && !assigned) begin
+          int s;
+          if (has_slot[w]) begin
+            void'(prog[w].pop_front());
+          end else if (free_slot_exists(s)) begin
+            void'(prog[w].pop_front());
+            slot.assign_valid <= 1'b1;
+            slot.assign_slot  <= rfc_slot_t'(s);
+            slot.assign_warp  <= warp_t'(w);
+            slot_owner[s] = w;
+            has_slot[w] = 1'b1;
+            slot_of[w] = s;
+            assigned = 1'b1;
+          end
+        end
+      end
+
+      // Random demotion, promotion and kills
+      if (allow_churn && fl_state == 0 && flush_jobs.size() == 0 && ($urandom % 40) == 0) begin
+        int w;
+        w = int'($urandom % TW);
+        if (has_slot[w] && !frozen[w] && !killed[w]) begin
+          flush_job_t job;
+          job.warp = w;
+          job.drop = 1'b0;
+          flush_jobs.push_back(job);
+          frozen[w] = 1'b1;
+        end
+      end
+      if (allow_churn && ($urandom % 25) == 0) begin
+        int w;
+        int s;
+        w = int'($urandom % TW);
+        if (!assigned && !has_slot[w] && !frozen[w] && !killed[w] && free_slot_exists(s)) begin
+          slot.assign_valid <= 1'b1;
+          slot.assign_slot  <= rfc_slot_t'(s);
+          slot.assign_warp  <= warp_t'(w);
+          slot_owner[s] = w;
+          has_slot[w] = 1'b1;
+          slot_of[w] = s;
+        end
+      end
+      if (allow_kill && rl_state == 0 && ($urandom % 400) == 0) begin
+        int w;
+        w = int'($urandom % TW);
+        if (!frozen[w] && !killed[w]) begin
+          killed[w] = 1'b1;
+          ctx.warp_killed[w] <= 1'b1;
+          prog[w].delete();
+          foreach (recs[k]) begin
+            if (recs[k].warp == w) begin
+              if (!recs[k].killed && !(recs[k].ti.kind == K_GLD && recs[k].dispatched))
+                blocking[w]--;
+              recs[k].killed = 1'b1;
+            end
+          end
+          if (has_slot[w]) begin
+            flush_job_t job;
+            job.warp = w;
+            job.drop = 1'b1;
+            flush_jobs.push_back(job);
+          end
+        end
+      end
+
+      // Flush engine
+      case (fl_state)
+        0: begin
+          if (flush_jobs.size() > 0) begin
+            fl_warp = flush_jobs[0].warp;
+            fl_drop = flush_jobs[0].drop;
+            if (fl_drop || (blocking[fl_warp] == 0 &&
+                            !(lane_busy[0] && lane_warp[0] == fl_warp) &&
+                            !(ISSUE_W > 1 && lane_busy[ISSUE_W-1] && lane_warp[ISSUE_W-1] == fl_warp))) begin
+              void'(flush_jobs.pop_front());
+              slot.flush_valid <= 1'b1;
+              slot.flush_slot  <= rfc_slot_t'(slot_of[fl_warp]);
+              slot.flush_drop  <= fl_drop;
+              fl_state = 1;
+            end
+          end
+        end
+        1: begin
+          if (slot.flush_valid && slot.flush_ready) begin
+            slot.flush_valid <= 1'b0;
+            fl_state = 2;
+          end
+        end
+        default: begin
+          if (slot.flush_done) begin
+            if (slot.flush_done_slot != rfc_slot_t'(slot_of[fl_warp]))
+              fail("flush_done for the wrong slot");
+            slot_owner[slot_of[fl_warp]] = -1;
+            has_slot[fl_warp] = 1'b0;
+            frozen[fl_warp] = 1'b0;
+            fl_state = 0;
+          end
+        end
+      endcase
+
+      // Relaunch of killed warps: hidden register first, then launch
+      case (rl_state)
+        0: begin
+          for (int w = 0; w < n_warps; w++) begin
+            bit queued;
+            queued = 1'b0;
+            foreach (flush_jobs[i]) if (flush_jobs[i].warp == w) queued = 1'b1;
+            if (killed[w] && inflight[w] == 0 && !has_slot[w] && !queued && !wq.busy[w] &&
+                !(fl_state != 0 && fl_warp == w)) begin
+              rl_warp  = w;
+              rl_beat  = 0;
+              rl_state = 1;
+              reset_warp(w);
+              mrfwr_ctrl.valid <= 1'b1;
+              mrfwr_ctrl.warp <= warp_t'(w);
+              mrfwr_ctrl.rd <= reg_t'(HIDDEN_REG);
+              mrfwr_ctrl.beat <= '0;
+              mrfwr_ctrl.mask <= '1;
+              mrfwr_ctrl.seq <= '0;
+              for (int l = 0; l < n_lanes; l++) mrfwr_ctrl.data[l] <= ref_value[w][HIDDEN_REG][l];
+              break;
+            end
+          end
+        end
+        1: begin
+          if (mrfwr_ctrl.valid && mrfwr_ctrl.ready) begin
+            rl_beat++;
+            if (rl_beat == BEATS) begin
+              mrfwr_ctrl.valid <= 1'b0;
+              rl_state = 2;
+            end else begin
+              mrfwr_ctrl.beat <= beat_t'(rl_beat);
+              for (int l = 0; l < n_lanes; l++) begin
+                mrfwr_ctrl.data[l] <= ref_value[rl_warp][HIDDEN_REG][rl_beat*LANES+l];
+              end
+            end
+          end
+        end
+        default: begin
+          launch.valid <= 1'b1;
+          launch.warp  <= warp_t'(rl_warp);
+          next_index[rl_warp] = 0;
+          digest[rl_warp] = 0;
+          wrng[rl_warp] = mix(32'(rl_warp + 1) * 32'h9e3779b9 ^ program_salt);
+          ctx.warp_killed[rl_warp] <= 1'b0;
+          killed[rl_warp] = 1'b0;
+          rl_state = 0;
+        end
+      endcase
+    end
+  end
+
+  // Wait until every warp has run its program and the register path is empty
+  task automatic drain();
+    int quiet;
+    quiet = 0;
+    while (quiet < 30) begin
+      bit idle;
+      @(posedge clk);
+      idle = (fl_state == 0) && (flush_jobs.size() == 0) && (rl_state == 0) && (wq.busy == '0);
+      for (int w = 0; w < n_warps; w++) begin
+        if (inflight[w] != 0 || prog[w].size() != 0 || killed[w]) idle = 1'b0;
+        if (gen_random && budget[w] > 0) idle = 1'b0;
+      end
+      for (int i = 0; i < ISSUE_W; i++) if (lane_busy[i]) idle = 1'b0;
+      quiet = idle ? quiet + 1 : 0;
+      if (cycle > 2_000_000) $fatal(1, "drain timeout");
+    end
+  endtask
+
+  task automatic flush_all();
+    for (int w = 0; w < n_warps; w++) begin
+      if (has_slot[w]) begin
+        tinst_t ti;
+        ti = make_inst(K_FLUSH, -1, -1, -1, -1, '1);
+        prog[w].push_back(ti);
+      end
+    end
+    drain();
+  endtask
+
+  // Compare every defined lane of the MRF with the reference through debug reads
+  task automatic check_mrf();
+    int mismatches;
+    mismatches = 0;
+    for (int w = 0; w < n_warps; w++) begin
+      for (int r = 0; r < n_regs; r++) begin
+        for (int t = 0; t < n_threads; t++) begin
+          if (!ref_def[w][r][t]) continue;
+          dbg.sel_warp <= warp_t'(w);
+          dbg.sel_reg  <= reg_t'(r);
+          dbg.sel_lane <= 5'(t);
+          dbg.rd_req   <= 1'b1;
+          @(posedge clk);
+          dbg.rd_req <= 1'b0;
+          while (!dbg.rd_valid) @(posedge clk);
+          if (dbg.rd_data != ref_value[w][r][t]) begin
+            mismatches++;
+            if (mismatches < 10) begin
+              fail($sformatf(
+                   "MRF warp %0d x%0d thread %0d: %08x expected %08x",
+                   w,
+                   r,
+                   t,
+                   dbg.rd_data,
+                   ref_value[w][r][t]
+                   ));
+            end
+          end
+        end
+      end
+    end
+    if (mismatches > 0) fail($sformatf("%0d MRF lanes differ from the reference", mismatches));
+  endtask
+
+  // Testbench state after a reset of the register path
+  task automatic clear_tb_state();
+    recs.delete();
+    flush_jobs.delete();
+    lsu_data_jobs.delete();
+    group_size.delete();
+    for (int p = 0; p < n_units; p++) begin
+      done_jobs[p].delete();
+      port_busy[p] = 1'b0;
+    end
+    for (int i = 0; i < ISSUE_W; i++) lane_busy[i] = 1'b0;
+    gld_busy = 1'b0;
+    fl_state = 0;
+    rl_state = 0;
+    for (int s = 0; s < RFC_SLOTS; s++) slot_owner[s] = -1;
+    for (int w = 0; w < n_warps; w++) begin
+      prog[w].delete();
+      disp_order[w].delete();
+      budget[w] = 0;
+      inflight[w] = 0;
+      blocking[w] = 0;
+      frozen[w] = 1'b0;
+      has_slot[w] = 1'b0;
+      killed[w] = 1'b0;
+      for (int r = 0; r < n_regs; r++) pend_wr[w][r] = 0;
+    end
+    ctx.warp_killed = '0;
+  endtask
+
+  task automatic launch_all();
+    for (int w = 0; w < n_warps; w++) killed[w] = 1'b1;
+    drain();
+  endtask
+
+  task automatic run_random(int per_warp);
+    for (int w = 0; w < n_warps; w++) budget[w] = per_warp;
+    gen_random = 1'b1;
+    drain();
+    gen_random = 1'b0;
+  endtask
+
+  task automatic run_program(int w);
+    while (prog[w].size() != 0 || inflight[w] != 0 || frozen[w]) @(posedge clk);
+  endtask
+
+  // Directed: all three sources in one bank
+  task automatic directed_bank();
+    int w;
+    int regs[3];
+    longint conflicts_before, reads_before;
+    w = 0;
+    for (int j = 0; j < n_sources; j++) regs[j] = 1 + j * NB;
+    for (int j = 0; j < n_sources; j++) prog[w].push_back(make_inst(K_ALU, regs[j], 0, -1, -1, '1));
+    run_program(w);
+    flush_all();
+    conflicts_before = cnt_conflicts;
+    reads_before = cnt_reads;
+    prog[w].push_back(make_inst(K_ALU, 4, regs[0], regs[1], regs[2], '1));
+    run_program(w);
+    drain();
+    if (cnt_conflicts - conflicts_before != 3 * BEATS) begin
+      fail($sformatf(
+           "one-bank read counted %0d conflicts, expected %0d",
+           cnt_conflicts - conflicts_before,
+           3 * BEATS
+           ));
+    end
+    if (cnt_reads - reads_before != 3) begin
+      fail($sformatf("one-bank read counted %0d MRF reads, expected 3", cnt_reads - reads_before));
+    end
+  endtask
+
+  // Directed: demotion with dirty entries and a load in flight to one of them
+  task automatic directed_demotion(bit [31:0] load_mask);
+    int w;
+    tinst_t ti;
+    w = 1;
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 3, 0, -1, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 4, 0, -1, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 5, 3, 4, -1, '1));
+    ti = make_inst(K_GLD, 3, 4, -1, -1, load_mask);
+    ti.latency = 80;
+    prog[w].push_back(ti);
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 6, 3, 4, 5, '1));
+    prog[w].push_back(make_inst(K_FPU, 7, 3, 5, -1, '1));
+    run_program(w);
+  endtask
+
+  // Directed: a hit and an allocation in one slot in one cycle, where FIFO
+  // order would hand the allocation the entry being hit
+  task automatic directed_victim();
+    int w;
+    tinst_t ti;
+    w = 2;
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    for (int r = 1; r <= RFC_ENTRIES; r++)
+      prog[w].push_back(make_inst(K_ALU, r, r - 1, -1, -1, '1));
+    run_program(w);
+
+    // Entry 0 (x1) is next in FIFO order
+    ti = make_inst(K_ALU, 1, 2, -1, -1, '1);
+    ti.group = 1;
+    prog[w].push_back(ti);
+    ti = make_inst(K_FPU, 9, 3, -1, -1, '1);
+    ti.group = 1;
+    prog[w].push_back(ti);
+    run_program(w);
+
+    // Entry 2 (x3) is next. A write that hits it leaves a gap between its
+    // beats in the small build, and two allocations follow in one cycle.
+    ti = make_inst(K_ALU, 3, 1, -1, -1, '1);
+    ti.group = 2;
+    ti.beat_gap = 4;
+    prog[w].push_back(ti);
+    ti = make_inst(K_FPU, 11, 9, -1, -1, '1);
+    ti.group = 2;
+    ti.start_delay = 1;
+    prog[w].push_back(ti);
+    ti = make_inst(K_DIV, 12, 4, -1, -1, '1);
+    ti.group = 2;
+    ti.start_delay = 1;
+    prog[w].push_back(ti);
+    run_program(w);
+    prog[w].push_back(make_inst(K_ALU, 13, 1, 9, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 14, 3, 11, 12, '1));
+    prog[w].push_back(make_inst(K_ALU, 15, 2, 3, 4, '1));
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    run_program(w);
+  endtask
+
+  task automatic report_counters(string phase);
+    $display("%s: rfc hits %0d misses %0d elided %0d mrf reads %0d writes %0d conflicts %0d",
+             phase, cnt_hits, cnt_misses, cnt_elided, cnt_reads, cnt_writes, cnt_conflicts);
+    if (cnt_hits + cnt_misses != exp_sources) begin
+      fail($sformatf(
+           "%s: hits + misses = %0d, enabled sources issued = %0d",
+           phase,
+           cnt_hits + cnt_misses,
+           exp_sources
+           ));
+    end
+    if (cnt_writes != beat0_writes) begin
+      fail($sformatf(
+           "%s: MRF writes %0d, warp register writes enqueued %0d", phase, cnt_writes, beat0_writes
+           ));
+    end
+    if (cnt_reads > cnt_misses) fail($sformatf("%s: more MRF reads than RFC misses", phase));
+    if (cnt_elided > dead_hints) fail($sformatf("%s: more elided writes than DEAD hints", phase));
+  endtask
+
+  task automatic clear_counters();
+    cnt_hits = 0;
+    cnt_misses = 0;
+    cnt_elided = 0;
+    cnt_reads = 0;
+    cnt_writes = 0;
+    cnt_conflicts = 0;
+    exp_sources = 0;
+    beat0_writes = 0;
+    dead_hints = 0;
+  endtask
+
+  int unsigned digest_cache[TW];
+  longint reads_cache, writes_cache;
+  int per_warp;
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    program_salt = mix(32'(seed));
+    per_warp = 400;
+    if ($test$plusargs("long")) per_warp = 3000;
+
+    ctx.kparam = '0;
+    ctx.kparam.rows_per_warp = 7'(ROWS_PER_WARP);
+    ctx.kernel_start = 1'b0;
+    ctx.kernel_active = 1'b1;
+    ctx.warp_valid = '0;
+    ctx.warp_cta = '0;
+    ctx.warp_index = '0;
+    ctx.cta_id = '0;
+    ctx.cta_smem_base = '0;
+    ctx.kill_valid = 1'b0;
+    ctx.kill_cta = '0;
+    ctx.warp_killed = '0;
+    ctx.rfc_bypass = 1'b0;
+    ctx.active_limit = '0;
+    ctx.halt_req = 1'b0;
+    issue.valid = '0;
+    issue.inst = '0;
+    dbg.rd_req = 1'b0;
+    dbg.sel_warp = '0;
+    dbg.sel_reg = '0;
+    dbg.sel_lane = '0;
+    for (int p = 0; p < n_units; p++) exec_ready_pct[p] = 80;
+    for (int s = 0; s < RFC_SLOTS; s++) slot_owner[s] = -1;
+    for (int w = 0; w < n_warps; w++) begin
+      slot_of[w]  = 0;
+      has_slot[w] = 1'b0;
+      next_seq[w] = int'($urandom % 256);
+    end
+    clear_counters();
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Directed cases
+    launch_all();
+    directed_bank();
+    directed_demotion('1);
+    directed_demotion(32'h00ff_0f0f);
+    directed_victim();
+    flush_all();
+    check_mrf();
+    report_counters("directed");
+
+    // Random stream with the cache, slot churn and no kills
+    clear_counters();
+    launch_all();
+    allow_churn = 1'b1;
+    for (int w = 0; w < n_warps; w++) prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    run_random(per_warp);
+    allow_churn = 1'b0;
+    flush_all();
+    check_mrf();
+    report_counters("cache");
+    for (int w = 0; w < n_warps; w++) digest_cache[w] = digest[w];
+    reads_cache  = cnt_reads;
+    writes_cache = cnt_writes;
+
+    // The same stream with the cache bypassed
+    clear_counters();
+    ctx.rfc_bypass = 1'b1;
+    launch_all();
+    allow_churn = 1'b1;
+    run_random(per_warp);
+    allow_churn = 1'b0;
+    flush_all();
+    check_mrf();
+    report_counters("bypass");
+    for (int w = 0; w < n_warps; w++) begin
+      if (digest[w] != digest_cache[w])
+        fail($sformatf("warp %0d read different values with bypass", w));
+    end
+    if (cnt_hits != 0) fail("RFC hits counted under bypass");
+    $display("MRF reads cache %0d bypass %0d, writes cache %0d bypass %0d", reads_cache, cnt_reads,
+             writes_cache, cnt_writes);
+    ctx.rfc_bypass = 1'b0;
+
+    // Random stream with kills and relaunches
+    clear_counters();
+    launch_all();
+    allow_churn = 1'b1;
+    allow_kill = 1'b1;
+    exec_ready_pct[U_ALU] = 60;
+    exec_ready_pct[U_LSU] = 50;
+    run_random(per_warp);
+    allow_kill  = 1'b0;
+    allow_churn = 1'b0;
+    drain();
+    flush_all();
+    check_mrf();
+    report_counters("kill");
+
+    // Reset in the middle of traffic, then traffic right after it
+    clear_counters();
+    allow_churn = 1'b1;
+    for (int w = 0; w < n_warps; w++) budget[w] = per_warp;
+    gen_random = 1'b1;
+    repeat (1500 + $urandom % 500) @(posedge clk);
+    gen_random = 1'b0;
+    allow_churn = 1'b0;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    clear_tb_state();
+    clear_counters();
+    rst_n <= 1'b1;
+    launch_all();
+    allow_churn = 1'b1;
+    run_random(per_warp / 2);
+    allow_churn = 1'b0;
+    flush_all();
+    check_mrf();
+    report_counters("reset");
+
+    if (wq.busy != '0) fail("write queue busy at the end");
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS regpath (%0d lanes, %0d warps, %0d cycles)", LANES, TW, cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,86 @@
+// Invariants of the main register file, bound into aby_mrf
+module aby_mrf_checker
+  import aby_pkg::*;
+#(
+  parameter int unsigned HOLDERS = COLLECTORS + ISSUE_W,
+  parameter int unsigned SOURCES = 3,
+  parameter int unsigned UNITS = 4,
+  parameter int unsigned WQ_DEPTH = 8
+) (
+  input logic                                                       clk,
+  input logic                                                       rst_n,
+  input logic  [       HOLDERS-1:0]                                 hold_valid,
+  input warp_t [       HOLDERS-1:0]                                 hold_warp,
+  input logic  [       HOLDERS-1:0][        SOURCES-1:0][BEATS-1:0] hold_pend,
+  input logic  [       HOLDERS-1:0]                                 hold_release,
+  input logic  [       HOLDERS-1:0][        HOLDERS-1:0]            older,
+  input logic  [         UNITS-1:0]                                 unit_valid,
+  input logic  [         UNITS-1:0]                                 unit_ready,
+  input logic  [         UNITS-1:0][$clog2(HOLDERS)-1:0]            unit_holder,
+  input logic  [     MRF_BANKS-1:0]                                 write_grant,
+  input logic  [     MRF_BANKS-1:0]                                 bank_read,
+  input logic  [     MRF_BANKS-1:0]                                 dbg_grant,
+  input logic  [$clog2(WQ_DEPTH):0]                                 wq_count,
+  input logic  [      WQ_DEPTH-1:0]                                 wq_entry_valid
+);
+
+  // Write queue occupancy
+  assert property (@(posedge clk) disable iff (!rst_n) wq_count <= ($clog2(
+    WQ_DEPTH
+  ) + 1)'(WQ_DEPTH) && wq_count == $countones(
+    wq_entry_valid
+  ))
+  else $error("aby_mrf: write queue count %0d disagrees with its entries", wq_count);
+
+  // One access per logical bank per cycle
+  for (genvar b = 0; b < MRF_BANKS; b++) begin : g_bank
+    assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      {write_grant[b], bank_read[b], dbg_grant[b]}
+    ) <= 1)
+    else $error("aby_mrf: bank %0d granted twice", b);
+  end
+
+  // A holder leaves only after all of its reads
+  for (genvar h = 0; h < HOLDERS; h++) begin : g_holder
+    assert property (@(posedge clk) disable iff (!rst_n) hold_release[h] |-> hold_pend[h] == '0)
+    else $error("aby_mrf: holder %0d released with reads pending", h);
+  end
+
+  for (genvar u = 0; u < UNITS; u++) begin : g_unit
+    // Dispatch in issue order within a warp
+    for (genvar k = 0; k < HOLDERS; k++) begin : g_older
+      assert property (@(posedge clk) disable iff (!rst_n)
+        unit_valid[u] && k != int'(unit_holder[u]) && hold_valid[k] &&
+        hold_warp[k] == hold_warp[unit_holder[u]] |-> !older[k][unit_holder[u]])
+      else $error("aby_mrf: unit %0d dispatch passes an older instruction of its warp", u);
+    end
+
+    // A beat offered to a unit stays until taken
+    assert property (@(posedge clk) disable iff (!rst_n)
+      unit_valid[u] && !unit_ready[u] |=> unit_valid[u] && $stable(
+      unit_holder[u]
+    ))
+    else $error("aby_mrf: unit %0d beat withdrawn", u);
+  end
+
+endmodule
+
+bind aby_mrf aby_mrf_checker #(
+  .WQ_DEPTH(WQ_DEPTH)
+) u_checker (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .hold_valid    (hold_valid),
+  .hold_warp     (hold_warp),
+  .hold_pend     (hold_pend),
+  .hold_release  (hold_release),
+  .older         (older),
+  .unit_valid    (unit_valid),
+  .unit_ready    (unit_ready),
+  .unit_holder   (unit_holder),
+  .write_grant   (write_grant),
+  .bank_read     (bank_read),
+  .dbg_grant     (dbg_grant),
+  .wq_count      (wq_count),
+  .wq_entry_valid(wq_entry_valid)
+);

@@ -1,22 +1,300 @@
-// Placeholder for aby_fetch: ports only, outputs tied off until the unit is built
+// Fetch and decode. Each cycle one round-robin arbiter per I-cache data bank
+// picks a warp whose fetch PC falls in that bank, so two warps can fetch at
+// once (F1 tags and bank read, F2 data, D decode and buffer write). A warp
+// that misses waits for its line while the others keep fetching, and a
+// launch or redirect restarts a warp and drops whatever it had in flight.
 module aby_fetch
   import aby_pkg::*;
 (
-  input  logic clk,
-  input  logic rst_n,
-  aby_ctx_if.fetch ctx,
-  aby_launch_if.sink launch,
-  aby_ibuf_if.fetch ibuf,
-  aby_redirect_if.fetch redirect,
-  aby_ifill_if.fetch ifill,
-  aby_debug_if.fetch dbg
+    input logic clk,
+    input logic rst_n,
+    aby_ctx_if.fetch ctx,
+    aby_launch_if.sink launch,
+    aby_ibuf_if.fetch ibuf,
+    aby_redirect_if.fetch redirect,
+    aby_ifill_if.fetch ifill,
+    aby_debug_if.fetch dbg
 );
 
-  assign ctx.icache_idle = '0;
-  assign ibuf.head_valid = '0;
-  assign ibuf.head = '0;
-  assign ifill.req_valid = '0;
-  assign ifill.req_line = '0;
-  assign dbg.pc = '0;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned FILLS = 2;
+  localparam int unsigned FILL_W = $clog2(FILLS);
+  localparam int unsigned ENTRIES = 2;
+  localparam int unsigned BANK_BIT = 3;
+  localparam int unsigned PAIR_BIT = 2;
+
+  typedef logic [1:0] slots_t;
+
+  function automatic slots_t pair_count(logic pair);
+    return pair ? 2'd2 : 2'd1;
+  endfunction
+
+  // Warp fetch state
+  logic [WARPS-1:0] started;
+  word_t [WARPS-1:0] fetch_pc;
+  logic [WARPS-1:0] waiting;
+  logic [WARPS-1:0] waiting_any;
+  logic [WARPS-1:0][FILL_W-1:0] wait_fill;
+  slots_t [WARPS-1:0] inflight;
+  slots_t [WARPS-1:0] occupancy;
+
+  // Launch and redirect restart a warp
+  logic [WARPS-1:0] flush;
+  word_t [WARPS-1:0] flush_pc;
+
+  always_comb begin
+    for (int w = 0; w < WARPS; w++) begin
+      flush[w] = 1'b0;
+      flush_pc[w] = redirect.pc;
+      if (redirect.valid && (redirect.warp == warp_t'(w))) begin
+        flush[w] = 1'b1;
+      end
+      if (launch.valid && (launch.warp == warp_t'(w))) begin
+        flush[w] = 1'b1;
+        flush_pc[w] = launch.pc;
+      end
+    end
+  end
+
+  // Pops from the scheduler
+  logic [WARPS-1:0] pop;
+
+  always_comb begin
+    pop = '0;
+    for (int i = 0; i < ISSUE_W; i++) begin
+      if (ibuf.pop_valid[i]) begin
+        pop[ibuf.pop_warp[i]] = 1'b1;
+      end
+    end
+  end
+
+  // F1 eligibility
+  logic [WARPS-1:0] eligible;
+  logic [BANKS-1:0][WARPS-1:0] request;
+
+  always_comb begin
+    for (int w = 0; w < WARPS; w++) begin
+      eligible[w] = started[w] && ibuf.active[w] && ctx.warp_valid[w] && !waiting[w]
+        && !waiting_any[w] && ((occupancy[w] + inflight[w]) < slots_t'(ENTRIES))
+        && !ctx.halt_req;
+      for (int b = 0; b < BANKS; b++) begin
+        request[b][w] = eligible[w] && (fetch_pc[w][BANK_BIT] == 1'(b));
+      end
+    end
+  end
+
+  // F1 pick and lookup
+  logic lookup_ready;
+  logic [BANKS-1:0] grant_valid;
+  logic [BANKS-1:0][WARPS-1:0] grant;
+  warp_t [BANKS-1:0] grant_warp;
+  word_t [BANKS-1:0] pick_pc;
+  logic [BANKS-1:0] pick_pair;
+  logic [BANKS-1:0] lookup_hit;
+  logic [BANKS-1:0] lookup_wait;
+  logic [BANKS-1:0] lookup_wait_any;
+  logic [BANKS-1:0][FILL_W-1:0] lookup_fill;
+  logic [BANKS-1:0][63:0] read_data;
+  logic [BANKS-1:0] read_err;
+  logic fill_done;
+  logic [FILL_W-1:0] fill_done_id;
+  logic cache_idle;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_pick
+    aby_fetch_arbiter #(
+        .REQUESTERS(WARPS)
+    ) u_arbiter (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .request    (request[b]),
+        .enable     (lookup_ready),
+        .grant_valid(grant_valid[b]),
+        .grant      (grant[b]),
+        .grant_index(grant_warp[b])
+    );
+
+    // Two instructions when aligned and both entries are free
+    assign pick_pc[b] = fetch_pc[grant_warp[b]];
+    assign pick_pair[b] = !pick_pc[b][PAIR_BIT]
+      && (occupancy[grant_warp[b]] == '0) && (inflight[grant_warp[b]] == '0);
+  end
+
+  aby_fetch_icache #(
+      .BANKS(BANKS),
+      .FILLS(FILLS)
+  ) u_icache (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .kernel_start   (ctx.kernel_start),
+      .lookup_ready   (lookup_ready),
+      .lookup_valid   (grant_valid),
+      .lookup_pc      (pick_pc),
+      .lookup_hit     (lookup_hit),
+      .lookup_wait    (lookup_wait),
+      .lookup_wait_any(lookup_wait_any),
+      .lookup_fill    (lookup_fill),
+      .read_data      (read_data),
+      .read_err       (read_err),
+      .fill_done      (fill_done),
+      .fill_done_id   (fill_done_id),
+      .idle           (cache_idle),
+      .ifill          (ifill)
+  );
+
+  assign ctx.icache_idle = cache_idle;
+
+  // F2 and D stage registers
+  logic [BANKS-1:0] f2_valid;
+  warp_t [BANKS-1:0] f2_warp;
+  word_t [BANKS-1:0] f2_pc;
+  logic [BANKS-1:0] f2_pair;
+  logic [BANKS-1:0] d_valid;
+  warp_t [BANKS-1:0] d_warp;
+  word_t [BANKS-1:0] d_pc;
+  logic [BANKS-1:0] d_pair;
+  logic [BANKS-1:0] d_err;
+  logic [BANKS-1:0][1:0][31:0] d_instr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f2_valid <= '0;
+      d_valid  <= '0;
+    end else begin
+      for (int b = 0; b < BANKS; b++) begin
+        f2_valid[b] <= lookup_hit[b] && !flush[grant_warp[b]];
+        d_valid[b]  <= f2_valid[b] && !flush[f2_warp[b]];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BANKS; b++) begin
+      if (lookup_hit[b]) begin
+        f2_warp[b] <= grant_warp[b];
+        f2_pc[b]   <= pick_pc[b];
+        f2_pair[b] <= pick_pair[b];
+      end
+      if (f2_valid[b]) begin
+        d_warp[b] <= f2_warp[b];
+        d_pc[b] <= f2_pc[b];
+        d_pair[b] <= f2_pair[b];
+        d_err[b] <= read_err[b];
+        d_instr[b][0] <= f2_pc[b][PAIR_BIT] ? read_data[b][63:32] : read_data[b][31:0];
+        d_instr[b][1] <= read_data[b][63:32];
+      end
+    end
+  end
+
+  // Decode
+  uop_t [BANKS-1:0][1:0] d_uop;
+  logic [BANKS-1:0] write_valid;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_decode
+    for (genvar k = 0; k < 2; k++) begin : g_slot
+      aby_fetch_decode u_decode (
+          .instr    (d_instr[b][k]),
+          .pc       (d_pc[b] + 32'(4 * k)),
+          .fetch_err(d_err[b]),
+          .nx       (ctx.kparam.nx),
+          .nf       (ctx.kparam.nf),
+          .uop      (d_uop[b][k])
+      );
+    end
+
+    assign write_valid[b] = d_valid[b] && !flush[d_warp[b]];
+  end
+
+  // Instruction buffers
+  aby_fetch_ibuf #(
+      .PORTS(BANKS)
+  ) u_ibuf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .pop        (pop),
+      .write_valid(write_valid),
+      .write_warp (d_warp),
+      .write_pair (d_pair),
+      .write_uop  (d_uop),
+      .head_valid (ibuf.head_valid),
+      .head       (ibuf.head),
+      .occupancy  (occupancy)
+  );
+
+  // Per-warp state update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started <= '0;
+      waiting <= '0;
+      waiting_any <= '0;
+      inflight <= '0;
+    end else begin
+      for (int w = 0; w < WARPS; w++) begin
+        slots_t added;
+        slots_t removed;
+
+        added   = '0;
+        removed = '0;
+        for (int b = 0; b < BANKS; b++) begin
+          if (lookup_hit[b] && grant[b][w]) begin
+            added = pair_count(pick_pair[b]);
+          end
+          if (d_valid[b] && (d_warp[b] == warp_t'(w))) begin
+            removed = pair_count(d_pair[b]);
+          end
+        end
+
+        if (flush[w]) begin
+          inflight[w] <= '0;
+          waiting[w] <= 1'b0;
+          waiting_any[w] <= 1'b0;
+        end else begin
+          inflight[w] <= inflight[w] + added - removed;
+          for (int b = 0; b < BANKS; b++) begin
+            if (grant[b][w] && lookup_wait[b]) begin
+              waiting[w] <= 1'b1;
+            end
+            if (grant[b][w] && lookup_wait_any[b]) begin
+              waiting_any[w] <= 1'b1;
+            end
+          end
+          if (fill_done && waiting[w] && (wait_fill[w] == fill_done_id)) begin
+            waiting[w] <= 1'b0;
+          end
+          if (fill_done) begin
+            waiting_any[w] <= 1'b0;
+          end
+        end
+
+        if (launch.valid && (launch.warp == warp_t'(w))) begin
+          started[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Fetch PCs change only on a hit or a restart
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < WARPS; w++) begin
+      if (!rst_n) begin
+        fetch_pc[w] <= '0;
+      end else if (flush[w]) begin
+        fetch_pc[w] <= flush_pc[w];
+      end else begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (lookup_hit[b] && grant[b][w]) begin
+            fetch_pc[w] <= pick_pc[b] + (pick_pair[b] ? 32'd8 : 32'd4);
+          end
+          if (grant[b][w] && lookup_wait[b]) begin
+            wait_fill[w] <= lookup_fill[b];
+          end
+        end
+      end
+    end
+  end
+
+  // Debug
+  assign dbg.pc = ibuf.head_valid[dbg.sel_warp] ? ibuf.head[dbg.sel_warp].pc
+    : fetch_pc[dbg.sel_warp];
 
 endmodule

@@ -21,8 +21,8 @@ all: lint elab test
 lint: $(addprefix lint-,$(BUILDS))
 
 lint-%:
-	$(VERILATOR) --lint-only -Wall -Wno-DECLFILENAME rtl/lint_waivers.vlt -f rtl/aby_$*.f --top-module aby_sm
-	$(SLANG) -q -f rtl/aby_$*.f --top aby_sm
+	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f rtl/aby_$*.f -f rtl/aby_checkers.f --top-module aby_sm
+	$(SLANG) -q -f rtl/aby_$*.f -f rtl/aby_checkers.f --top aby_sm
 
 # Elaboration: Yosys reads each build and rejects latches, loops and bad nets
 elab: $(addprefix elab-,$(BUILDS))

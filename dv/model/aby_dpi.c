@@ -1,0 +1,485 @@
+/* Testbench side of the reference model: L2 memory, warp stepping at issue, retirement checks */
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "aby_case.h"
+#include "svdpi.h"
+
+#define SEQS 256
+#define MAX_REPORTED 30
+
+typedef struct {
+  int valid;
+  int killed;
+  int port;
+  uint32_t pc;
+  uint32_t mask;
+  aby_result_t expect;
+  uint32_t seen_mask;
+  uint32_t seen[ABY_THREADS];
+  uint64_t issue_cycle;
+} entry_t;
+
+static aby_case_t cs;
+static aby_mem_t *l2_mem;
+static aby_mem_t *model_mem;
+static aby_mem_t *initial_mem;
+static aby_model_t model;
+static entry_t entry[ABY_MAX_WARPS][SEQS];
+static uint64_t cycle;
+static int errors;
+static uint64_t issued;
+static uint64_t retired;
+static uint64_t compared_lanes;
+static int accepted[ABY_CASE_MAX_LAUNCHES];
+static int accepted_count;
+static int kernels_started;
+static int kernel_index = -1;
+static uint8_t *cta_seen;
+static uint32_t cta_seen_size;
+static int kernel_cta_count[ABY_CASE_MAX_LAUNCHES];
+static int fault_checked;
+static uint64_t fma_issued;
+static uint64_t first_start_cycle;
+static uint64_t last_done_cycle;
+
+static void error(const char *format, ...) __attribute__((format(printf, 1, 2)));
+
+#include <stdarg.h>
+static void error(const char *format, ...) {
+  errors++;
+  if (errors > MAX_REPORTED) return;
+  va_list args;
+  va_start(args, format);
+  printf("ERROR cycle %llu: ", (unsigned long long)cycle);
+  vprintf(format, args);
+  printf("\n");
+  fflush(stdout);
+  va_end(args);
+}
+
+/* Case and memories */
+int tb_case_load(const char *cfg, const char *elf) {
+  /* a second load follows a reset of the SM, so every record starts again */
+  aby_mem_free(l2_mem);
+  aby_mem_free(model_mem);
+  aby_mem_free(initial_mem);
+  memset(entry, 0, sizeof(entry));
+  memset(kernel_cta_count, 0, sizeof(kernel_cta_count));
+  issued = retired = compared_lanes = 0;
+  accepted_count = kernels_started = 0;
+  kernel_index = -1;
+  fault_checked = 0;
+  fma_issued = first_start_cycle = last_done_cycle = 0;
+  l2_mem = aby_mem_new();
+  model_mem = aby_mem_new();
+  initial_mem = aby_mem_new();
+  if (aby_case_load(&cs, cfg, elf, initial_mem)) return -1;
+  aby_mem_copy(l2_mem, initial_mem);
+  aby_mem_copy(model_mem, initial_mem);
+  aby_model_init(&model, model_mem);
+  return cs.launches;
+}
+
+void tb_case_launch(int index, int *pc, int *arg, int *grid_x, int *grid_y, int *grid_z,
+                    int *cta_x, int *cta_y, int *cta_z, int *regs, int *smem, int *glob_base,
+                    int *glob_limit, int *expect_result) {
+  const aby_kdesc_t *d = &cs.launch[index].desc;
+  *pc = (int)d->pc;
+  *arg = (int)d->arg;
+  *grid_x = (int)d->grid[0];
+  *grid_y = (int)d->grid[1];
+  *grid_z = (int)d->grid[2];
+  *cta_x = (int)d->cta[0];
+  *cta_y = (int)d->cta[1];
+  *cta_z = (int)d->cta[2];
+  *regs = (int)(d->nx | d->nf << 8);
+  *smem = (int)d->smem;
+  *glob_base = (int)d->glob_base;
+  *glob_limit = (int)d->glob_limit;
+  *expect_result = cs.launch[index].expect_result;
+}
+
+void tb_case_config(int *active_limit, int *rfc_bypass, long long *max_cycles, int *expect_fault,
+                    int *expect_fault_lane) {
+  *active_limit = (int)cs.active_limit;
+  *rfc_bypass = cs.rfc_bypass;
+  *max_cycles = (long long)cs.max_cycles;
+  *expect_fault = cs.expect_fault;
+  *expect_fault_lane = cs.expect_fault_lane;
+}
+
+int tb_l2_read32(int addr) { return (int)aby_mem_read32(l2_mem, (uint32_t)addr); }
+
+void tb_l2_write8(int addr, int data) { aby_mem_write8(l2_mem, (uint32_t)addr, (uint8_t)data); }
+
+void tb_set_cycle(long long now) { cycle = (uint64_t)now; }
+
+int tb_errors(void) { return errors; }
+
+void tb_progress(void) {
+  int outstanding = 0;
+  for (int w = 0; w < ABY_MAX_WARPS; w++)
+    for (int s = 0; s < SEQS; s++) outstanding += entry[w][s].valid;
+  printf("cycle %llu: %llu issued, %llu retired, %d outstanding\n", (unsigned long long)cycle,
+         (unsigned long long)issued, (unsigned long long)retired, outstanding);
+  fflush(stdout);
+}
+
+void tb_error(const char *message) { error("%s", message); }
+
+/* Kernels and warps */
+/* A launch is queued for the model before its K_LAUNCH write, because the kernel can start
+   before the host has read the launch status back; a refused launch is then withdrawn. */
+void tb_launch_pending(int index) { accepted[accepted_count++] = index; }
+
+void tb_launch_result(int index, int ok) {
+  if (ok) return;
+  if (accepted_count > 0 && accepted[accepted_count - 1] == index &&
+      kernels_started < accepted_count) {
+    accepted_count--;
+    return;
+  }
+  error("launch %d was refused but its kernel has started", index);
+}
+
+void tb_kernel_start(void) {
+  if (kernels_started >= accepted_count) {
+    error("kernel_start with no accepted launch left");
+    return;
+  }
+  if (kernels_started == 0) first_start_cycle = cycle;
+  /* the previous kernel is done with every write acknowledged, and nothing of this one has
+     issued, so the L2 must hold exactly what the model wrote */
+  if (kernels_started > 0 && cs.memory_check) {
+    int differences = aby_mem_compare(model_mem, l2_mem, 5);
+    if (differences)
+      error("memory at the start of kernel %d: %d words differ from the model", kernels_started,
+            differences);
+  }
+  kernel_index = accepted[kernels_started++];
+  const aby_kdesc_t *d = &cs.launch[kernel_index].desc;
+  aby_model_start_kernel(&model, d);
+  for (int i = 0; i < ABY_MAX_CTAS; i++)
+    if (model.cta[i].valid) aby_model_end_cta(&model, i);
+  free(cta_seen);
+  cta_seen_size = d->grid[0] * d->grid[1] * d->grid[2];
+  cta_seen = calloc(cta_seen_size ? cta_seen_size : 1, 1);
+}
+
+void tb_warp_launch(int warp, int cta, int pc, int mask, int index, int id_x, int id_y,
+                    int id_z) {
+  if (kernel_index < 0) {
+    error("warp %d launched before any kernel_start", warp);
+    return;
+  }
+  const aby_kdesc_t *d = &model.kernel;
+  aby_cta_t *slot = &model.cta[cta];
+  if (!slot->valid || aby_model_cta_done(&model, cta)) {
+    uint32_t id[3] = {(uint32_t)id_x, (uint32_t)id_y, (uint32_t)id_z};
+    if (id[0] >= d->grid[0] || id[1] >= d->grid[1] || id[2] >= d->grid[2]) {
+      error("CTA slot %d started with index (%u,%u,%u) outside the grid", cta, id[0], id[1], id[2]);
+      return;
+    }
+    uint32_t linear = id[0] + d->grid[0] * (id[1] + d->grid[1] * id[2]);
+    if (cta_seen[linear]) error("CTA (%u,%u,%u) started twice", id[0], id[1], id[2]);
+    cta_seen[linear] = 1;
+    kernel_cta_count[kernel_index]++;
+    aby_model_start_cta(&model, cta, id);
+  }
+  uint32_t threads = d->cta[0] * d->cta[1] * d->cta[2];
+  uint32_t left = threads - 32u * (uint32_t)index;
+  uint32_t expect_mask = left >= 32 ? 0xFFFFFFFFu : (1u << left) - 1;
+  if ((uint32_t)index >= (uint32_t)slot->warps)
+    error("warp %d launched with index %d, CTA has %d warps", warp, index, slot->warps);
+  if ((uint32_t)pc != d->pc) error("warp %d launched at pc 0x%08x, kernel entry 0x%08x", warp, pc, d->pc);
+  if ((uint32_t)mask != expect_mask)
+    error("warp %d launched with mask 0x%08x, expected 0x%08x", warp, mask, expect_mask);
+  for (int s = 0; s < SEQS; s++)
+    if (entry[warp][s].valid) error("warp %d relaunched with seq %d outstanding", warp, s);
+  aby_model_launch_warp(&model, warp, cta, index, (uint32_t)pc, (uint32_t)mask);
+}
+
+void tb_issue(int warp, int seq, int pc, int mask) {
+  entry_t *e = &entry[warp][seq & (SEQS - 1)];
+  issued++;
+  if (e->valid) {
+    error("warp %d seq %d issued while the previous instruction with that seq is outstanding",
+          warp, seq);
+    return;
+  }
+  memset(e, 0, sizeof(*e));
+  e->valid = 1;
+  e->pc = (uint32_t)pc;
+  e->mask = (uint32_t)mask;
+  e->issue_cycle = cycle;
+  aby_warp_t *w = &model.warp[warp];
+  if (!w->valid) {
+    error("warp %d issued pc 0x%08x but was never launched", warp, pc);
+    e->killed = 1;
+    return;
+  }
+  if (model.cta[w->cta].killed) {
+    e->killed = 1;
+    return;
+  }
+  if (w->pc != (uint32_t)pc || w->active != (uint32_t)mask) {
+    error("warp %d seq %d issued pc 0x%08x mask 0x%08x, model pc 0x%08x mask 0x%08x", warp, seq,
+          pc, mask, w->pc, w->active);
+    e->killed = 1;
+    return;
+  }
+  aby_model_step(&model, warp, &e->expect);
+  uint32_t opcode = e->expect.insn & 0x7F;
+  if (opcode == 0x43 || opcode == 0x47 || opcode == 0x4B || opcode == 0x4F) fma_issued++;
+  switch (e->expect.status) {
+    case ABY_STEP_NOT_RUNNABLE:
+      error("warp %d pc 0x%08x issued: %s", warp, pc, e->expect.message);
+      e->killed = 1;
+      break;
+    case ABY_STEP_PROGRAM_ERROR:
+      error("program error in warp %d at pc 0x%08x: %s", warp, pc, e->expect.message);
+      break;
+    case ABY_STEP_FAULT:
+      e->killed = 1;
+      break;
+    default: break;
+  }
+}
+
+static entry_t *find(int warp, int seq, const char *what) {
+  if (warp < 0 || warp >= ABY_MAX_WARPS) {
+    error("%s names warp %d", what, warp);
+    return NULL;
+  }
+  entry_t *e = &entry[warp][seq & (SEQS - 1)];
+  if (!e->valid) {
+    error("%s for warp %d seq %d, which is not outstanding (lost or duplicated)", what, warp, seq);
+    return NULL;
+  }
+  return e;
+}
+
+static void collect(entry_t *e, int warp, int seq, int beat, uint32_t lane_mask, int lanes,
+                    const svBitVecVal *data, const char *what) {
+  for (int i = 0; i < lanes; i++) {
+    if (!(lane_mask >> i & 1)) continue;
+    int lane = beat * lanes + i;
+    if (lane >= ABY_THREADS) continue;
+    if (e->seen_mask >> lane & 1)
+      error("%s: warp %d seq %d lane %d written twice", what, warp, seq, lane);
+    e->seen_mask |= 1u << lane;
+    e->seen[lane] = data[i];
+  }
+}
+
+void tb_mrfwr(int warp, int seq, int rd, int beat, int lane_mask, int lanes,
+              const svBitVecVal *data) {
+  entry_t *e = find(warp, seq, "MRF write from the LSU");
+  if (!e || e->killed) return;
+  if (!e->expect.has_rd || e->expect.rd != rd) {
+    error("warp %d seq %d pc 0x%08x: LSU wrote register %d, model destination %d", warp, seq,
+          e->pc, rd, e->expect.has_rd ? e->expect.rd : -1);
+    return;
+  }
+  uint32_t beat_mask = lanes >= 32 ? e->mask : (e->mask >> (beat * lanes)) & ((1u << lanes) - 1);
+  if ((uint32_t)lane_mask & ~beat_mask)
+    error("warp %d seq %d pc 0x%08x: LSU wrote beat %d lanes 0x%x outside the issued mask 0x%08x",
+          warp, seq, e->pc, beat, lane_mask, e->mask);
+  collect(e, warp, seq, beat, (uint32_t)lane_mask & beat_mask, lanes, data, "LSU write");
+}
+
+/* Lanes of one AMO on one address must see each other's updates in lane order */
+static void check_amo_order(entry_t *e, int warp, int seq) {
+  const aby_result_t *x = &e->expect;
+  for (int lane = 0; lane < ABY_THREADS; lane++) {
+    if (!(x->wr_mask >> lane & 1)) continue;
+    for (int next = lane + 1; next < ABY_THREADS; next++) {
+      if (!(x->wr_mask >> next & 1)) continue;
+      if (x->amo_addr[next] != x->amo_addr[lane] ||
+          ((x->amo_shared >> next) & 1) != ((x->amo_shared >> lane) & 1))
+        continue;
+      uint32_t after = aby_amo_apply(x->amo_op, e->seen[lane], x->amo_operand[lane],
+                                     x->amo_compare[lane]);
+      if (e->seen[next] != after)
+        error("warp %d seq %d pc 0x%08x: AMO lane %d returned 0x%08x, lane %d left 0x%08x", warp,
+              seq, e->pc, next, e->seen[next], lane, after);
+      break;
+    }
+  }
+}
+
+static void finish(entry_t *e, int warp, int seq) {
+  const aby_result_t *x = &e->expect;
+  retired++;
+  if (x->has_rd) {
+    uint32_t missing = x->wr_mask & ~e->seen_mask;
+    uint32_t extra = e->seen_mask & ~x->wr_mask;
+    if (missing)
+      error("warp %d seq %d pc 0x%08x: no result for lanes 0x%08x of register %d", warp, seq,
+            e->pc, missing, x->rd);
+    if (extra)
+      error("warp %d seq %d pc 0x%08x: result for lanes 0x%08x that the model leaves unwritten",
+            warp, seq, e->pc, extra);
+    int mismatches = 0;
+    for (int lane = 0; lane < ABY_THREADS; lane++) {
+      if (!((x->wr_mask & e->seen_mask) >> lane & 1)) continue;
+      compared_lanes++;
+      int ok;
+      if (x->is_amo) ok = 1;
+      else if (x->approx) ok = aby_f_within_ulp(x->value[lane], e->seen[lane], 2);
+      else ok = x->value[lane] == e->seen[lane];
+      if (!ok && mismatches++ < 4)
+        error("warp %d seq %d pc 0x%08x insn 0x%08x lane %d reg %d: expected 0x%08x, seen 0x%08x",
+              warp, seq, e->pc, x->insn, lane, x->rd, x->value[lane], e->seen[lane]);
+    }
+    /* order-free results (AMO return values, special functions) are taken from the DUT */
+    if (x->is_amo) check_amo_order(e, warp, seq);
+    if (x->is_amo || x->approx)
+      aby_model_set_reg(&model, warp, x->rd, x->wr_mask & e->seen_mask, e->seen);
+  } else if (e->seen_mask) {
+    error("warp %d seq %d pc 0x%08x insn 0x%08x: register data written, model has no destination",
+          warp, seq, e->pc, x->insn);
+  }
+  e->valid = 0;
+}
+
+void tb_wb(int port, int warp, int seq, int pc, int mask, int rd, int rd_en, int rd_fp,
+           int wr_en, int beat, int last, int lanes, const svBitVecVal *data, int killed) {
+  (void)rd_en;
+  entry_t *e = find(warp, seq, "write-back");
+  if (!e) return;
+  if (killed) e->killed = 1;
+  if (!e->killed) {
+    if ((uint32_t)pc != e->pc || (uint32_t)mask != e->mask)
+      error("write-back port %d warp %d seq %d: pc 0x%08x mask 0x%08x, issued pc 0x%08x mask 0x%08x",
+            port, warp, seq, pc, mask, e->pc, e->mask);
+    if (wr_en) {
+      if (!e->expect.has_rd || e->expect.rd != rd || e->expect.rd_fp != rd_fp)
+        error("warp %d seq %d pc 0x%08x: writes register %d (fp %d), model destination %d (fp %d)",
+              warp, seq, pc, rd, rd_fp, e->expect.has_rd ? e->expect.rd : -1, e->expect.rd_fp);
+      else
+        collect(e, warp, seq, beat, (uint32_t)mask >> (beat * lanes), lanes, data, "write-back");
+    }
+  }
+  if (!last) return;
+  if (e->killed) {
+    e->valid = 0;
+    return;
+  }
+  finish(e, warp, seq);
+}
+
+void tb_cta_kill(int cta) {
+  if (cta >= 0 && cta < ABY_MAX_CTAS) model.cta[cta].killed = 1;
+}
+
+void tb_warp_done(int warp, int killed) {
+  int outstanding = 0;
+  last_done_cycle = cycle;
+  for (int s = 0; s < SEQS; s++) {
+    if (!entry[warp][s].valid) continue;
+    if (killed || entry[warp][s].killed) entry[warp][s].valid = 0;
+    else outstanding++;
+  }
+  if (outstanding) error("warp %d ended with %d instructions outstanding", warp, outstanding);
+  aby_warp_t *w = &model.warp[warp];
+  if (!killed && w->valid && !w->ended && !model.cta[w->cta].killed)
+    error("warp %d ended, model has it live at pc 0x%08x", warp, w->pc);
+}
+
+/* The fault record read by the host: where is lane | warp << 8 | cta << 16 | valid << 31 */
+int tb_check_fault(int cause, int pc, int where) {
+  fault_checked = 1;
+  int lane = where & 0x1F;
+  int warp = (where >> 8) & 0x3F;
+  int warp_valid = (where >> 31) & 1;
+  int before = errors;
+  if (cs.expect_fault && cause != cs.expect_fault)
+    error("fault cause %d, the case expects %d", cause, cs.expect_fault);
+  if (!cs.expect_fault && cause)
+    error("fault cause %d at pc 0x%08x lane %d warp %d in a case without faults", cause, pc, lane,
+          warp);
+  if (cs.expect_fault_lane >= 0 && cause && lane != cs.expect_fault_lane)
+    error("fault lane %d, the case expects %d", lane, cs.expect_fault_lane);
+  /* bus errors come from the L2 model's injection, which the reference model does not see */
+  if (!cause || !warp_valid || cause == ABY_F_BUS) return errors - before;
+  if (model.first_fault_cause != ABY_F_NONE) {
+    if (model.first_fault_cause != cause || model.first_fault_pc != (uint32_t)pc ||
+        model.first_fault_lane != lane || model.first_fault_warp != warp)
+      error("fault record cause %d pc 0x%08x lane %d warp %d, model cause %d pc 0x%08x lane %d warp %d",
+            cause, pc, lane, warp, model.first_fault_cause, model.first_fault_pc,
+            model.first_fault_lane, model.first_fault_warp);
+    return errors - before;
+  }
+  /* the faulting instruction was never issued, so step the model's warp there now */
+  aby_warp_t *w = &model.warp[warp];
+  if (!w->valid || w->pc != (uint32_t)pc) {
+    error("fault record pc 0x%08x warp %d, model warp at pc 0x%08x", pc, warp, w->pc);
+    return errors - before;
+  }
+  aby_cta_t *cta = &model.cta[w->cta];
+  int was_killed = cta->killed;
+  cta->killed = 0;
+  aby_result_t r;
+  aby_model_step(&model, warp, &r);
+  cta->killed = 1;
+  (void)was_killed;
+  if (r.status != ABY_STEP_FAULT || r.fault_cause != cause || r.fault_lane != lane)
+    error("fault record cause %d lane %d at pc 0x%08x, model gives status %d cause %d lane %d",
+          cause, lane, pc, r.status, r.fault_cause, r.fault_lane);
+  return errors - before;
+}
+
+void tb_report_outstanding(void) {
+  int shown = 0;
+  for (int w = 0; w < ABY_MAX_WARPS; w++) {
+    for (int s = 0; s < SEQS; s++) {
+      entry_t *e = &entry[w][s];
+      if (!e->valid || shown++ >= 16) continue;
+      printf("outstanding: warp %d seq %d pc 0x%08x insn 0x%08x mask 0x%08x issued at cycle %llu%s\n",
+             w, s, e->pc, e->expect.insn, e->mask, (unsigned long long)e->issue_cycle,
+             e->killed ? " (killed)" : "");
+    }
+  }
+  for (int w = 0; w < ABY_MAX_WARPS; w++) {
+    aby_warp_t *mw = &model.warp[w];
+    if (mw->valid && !mw->ended && !model.cta[mw->cta].killed)
+      printf("model: warp %d at pc 0x%08x active 0x%08x%s\n", w, mw->pc, mw->active,
+             mw->at_barrier ? " waiting at a barrier" : "");
+  }
+  fflush(stdout);
+}
+
+int tb_final_check(void) {
+  int before = errors;
+  for (int w = 0; w < ABY_MAX_WARPS; w++)
+    for (int s = 0; s < SEQS; s++)
+      if (entry[w][s].valid && !entry[w][s].killed)
+        error("warp %d seq %d pc 0x%08x issued at cycle %llu never completed", w, s, entry[w][s].pc,
+              (unsigned long long)entry[w][s].issue_cycle);
+  if (kernels_started != accepted_count)
+    error("%d kernels accepted, %d started", accepted_count, kernels_started);
+  for (int k = 0; k < accepted_count; k++) {
+    const aby_kdesc_t *d = &cs.launch[accepted[k]].desc;
+    int ctas = (int)(d->grid[0] * d->grid[1] * d->grid[2]);
+    if (kernel_cta_count[accepted[k]] != ctas)
+      error("kernel %d ran %d CTAs of %d", accepted[k], kernel_cta_count[accepted[k]], ctas);
+  }
+  if (cs.expect_fault && !fault_checked) error("the case expects a fault, none was read");
+  if (retired == 0) error("no instruction retired");
+  if (cs.memory_check) {
+    int differences = aby_mem_compare(model_mem, l2_mem, 10);
+    if (differences) error("final memory: %d words differ from the model", differences);
+  }
+  if (aby_golden_check(&cs, initial_mem, l2_mem)) error("kernel outputs differ from plain C");
+  if (fma_issued && last_done_cycle > first_start_cycle)
+    printf("monitor: FMA issued in %.1f%% of %llu kernel cycles\n",
+           100.0 * (double)fma_issued / (double)(last_done_cycle - first_start_cycle),
+           (unsigned long long)(last_done_cycle - first_start_cycle));
+  printf("monitor: %llu issued, %llu retired, %llu lanes compared, %d errors\n",
+         (unsigned long long)issued, (unsigned long long)retired,
+         (unsigned long long)compared_lanes, errors);
+  return errors - before;
+}

@@ -1,0 +1,105 @@
+// Testbench DPI imports into the C reference model and L2 memory
+package aby_tb_pkg;
+
+  // Case loading
+  import "DPI-C" function int tb_case_load(
+    input string cfg,
+    input string elf
+  );
+  import "DPI-C" function void tb_case_launch(
+    input  int index,
+    output int pc,
+    output int arg,
+    output int grid_x,
+    output int grid_y,
+    output int grid_z,
+    output int cta_x,
+    output int cta_y,
+    output int cta_z,
+    output int regs,
+    output int smem,
+    output int glob_base,
+    output int glob_limit,
+    output int expect_result
+  );
+  import "DPI-C" function void tb_case_config(
+    output int active_limit,
+    output int rfc_bypass,
+    output longint max_cycles,
+    output int expect_fault,
+    output int expect_fault_lane
+  );
+
+  // L2 backing store
+  import "DPI-C" function int tb_l2_read32(input int addr);
+  import "DPI-C" function void tb_l2_write8(
+    input int addr,
+    input int data
+  );
+
+  // Model stepping and retirement
+  import "DPI-C" function void tb_set_cycle(input longint now);
+  import "DPI-C" function int tb_errors();
+  import "DPI-C" function void tb_progress();
+  import "DPI-C" function void tb_report_outstanding();
+  import "DPI-C" function void tb_error(input string message);
+  import "DPI-C" function void tb_launch_pending(input int index);
+  import "DPI-C" function void tb_launch_result(
+    input int index,
+    input int ok
+  );
+  import "DPI-C" function void tb_kernel_start();
+  import "DPI-C" function void tb_warp_launch(
+    input int warp,
+    input int cta,
+    input int pc,
+    input int mask,
+    input int index,
+    input int id_x,
+    input int id_y,
+    input int id_z
+  );
+  import "DPI-C" function void tb_issue(
+    input int warp,
+    input int seq,
+    input int pc,
+    input int mask
+  );
+  import "DPI-C" function void tb_wb(
+    input int port,
+    input int warp,
+    input int seq,
+    input int pc,
+    input int mask,
+    input int rd,
+    input int rd_en,
+    input int rd_fp,
+    input int wr_en,
+    input int beat,
+    input int last,
+    input int lanes,
+    input bit [1023:0] data,
+    input int killed
+  );
+  import "DPI-C" function void tb_mrfwr(
+    input int warp,
+    input int seq,
+    input int rd,
+    input int beat,
+    input int lane_mask,
+    input int lanes,
+    input bit [1023:0] data
+  );
+  import "DPI-C" function void tb_cta_kill(input int cta);
+  import "DPI-C" function void tb_warp_done(
+    input int warp,
+    input int killed
+  );
+  import "DPI-C" function int tb_check_fault(
+    input int cause,
+    input int pc,
+    input int where_
+  );
+  import "DPI-C" function int tb_final_check();
+
+endpackage

@@ -1,0 +1,386 @@
+// Top-level testbench: aby_sm with the L2 model, the host driver and the bound monitor
+module tb_aby_sm;
+  import aby_pkg::*;
+  import aby_tb_pkg::*;
+
+  logic                     clk;
+  logic                     rst_n;
+  longint                   cycle;
+  longint                   max_cycles;
+
+  // AXI4 master side
+  logic                     awvalid;
+  logic                     awready;
+  logic   [   AXI_ID_W-1:0] awid;
+  logic   [ AXI_ADDR_W-1:0] awaddr;
+  logic   [            7:0] awlen;
+  logic   [            2:0] awsize;
+  logic   [            1:0] awburst;
+  logic                     awlock;
+  logic   [            3:0] awcache;
+  logic   [            2:0] awprot;
+  logic                     wvalid;
+  logic                     wready;
+  logic   [ AXI_DATA_W-1:0] wdata;
+  logic   [ AXI_STRB_W-1:0] wstrb;
+  logic                     wlast;
+  logic                     bvalid;
+  logic                     bready;
+  logic   [   AXI_ID_W-1:0] bid;
+  logic   [            1:0] bresp;
+  logic                     arvalid;
+  logic                     arready;
+  logic   [   AXI_ID_W-1:0] arid;
+  logic   [ AXI_ADDR_W-1:0] araddr;
+  logic   [            7:0] arlen;
+  logic   [            2:0] arsize;
+  logic   [            1:0] arburst;
+  logic                     arlock;
+  logic   [            3:0] arcache;
+  logic   [            2:0] arprot;
+  logic                     rvalid;
+  logic                     rready;
+  logic   [   AXI_ID_W-1:0] rid;
+  logic   [ AXI_DATA_W-1:0] rdata;
+  logic   [            1:0] rresp;
+  logic                     rlast;
+
+  // AXI4-Lite host side
+  logic                     s_awvalid;
+  logic                     s_awready;
+  logic   [AXIL_ADDR_W-1:0] s_awaddr;
+  logic   [            2:0] s_awprot;
+  logic                     s_wvalid;
+  logic                     s_wready;
+  logic   [AXIL_DATA_W-1:0] s_wdata;
+  logic   [            3:0] s_wstrb;
+  logic                     s_bvalid;
+  logic                     s_bready;
+  logic   [            1:0] s_bresp;
+  logic                     s_arvalid;
+  logic                     s_arready;
+  logic   [AXIL_ADDR_W-1:0] s_araddr;
+  logic   [            2:0] s_arprot;
+  logic                     s_rvalid;
+  logic                     s_rready;
+  logic   [AXIL_DATA_W-1:0] s_rdata;
+  logic   [            1:0] s_rresp;
+  logic                     irq;
+
+  aby_sm u_dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_axi_awvalid (awvalid),
+    .m_axi_awready (awready),
+    .m_axi_awid    (awid),
+    .m_axi_awaddr  (awaddr),
+    .m_axi_awlen   (awlen),
+    .m_axi_awsize  (awsize),
+    .m_axi_awburst (awburst),
+    .m_axi_awlock  (awlock),
+    .m_axi_awcache (awcache),
+    .m_axi_awprot  (awprot),
+    .m_axi_wvalid  (wvalid),
+    .m_axi_wready  (wready),
+    .m_axi_wdata   (wdata),
+    .m_axi_wstrb   (wstrb),
+    .m_axi_wlast   (wlast),
+    .m_axi_bvalid  (bvalid),
+    .m_axi_bready  (bready),
+    .m_axi_bid     (bid),
+    .m_axi_bresp   (bresp),
+    .m_axi_arvalid (arvalid),
+    .m_axi_arready (arready),
+    .m_axi_arid    (arid),
+    .m_axi_araddr  (araddr),
+    .m_axi_arlen   (arlen),
+    .m_axi_arsize  (arsize),
+    .m_axi_arburst (arburst),
+    .m_axi_arlock  (arlock),
+    .m_axi_arcache (arcache),
+    .m_axi_arprot  (arprot),
+    .m_axi_rvalid  (rvalid),
+    .m_axi_rready  (rready),
+    .m_axi_rid     (rid),
+    .m_axi_rdata   (rdata),
+    .m_axi_rresp   (rresp),
+    .m_axi_rlast   (rlast),
+    .s_axil_awvalid(s_awvalid),
+    .s_axil_awready(s_awready),
+    .s_axil_awaddr (s_awaddr),
+    .s_axil_awprot (s_awprot),
+    .s_axil_wvalid (s_wvalid),
+    .s_axil_wready (s_wready),
+    .s_axil_wdata  (s_wdata),
+    .s_axil_wstrb  (s_wstrb),
+    .s_axil_bvalid (s_bvalid),
+    .s_axil_bready (s_bready),
+    .s_axil_bresp  (s_bresp),
+    .s_axil_arvalid(s_arvalid),
+    .s_axil_arready(s_arready),
+    .s_axil_araddr (s_araddr),
+    .s_axil_arprot (s_arprot),
+    .s_axil_rvalid (s_rvalid),
+    .s_axil_rready (s_rready),
+    .s_axil_rdata  (s_rdata),
+    .s_axil_rresp  (s_rresp),
+    .irq           (irq)
+  );
+
+  aby_tb_l2 u_l2 (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awvalid(awvalid),
+    .awready(awready),
+    .awid   (awid),
+    .awaddr (awaddr),
+    .awlen  (awlen),
+    .awsize (awsize),
+    .awburst(awburst),
+    .awlock (awlock),
+    .wvalid (wvalid),
+    .wready (wready),
+    .wdata  (wdata),
+    .wstrb  (wstrb),
+    .wlast  (wlast),
+    .bvalid (bvalid),
+    .bready (bready),
+    .bid    (bid),
+    .bresp  (bresp),
+    .arvalid(arvalid),
+    .arready(arready),
+    .arid   (arid),
+    .araddr (araddr),
+    .arlen  (arlen),
+    .arsize (arsize),
+    .arburst(arburst),
+    .arlock (arlock),
+    .rvalid (rvalid),
+    .rready (rready),
+    .rid    (rid),
+    .rdata  (rdata),
+    .rresp  (rresp),
+    .rlast  (rlast)
+  );
+
+  aby_tb_host u_host (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .awvalid(s_awvalid),
+    .awready(s_awready),
+    .awaddr (s_awaddr),
+    .awprot (s_awprot),
+    .wvalid (s_wvalid),
+    .wready (s_wready),
+    .wdata  (s_wdata),
+    .wstrb  (s_wstrb),
+    .bvalid (s_bvalid),
+    .bready (s_bready),
+    .bresp  (s_bresp),
+    .arvalid(s_arvalid),
+    .arready(s_arready),
+    .araddr (s_araddr),
+    .arprot (s_arprot),
+    .rvalid (s_rvalid),
+    .rready (s_rready),
+    .rdata  (s_rdata),
+    .rresp  (s_rresp)
+  );
+
+  initial clk = 0;
+  always #1 clk = ~clk;
+
+  // Cycle count and watchdog
+  always_ff @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (max_cycles > 0 && cycle > max_cycles) begin
+      $display("FAIL: watchdog expired after %0d cycles", cycle);
+      tb_report_outstanding();
+      $fatal(1, "watchdog");
+    end
+    if (tb_errors() > 30) $fatal(1, "too many errors");
+    if (cycle % 20000 == 0 && cycle > 0) tb_progress();
+  end
+
+  // No AXI transfer is started or accepted while reset is asserted
+  assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid)
+  else tb_error("AXI request during reset");
+  assert property (@(posedge clk) !rst_n |-> !(s_awvalid && s_awready) && !(s_arvalid && s_arready) &&
+                                            !(s_wvalid && s_wready))
+  else tb_error("AXI4-Lite transfer accepted during reset");
+
+  string case_name;
+  string build_name;
+
+  // The host offers a read and a write during reset, which must not be taken
+  task automatic apply_reset();
+    rst_n <= 0;
+    @(posedge clk);
+    u_host.arvalid <= 1;
+    u_host.araddr  <= REG_ID;
+    u_host.awvalid <= 1;
+    u_host.awaddr  <= REG_IRQ_ENABLE;
+    u_host.wvalid  <= 1;
+    u_host.wdata   <= '0;
+    repeat (5 + $urandom_range(0, 15)) @(posedge clk);
+    u_host.arvalid <= 0;
+    u_host.awvalid <= 0;
+    u_host.wvalid <= 0;
+    rst_n <= 1;
+  endtask
+
+  // ID and BUILD read in the first cycle after reset
+  task automatic check_identity();
+    logic [31:0] value;
+    u_host.read_ok(REG_ID, value);
+    if (value != 32'h4142_5931) tb_error($sformatf("ID reads 0x%08x", value));
+    u_host.read_ok(REG_BUILD, value);
+    if (value[7:0] != 8'(LANES) || value[15:8] != 8'(WARPS) || value[23:16] != 8'(CTAS) ||
+        value[27:24] != 4'(ISSUE_W))
+      tb_error($sformatf("BUILD reads 0x%08x", value));
+  endtask
+
+  task automatic wait_idle(input int queued_below);
+    logic [31:0] status;
+    forever begin
+      u_host.read_ok(REG_STATUS, status);
+      if (queued_below > 0 && int'(status[4:2]) < queued_below) break;
+      if (queued_below == 0 && !status[1] && status[4:2] == 0) break;
+      repeat (50) @(posedge clk);
+    end
+  endtask
+
+  task automatic launch_all(input int launches, output int accepted);
+    accepted = 0;
+    for (int i = 0; i < launches; i++) begin
+      int pc, arg, gx, gy, gz, cx, cy, cz, regs, smem, base, limit, expect_result;
+      logic [31:0] status;
+      logic [ 1:0] resp;
+      tb_case_launch(i, pc, arg, gx, gy, gz, cx, cy, cz, regs, smem, base, limit, expect_result);
+      forever begin
+        u_host.write_ok(REG_K_PC, pc);
+        u_host.write_ok(REG_K_ARG, arg);
+        u_host.write_ok(REG_K_GRID_X, gx);
+        u_host.write_ok(REG_K_GRID_Y, gy);
+        u_host.write_ok(REG_K_GRID_Z, gz);
+        u_host.write_ok(REG_K_CTA_X, cx);
+        u_host.write_ok(REG_K_CTA_Y, cy);
+        u_host.write_ok(REG_K_CTA_Z, cz);
+        u_host.write_ok(REG_K_REGS, regs);
+        u_host.write_ok(REG_K_SMEM, smem);
+        u_host.write_ok(REG_K_GLOB_BASE, base);
+        u_host.write_ok(REG_K_GLOB_LIMIT, limit);
+        // A refused launch may also answer SLVERR, so only the status register decides
+        tb_launch_pending(i);
+        u_host.write(REG_K_LAUNCH, 1, resp);
+        u_host.read_ok(REG_K_LAUNCH_STATUS, status);
+        if (status[3:0] == LAUNCH_OK && resp != 2'b00)
+          tb_error($sformatf("launch %0d accepted but the K_LAUNCH write answered %0d", i, resp));
+        tb_launch_result(i, int'(status[3:0] == LAUNCH_OK));
+        if (status[3:0] == LAUNCH_QUEUE_FULL && expect_result != LAUNCH_QUEUE_FULL) begin
+          wait_idle(4);
+          continue;
+        end
+        break;
+      end
+      if (int'(status[3:0]) != expect_result) begin
+        tb_error($sformatf("launch %0d: status %0d, expected %0d", i, status[3:0], expect_result));
+      end
+      if (status[3:0] == LAUNCH_OK) accepted++;
+    end
+  endtask
+
+  initial begin
+    string cfg;
+    string elf;
+    int seed;
+    int launches;
+    int accepted;
+    int active_limit;
+    int rfc_bypass;
+    int expect_fault;
+    int expect_fault_lane;
+    int reset_at;
+    logic [31:0] value;
+    logic [31:0] fault_pc;
+    logic [31:0] fault_where;
+    logic [63:0] counter[COUNTERS];
+
+    rst_n = 0;
+    max_cycles = 0;
+    seed = 1;
+    reset_at = 0;
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("reset_at=%d", reset_at));
+    void'($urandom(seed));
+    if (!$value$plusargs("case=%s", cfg) || !$value$plusargs("elf=%s", elf))
+      $fatal(1, "usage: +case=<cfg> +elf=<program>");
+    if (!$value$plusargs("name=%s", case_name)) case_name = cfg;
+    build_name = LANES == 32 ? "large" : "small";
+    launches   = tb_case_load(cfg, elf);
+    if (launches < 0) $fatal(1, "case %s does not load", cfg);
+    tb_case_config(active_limit, rfc_bypass, max_cycles, expect_fault, expect_fault_lane);
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+
+    apply_reset();
+
+    // Reset in mid-traffic: launch, wait until reads are outstanding, reset, then start over
+    if (reset_at > 0) begin
+      check_identity();
+      launch_all(launches, accepted);
+      repeat (reset_at) @(posedge clk);
+      for (int i = 0; i < 20000 && u_l2.outstanding_reads() < L1_MSHRS; i++) @(posedge clk);
+      $display("reset with %0d reads outstanding", u_l2.outstanding_reads());
+      apply_reset();
+      if (tb_case_load(cfg, elf) < 0) $fatal(1, "case %s does not reload", cfg);
+    end
+
+    check_identity();
+    if (active_limit > 0) u_host.write_ok(REG_ACTIVE_LIMIT, active_limit);
+    if (rfc_bypass > 0) u_host.write_ok(REG_CONFIG, 1);
+    u_host.write_ok(REG_IRQ_ENABLE, 32'hF);
+    launch_all(launches, accepted);
+    wait_idle(0);
+
+    // Completion, interrupt and fault record
+    u_host.read_ok(REG_K_DONE, value);
+    if (int'(value[15:0]) != accepted)
+      tb_error($sformatf("K_DONE count %0d, %0d kernels accepted", value[15:0], accepted));
+    // FAULTED describes the last completed kernel, so it is checked on single-kernel cases
+    if (accepted == 1 && value[16] != (expect_fault != 0))
+      tb_error($sformatf("K_DONE faulted bit %0d, case expects %0d", value[16], expect_fault != 0));
+    u_host.read_ok(REG_IRQ_STATUS, value);
+    if (accepted > 0 && !value[0]) tb_error("IRQ_STATUS has no kernel-done bit");
+    if (accepted > 0 && !irq) tb_error("irq low with kernel-done enabled and set");
+    u_host.read_ok(REG_FAULT_CAUSE, value);
+    u_host.read_ok(REG_FAULT_PC, fault_pc);
+    u_host.read_ok(REG_FAULT_WHERE, fault_where);
+    if (value != 0 || expect_fault != 0)
+      void'(tb_check_fault(int'(value), int'(fault_pc), int'(fault_where)));
+
+    // Counters
+    for (int n = 0; n < COUNTERS; n++) begin
+      u_host.read_ok(REG_CNT_BASE + 12'(8 * n), value);
+      counter[n][31:0] = value;
+      u_host.read_ok(REG_CNT_BASE + 12'(8 * n + 4), value);
+      counter[n][63:32] = value;
+    end
+    $display(
+        "counters: mrf reads %0d writes %0d, rfc hits %0d misses %0d, elided %0d, conflicts %0d",
+        counter[CNT_MRF_READS], counter[CNT_MRF_WRITES], counter[CNT_RFC_HITS],
+        counter[CNT_RFC_MISSES], counter[CNT_ELIDED], counter[CNT_BANK_CONFL]);
+    $display("counters: issue used %0d idle %0d, demotions %0d, l1 hits %0d misses %0d, cycles %0d",
+             counter[CNT_ISSUE_USED], counter[CNT_ISSUE_IDLE], counter[CNT_DEMOTIONS],
+             counter[CNT_L1_HITS], counter[CNT_L1_MISSES], counter[CNT_CYCLES]);
+    $display("l2: most reads outstanding %0d", u_l2.max_outstanding);
+
+    void'(tb_final_check());
+    if (tb_errors() != 0) begin
+      $display("FAIL top %s (%s): %0d errors", case_name, build_name, tb_errors());
+      $fatal(1, "errors");
+    end
+    $display("PASS top %s (%s) in %0d cycles", case_name, build_name, cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,13 @@
+rtl/common/aby_pkg.sv
+rtl/common/aby_sram_1p.sv
+rtl/if/aby_ctx_if.sv
+rtl/if/aby_dmem_if.sv
+rtl/if/aby_ifill_if.sv
+rtl/if/aby_count_if.sv
+rtl/if/aby_fault_if.sv
+rtl/l1d/aby_l1d_data.sv
+rtl/l1d/aby_l1d_wq.sv
+rtl/l1d/aby_l1d_atomic.sv
+rtl/l1d/aby_l1d.sv
+rtl/l1d/aby_l1d_checker.sv
+dv/unit/l1d/tb_l1d.sv

@@ -1,0 +1,847 @@
+// L1 data cache testbench: behavioral AXI4 slave, reference memory, directed and random traffic
+module tb_l1d;
+  import aby_pkg::*;
+
+  localparam int unsigned SETS = L1_BYTES / (LINE_BYTES * L1_WAYS);
+  localparam logic [LINE_ADDR_W-1:0] BASE_LINE = LINE_ADDR_W'(32'h1000_0000 >> LINE_OFF_W);
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] EXOKAY = 2'b01;
+  localparam logic [1:0] SLVERR = 2'b10;
+  localparam int unsigned TAGS = 1 << DMEM_TAG_W;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // AXI wires
+  logic awvalid;
+  logic awready;
+  logic [AXI_ID_W-1:0] awid;
+  logic [AXI_ADDR_W-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic awlock;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic wvalid;
+  logic wready;
+  logic [AXI_DATA_W-1:0] wdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic wlast;
+  logic bvalid;
+  logic bready;
+  logic [AXI_ID_W-1:0] bid;
+  logic [1:0] bresp;
+  logic arvalid;
+  logic arready;
+  logic [AXI_ID_W-1:0] arid;
+  logic [AXI_ADDR_W-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic arlock;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic rvalid;
+  logic rready;
+  logic [AXI_ID_W-1:0] rid;
+  logic [AXI_DATA_W-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+
+  aby_ctx_if ctx ();
+  aby_dmem_if dmem ();
+  aby_ifill_if ifill ();
+  aby_count_if count ();
+  aby_fault_if fault ();
+
+  aby_l1d dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_axi_awvalid (awvalid),
+    .m_axi_awready (awready),
+    .m_axi_awid    (awid),
+    .m_axi_awaddr  (awaddr),
+    .m_axi_awlen   (awlen),
+    .m_axi_awsize  (awsize),
+    .m_axi_awburst (awburst),
+    .m_axi_awlock  (awlock),
+    .m_axi_awcache (awcache),
+    .m_axi_awprot  (awprot),
+    .m_axi_wvalid  (wvalid),
+    .m_axi_wready  (wready),
+    .m_axi_wdata   (wdata),
+    .m_axi_wstrb   (wstrb),
+    .m_axi_wlast   (wlast),
+    .m_axi_bvalid  (bvalid),
+    .m_axi_bready  (bready),
+    .m_axi_bid     (bid),
+    .m_axi_bresp   (bresp),
+    .m_axi_arvalid (arvalid),
+    .m_axi_arready (arready),
+    .m_axi_arid    (arid),
+    .m_axi_araddr  (araddr),
+    .m_axi_arlen   (arlen),
+    .m_axi_arsize  (arsize),
+    .m_axi_arburst (arburst),
+    .m_axi_arlock  (arlock),
+    .m_axi_arcache (arcache),
+    .m_axi_arprot  (arprot),
+    .m_axi_rvalid  (rvalid),
+    .m_axi_rready  (rready),
+    .m_axi_rid     (rid),
+    .m_axi_rdata   (rdata),
+    .m_axi_rresp   (rresp),
+    .m_axi_rlast   (rlast),
+    .ctx           (ctx.l1d),
+    .dmem          (dmem.l1d),
+    .ifill         (ifill.l1d),
+    .count         (count.l1d),
+    .fault         (fault.src)
+  );
+
+  int unsigned errors;
+  bit trace;
+
+  always @(posedge clk) begin
+    if (trace && rst_n) begin
+      if (arvalid && arready) $display("%0d AR id %0d addr %h lock %0d", cycle, arid, araddr, arlock);
+      if (rvalid && rready) $display("%0d R id %0d last %0d resp %0d", cycle, rid, rlast, rresp);
+      if (awvalid && awready) $display("%0d AW id %0d addr %h lock %0d", cycle, awid, awaddr, awlock);
+      if (bvalid && bready) $display("%0d B id %0d resp %0d", cycle, bid, bresp);
+      if (dmem.req_valid && dmem.req_ready) $display("%0d REQ %s tag %0d line %h", cycle, dmem.req_kind.name(), dmem.req_tag, dmem.req_line);
+      if (dmem.resp_valid && dmem.resp_ready) $display("%0d RESP tag %0d err %0d", cycle, dmem.resp_tag, dmem.resp_err);
+    end
+  end
+
+  // Loop bounds held in variables, so the testbench loops are not unrolled at every call
+  int unsigned n_threads = THREADS;
+  int unsigned n_words = LINE_WORDS;
+  int unsigned n_strobes = AXI_STRB_W;
+  int unsigned n_beat_words = AXI_DATA_W / 32;
+  int unsigned n_ids = 64;
+
+  task automatic fail(string msg);
+    errors++;
+    $display("ERROR @%0d: %s", cycle, msg);
+    if (errors > 10) $fatal(1, "too many errors");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Slave configuration
+  // ---------------------------------------------------------------------
+  int unsigned lat_min;
+  int unsigned lat_max;
+  int unsigned ready_pct;
+  int unsigned rvalid_pct;
+  int unsigned exfail_pct;
+  int unsigned interleave_pct;
+  bit no_monitor;
+  bit err_line_enable;
+  logic [LINE_ADDR_W-1:0] err_line;
+
+  // L2 memory, words by address, a hash of the address until written
+  word_t l2_mem[int unsigned];
+
+  function automatic word_t initial_word(int unsigned addr);
+    return (addr * 32'h9E37_79B1) ^ 32'h5A5A_0F0F;
+  endfunction
+
+  function automatic word_t l2_read(int unsigned addr);
+    return l2_mem.exists(addr) ? l2_mem[addr] : initial_word(addr);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Read side: AR into a pool, R beats from any due read, interleaved
+  // ---------------------------------------------------------------------
+  // One read per ID, since every ID belongs to one MSHR
+  bit rd_busy[64];
+  int unsigned rd_addr[64];
+  bit rd_lock[64];
+  int unsigned rd_beat[64];
+  longint unsigned rd_due[64];
+  bit monitor_valid[64];
+  int unsigned monitor_line[64];
+  int unsigned reads_outstanding;
+  int unsigned max_outstanding;
+  int unsigned r_current;
+
+  function automatic logic [1:0] read_resp(int unsigned id);
+    if (err_line_enable && (rd_addr[id] >> LINE_OFF_W) == int'(err_line)) return SLVERR;
+    if (rd_lock[id]) return no_monitor ? OKAY : EXOKAY;
+    return OKAY;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arready <= 1'b0;
+      rvalid <= 1'b0;
+      reads_outstanding = 0;
+      for (int i = 0; i < n_ids; i++) begin
+        rd_busy[i] = 1'b0;
+        monitor_valid[i] = 1'b0;
+      end
+    end else begin
+      // AR
+      if (arvalid && arready) begin
+        if (arlen != 8'd3 || arsize != 3'd5 || arburst != 2'b01) fail("AR burst shape");
+        if (rd_busy[arid]) fail($sformatf("AR reuses busy ID %0d", arid));
+        rd_busy[arid] = 1'b1;
+        rd_addr[arid] = araddr;
+        rd_lock[arid] = arlock;
+        rd_beat[arid] = 0;
+        rd_due[arid] = cycle + $urandom_range(lat_max, lat_min);
+        if (arlock && !no_monitor) begin
+          monitor_valid[arid] = 1'b1;
+          monitor_line[arid] = araddr >> LINE_OFF_W;
+        end
+        reads_outstanding++;
+        if (reads_outstanding > max_outstanding) max_outstanding = reads_outstanding;
+        if (reads_outstanding > L1_MSHRS) fail("more reads outstanding than MSHRs");
+      end
+      arready <= ($urandom_range(99) < ready_pct);
+
+      // R: hold a beat until taken, then pick any due read, so IDs interleave
+      if (rvalid && rready) begin
+        rd_beat[r_current] = rd_beat[r_current] + 1;
+        if (rd_beat[r_current] == AXI_BEATS_PER_LINE) begin
+          rd_busy[r_current] = 1'b0;
+          reads_outstanding--;
+        end
+      end
+      if (!rvalid || rready) begin
+        int unsigned due[$];
+        due.delete();
+        rvalid <= 1'b0;
+        for (int i = 0; i < n_ids; i++) if (rd_busy[i] && rd_due[i] <= cycle) due.push_back(i);
+        if (due.size() != 0 && $urandom_range(99) < rvalid_pct) begin
+          // Stay on the same burst unless this beat interleaves another ID
+          if (!(rd_busy[r_current] && rd_due[r_current] <= cycle && $urandom_range(99) >= interleave_pct)) begin
+            r_current = due[$urandom_range(due.size() - 1)];
+          end
+          rvalid <= 1'b1;
+          rid <= AXI_ID_W'(r_current);
+          rresp <= read_resp(r_current);
+          rlast <= (rd_beat[r_current] == AXI_BEATS_PER_LINE - 1);
+          // Whole-vector assignment, because Verilator drops non-blocking writes in loops with variable bounds
+          begin
+            logic [AXI_DATA_W-1:0] beat_data;
+            for (int w = 0; w < n_beat_words; w++) begin
+              beat_data[w*32+:32] = l2_read(rd_addr[r_current] + rd_beat[r_current] * 32 + w * 4);
+            end
+            rdata <= beat_data;
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Write side: AW and W paired in order, B after a delay in order
+  // ---------------------------------------------------------------------
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    int unsigned addr;
+    bit lock;
+  } aw_t;
+
+  typedef struct {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0] resp;
+    longint unsigned due;
+  } b_t;
+
+  aw_t aws[$];
+  logic [AXI_DATA_W-1:0] w_beats[$];
+  logic [AXI_STRB_W-1:0] w_strobes[$];
+  int unsigned w_bursts;
+  b_t bs[$];
+  int unsigned exclusive_fails;
+  int unsigned exclusive_writes;
+
+  task automatic apply_write();
+    aw_t aw;
+    logic [1:0] resp;
+    int unsigned line;
+    bit do_write;
+    aw = aws.pop_front();
+    line = aw.addr >> LINE_OFF_W;
+    resp = OKAY;
+    do_write = 1'b1;
+    if (aw.lock) begin
+      exclusive_writes++;
+      if (!no_monitor && monitor_valid[aw.id] && monitor_line[aw.id] == line
+          && $urandom_range(99) >= exfail_pct) begin
+        resp = EXOKAY;
+      end else begin
+        do_write = 1'b0;
+        exclusive_fails++;
+      end
+      monitor_valid[aw.id] = 1'b0;
+    end
+    if (err_line_enable && line == int'(err_line)) begin
+      resp = SLVERR;
+      do_write = 1'b0;
+    end
+    for (int b = 0; b < AXI_BEATS_PER_LINE; b++) begin
+      logic [AXI_DATA_W-1:0] d;
+      logic [AXI_STRB_W-1:0] s;
+      d = w_beats.pop_front();
+      s = w_strobes.pop_front();
+      if (do_write) begin
+        for (int k = 0; k < n_strobes; k++) begin
+          if (s[k]) begin
+            int unsigned a;
+            word_t v;
+            a = aw.addr + b * 32 + (k & ~3);
+            v = l2_read(a);
+            v[(k%4)*8+:8] = d[k*8+:8];
+            l2_mem[a] = v;
+          end
+        end
+      end
+    end
+    if (do_write) begin
+      for (int i = 0; i < n_ids; i++) begin
+        if (monitor_valid[i] && monitor_line[i] == line) monitor_valid[i] = 1'b0;
+      end
+    end
+    bs.push_back('{id: aw.id, resp: resp, due: cycle + $urandom_range(lat_max / 2 + 1, 1)});
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aws.delete();
+      w_beats.delete();
+      w_strobes.delete();
+      bs.delete();
+      w_bursts = 0;
+      awready <= 1'b0;
+      wready <= 1'b0;
+      bvalid <= 1'b0;
+    end else begin
+      if (awvalid && awready) begin
+        if (awlen != 8'd3 || awsize != 3'd5 || awburst != 2'b01) fail("AW burst shape");
+        if (!awlock && awid != AXI_STORE_ID) fail("store on a non-store AWID");
+        aws.push_back('{id: awid, addr: awaddr, lock: awlock});
+      end
+      if (wvalid && wready) begin
+        w_beats.push_back(wdata);
+        w_strobes.push_back(wstrb);
+        if (wlast) begin
+          w_bursts++;
+          if (w_beats.size() % AXI_BEATS_PER_LINE != 0) fail("WLAST on the wrong beat");
+        end
+      end
+      while (aws.size() != 0 && w_bursts != 0) begin
+        w_bursts--;
+        apply_write();
+      end
+      awready <= ($urandom_range(99) < ready_pct);
+      wready <= ($urandom_range(99) < ready_pct);
+
+      if (bvalid && bready) begin
+        void'(bs.pop_front());
+      end
+      if (bs.size() != 0 && bs[0].due <= cycle && $urandom_range(99) < ready_pct) begin
+        bvalid <= 1'b1;
+        bid <= bs[0].id;
+        bresp <= bs[0].resp;
+      end else if (!(bvalid && !bready)) begin
+        bvalid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Reference memory and request side
+  // ---------------------------------------------------------------------
+  word_t ref_mem[int unsigned];
+
+  function automatic word_t ref_read(int unsigned addr);
+    return ref_mem.exists(addr) ? ref_mem[addr] : initial_word(addr);
+  endfunction
+
+  typedef struct {
+    bit busy;
+    dmem_kind_e kind;
+    mask_t mask;
+    word_t want[THREADS];
+    bit expect_err;
+    longint unsigned sent;
+  } tag_t;
+
+  tag_t tags[TAGS];
+  int unsigned outstanding;
+  int unsigned resp_ready_pct;
+  longint unsigned bytes_returned;
+  int unsigned loads_done;
+  int unsigned bus_errors;
+  int unsigned store_faults;
+  int unsigned hits;
+  int unsigned misses;
+
+  function automatic word_t amo(lsu_op_e op, word_t old, word_t a, word_t b);
+    case (op)
+      LSU_AMOSWAP: return a;
+      LSU_AMOADD: return old + a;
+      LSU_AMOXOR: return old ^ a;
+      LSU_AMOAND: return old & a;
+      LSU_AMOOR: return old | a;
+      LSU_AMOMIN: return ($signed(old) < $signed(a)) ? old : a;
+      LSU_AMOMAX: return ($signed(old) > $signed(a)) ? old : a;
+      LSU_AMOMINU: return (old < a) ? old : a;
+      LSU_AMOMAXU: return (old > a) ? old : a;
+      LSU_AMOCAS: return (old == a) ? b : old;
+      default: return old;
+    endcase
+  endfunction
+
+  // Request fields prepared by the tests
+  dmem_kind_e q_kind;
+  lsu_op_e q_op;
+  logic [LINE_ADDR_W-1:0] q_line;
+  mask_t q_mask;
+  logic [THREADS-1:0][LINE_OFF_W-1:0] q_offset;
+  warp_data_t q_data;
+  warp_data_t q_data2;
+
+  int unsigned request_serial;
+
+  // Send one request and record what it must return
+  task automatic send();
+    int t;
+    t = -1;
+    while (t < 0) begin
+      for (int i = 0; i < TAGS; i++) begin
+        if (!tags[i].busy) begin
+          t = i;
+          break;
+        end
+      end
+      if (t < 0) @(posedge clk);
+    end
+    // Driven between clock edges, so the request and its acceptance never race
+    @(negedge clk);
+    request_serial++;
+    dmem.req_valid = 1'b1;
+    dmem.req_kind = q_kind;
+    dmem.req_op = q_op;
+    dmem.req_warp = '0;
+    dmem.req_tag = DMEM_TAG_W'(t);
+    dmem.req_line = q_line;
+    dmem.req_mask = q_mask;
+    dmem.req_offset = q_offset;
+    dmem.req_data = q_data;
+    dmem.req_data2 = q_data2;
+    @(posedge clk);
+    begin
+      longint unsigned wait_start;
+      wait_start = cycle;
+      while (!dmem.req_ready) begin
+        @(posedge clk);
+        if (cycle - wait_start > 20000) begin
+          $display("stuck: hit %0d merge %0d completing %0d write_pending %0d free %0d victim %0d target_busy %0d reader_busy %0d atomic_idle %0d wq_full %0d",
+                   dut.req_hit, dut.req_merge, dut.req_completing, dut.req_write_pending, dut.free_found,
+                   dut.victim_found, dut.target_port_busy, dut.reader_busy, dut.atomic_idle, dut.wq_full);
+          $fatal(1, "request never accepted");
+        end
+      end
+    end
+    // Drop valid at the next negedge unless another request has been posted by then
+    fork
+      begin
+        int unsigned serial;
+        serial = request_serial;
+        @(negedge clk);
+        if (request_serial == serial) dmem.req_valid = 1'b0;
+      end
+    join_none
+
+    // Accepted in this cycle: apply it to the reference in program order
+    tags[t].kind = q_kind;
+    tags[t].mask = (q_kind == DMEM_FENCE) ? '0 : q_mask;
+    tags[t].expect_err = err_line_enable && (q_line == err_line);
+    tags[t].sent = cycle;
+    for (int l = 0; l < n_threads; l++) begin
+      int unsigned a;
+      a = {q_line, q_offset[l][LINE_OFF_W-1:2], 2'b00};
+      if (!q_mask[l]) continue;
+      case (q_kind)
+        DMEM_LOAD: tags[t].want[l] = ref_read(a);
+        DMEM_STORE: begin
+          word_t v;
+          v = ref_read(a);
+          case (q_op)
+            LSU_SB: v[q_offset[l][1:0]*8+:8] = q_data[l][7:0];
+            LSU_SH: v[q_offset[l][1]*16+:16] = q_data[l][15:0];
+            default: v = q_data[l];
+          endcase
+          if (!tags[t].expect_err) ref_mem[a] = v;
+        end
+        DMEM_ATOMIC: begin
+          tags[t].want[l] = ref_read(a);
+          if (no_monitor) tags[t].expect_err = 1'b1;
+          if (!tags[t].expect_err) ref_mem[a] = amo(q_op, ref_read(a), q_data[l], q_data2[l]);
+        end
+        default: ;
+      endcase
+    end
+    if (q_kind != DMEM_STORE) begin
+      tags[t].busy = 1'b1;
+      outstanding++;
+    end
+  endtask
+
+  // Responses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dmem.resp_ready <= 1'b0;
+    end else begin
+      if (dmem.resp_valid && dmem.resp_ready) begin
+        int t;
+        t = dmem.resp_tag;
+        if (!tags[t].busy) begin
+          fail($sformatf("response for idle tag %0d", t));
+        end else begin
+          if (dmem.resp_mask != tags[t].mask) fail($sformatf("tag %0d mask %h, expected %h", t, dmem.resp_mask, tags[t].mask));
+          if (dmem.resp_err != tags[t].expect_err) fail($sformatf("tag %0d err %0d, expected %0d", t, dmem.resp_err, tags[t].expect_err));
+          if (dmem.resp_err) bus_errors++;
+          if (!tags[t].expect_err) begin
+            for (int l = 0; l < n_threads; l++) begin
+              if (tags[t].mask[l] && dmem.resp_data[l] !== tags[t].want[l]) begin
+                fail($sformatf("tag %0d lane %0d data %h, expected %h", t, l, dmem.resp_data[l], tags[t].want[l]));
+              end
+            end
+          end
+          if (tags[t].kind == DMEM_LOAD) begin
+            loads_done++;
+            bytes_returned += 4 * $countones(tags[t].mask);
+          end
+          tags[t].busy = 1'b0;
+          outstanding--;
+        end
+      end
+      dmem.resp_ready <= ($urandom_range(99) < resp_ready_pct);
+      hits += count.l1_hits;
+      if (fault.valid) begin
+        store_faults++;
+        if (fault.cause != FAULT_BUS || fault.warp_valid) fail("write fault is not a bus error without a warp");
+      end
+      misses += count.l1_misses;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stimulus helpers
+  // ---------------------------------------------------------------------
+  function automatic logic [LINE_ADDR_W-1:0] pool_line(int unsigned k);
+    // Six lines in each of two sets, so ways run out and get reserved
+    return BASE_LINE + LINE_ADDR_W'((k % 2) + SETS * (k / 2));
+  endfunction
+
+  task automatic fill_lanes(lsu_op_e op, int unsigned lanes_pct, bit same_word);
+    int unsigned size;
+    int unsigned word;
+    size = (op == LSU_SB) ? 1 : (op == LSU_SH) ? 2 : 4;
+    word = $urandom_range(LINE_WORDS - 1);
+    q_mask = '0;
+    for (int l = 0; l < n_threads; l++) begin
+      q_mask[l] = ($urandom_range(99) < lanes_pct);
+      if (same_word) begin
+        q_offset[l] = LINE_OFF_W'(word * 4 + (($urandom_range(3) / size) * size));
+      end else begin
+        q_offset[l] = LINE_OFF_W'($urandom_range(LINE_BYTES / size - 1) * size);
+      end
+      q_data[l] = $urandom();
+      q_data2[l] = $urandom();
+    end
+    if (q_mask == '0) q_mask[$urandom_range(THREADS - 1)] = 1'b1;
+  endtask
+
+  task automatic load_line(logic [LINE_ADDR_W-1:0] line);
+    q_kind = DMEM_LOAD;
+    q_op = LSU_LW;
+    q_line = line;
+    fill_lanes(LSU_LW, 100, 1'b0);
+    send();
+  endtask
+
+  task automatic full_line_load(logic [LINE_ADDR_W-1:0] line);
+    q_kind = DMEM_LOAD;
+    q_op = LSU_LW;
+    q_line = line;
+    q_mask = '1;
+    for (int l = 0; l < n_threads; l++) q_offset[l] = LINE_OFF_W'(l * 4);
+    send();
+  endtask
+
+  task automatic store_word(logic [LINE_ADDR_W-1:0] line, int unsigned word, word_t value);
+    q_kind = DMEM_STORE;
+    q_op = LSU_SW;
+    q_line = line;
+    q_mask = '0;
+    q_mask[0] = 1'b1;
+    q_offset[0] = LINE_OFF_W'(word * 4);
+    q_data[0] = value;
+    send();
+  endtask
+
+  task automatic load_word(logic [LINE_ADDR_W-1:0] line, int unsigned word);
+    q_kind = DMEM_LOAD;
+    q_op = LSU_LW;
+    q_line = line;
+    q_mask = '0;
+    q_mask[3] = 1'b1;
+    q_offset[3] = LINE_OFF_W'(word * 4);
+    send();
+  endtask
+
+  task automatic fence();
+    q_kind = DMEM_FENCE;
+    q_op = LSU_FENCE;
+    q_mask = '0;
+    send();
+  endtask
+
+  task automatic atomic(lsu_op_e op, logic [LINE_ADDR_W-1:0] line, bit same_word);
+    q_kind = DMEM_ATOMIC;
+    q_op = op;
+    q_line = line;
+    fill_lanes(LSU_SW, 50, same_word);
+    if (op == LSU_AMOCAS) begin
+      for (int l = 0; l < n_threads; l++) begin
+        if ($urandom_range(1)) q_data[l] = ref_read({q_line, q_offset[l][LINE_OFF_W-1:2], 2'b00});
+      end
+    end
+    send();
+  endtask
+
+  task automatic random_request(int unsigned lines);
+    int unsigned pick;
+    lsu_op_e ops[] = '{LSU_AMOSWAP, LSU_AMOADD, LSU_AMOXOR, LSU_AMOAND, LSU_AMOOR,
+                       LSU_AMOMIN, LSU_AMOMAX, LSU_AMOMINU, LSU_AMOMAXU, LSU_AMOCAS};
+    pick = $urandom_range(99);
+    q_line = pool_line($urandom_range(lines - 1));
+    if (pick < 50) begin
+      q_kind = DMEM_LOAD;
+      q_op = LSU_LW;
+      fill_lanes(LSU_LW, $urandom_range(100), $urandom_range(1));
+    end else if (pick < 85) begin
+      q_kind = DMEM_STORE;
+      q_op = (pick < 75) ? LSU_SW : (pick < 80) ? LSU_SH : LSU_SB;
+      fill_lanes(q_op, $urandom_range(100), $urandom_range(1));
+    end else if (pick < 95) begin
+      atomic(ops[$urandom_range(ops.size() - 1)], q_line, $urandom_range(1));
+      return;
+    end else begin
+      fence();
+      return;
+    end
+    send();
+  endtask
+
+  task automatic drain(int unsigned limit);
+    longint unsigned start;
+    start = cycle;
+    // The last request is only seen by the L1 at the next edge
+    repeat (2) @(posedge clk);
+    while (outstanding != 0 || ctx.l1_writes_pending) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("drain timeout with %0d outstanding", outstanding));
+        foreach (tags[i]) if (tags[i].busy) $display("  tag %0d kind %s sent @%0d", i, tags[i].kind.name(), tags[i].sent);
+        $fatal(1, "hang");
+      end
+    end
+  endtask
+
+  task automatic compare_memory(string phase);
+    int unsigned checked;
+    checked = 0;
+    foreach (ref_mem[a]) begin
+      if (err_line_enable && (a >> LINE_OFF_W) == int'(err_line)) continue;
+      checked++;
+      if (l2_read(a) !== ref_mem[a]) begin
+        fail($sformatf("%s: memory %h is %h, expected %h", phase, a, l2_read(a), ref_mem[a]));
+      end
+    end
+    $display("%s: %0d written words match the reference", phase, checked);
+  endtask
+
+  task automatic set_slave(int unsigned min_lat, int unsigned max_lat, int unsigned ready, int unsigned rv);
+    lat_min = min_lat;
+    lat_max = max_lat;
+    ready_pct = ready;
+    rvalid_pct = rv;
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    dmem.req_valid = 1'b0;
+    repeat (4) @(posedge clk);
+    foreach (tags[i]) tags[i].busy = 1'b0;
+    outstanding = 0;
+    ref_mem = l2_mem;
+    rst_n <= 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------
+  initial begin
+    int unsigned seed;
+    longint unsigned start;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    rst_n = 1'b0;
+    dmem.req_valid = 1'b0;
+    ifill.req_valid = 1'b0;
+    ctx.kernel_start = 1'b0;
+    ctx.warp_killed = '0;
+    ctx.kparam = '0;
+    set_slave(5, 40, 80, 80);
+    exfail_pct = 0;
+    interleave_pct = 100;
+    no_monitor = 1'b0;
+    err_line_enable = 1'b0;
+    resp_ready_pct = 80;
+    max_outstanding = 0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // R2: load miss, store to the same line, load of the stored word, read delayed
+    set_slave(150, 200, 100, 100);
+    load_line(pool_line(0));
+    store_word(pool_line(0), 5, 32'hCAFE_0005);
+    load_word(pool_line(0), 5);
+    load_word(pool_line(0), 6);
+    drain(5000);
+    load_word(pool_line(0), 5);
+    drain(5000);
+    compare_memory("same-line ordering");
+
+    // B3: streaming full-line loads at 200 cycles
+    set_slave(200, 200, 100, 100);
+    resp_ready_pct = 100;
+    interleave_pct = 25;
+    bytes_returned = 0;
+    start = cycle;
+    for (int i = 0; i < 4 * L1_MSHRS; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(4096 + i));
+    drain(20000);
+    $display("streaming loads: %0d bytes in %0d cycles, %0.1f bytes per cycle",
+             bytes_returned, cycle - start, real'(bytes_returned) / real'(cycle - start));
+    resp_ready_pct = 80;
+    interleave_pct = 100;
+
+    // R3: atomics with forced exclusive failures
+    set_slave(5, 60, 80, 80);
+    exfail_pct = 40;
+    for (int i = 0; i < 12; i++) atomic(i % 2 ? LSU_AMOADD : LSU_AMOCAS, pool_line(i % 3), i % 3 == 0);
+    drain(20000);
+    compare_memory("atomics with exclusive failures");
+    $display("exclusive writes %0d, failed %0d", exclusive_writes, exclusive_fails);
+    if (exclusive_fails == 0) fail("no exclusive failure was forced");
+    exfail_pct = 0;
+
+    // A store right behind an atomic of its line must wait for the exclusive
+    // write, or a failed monitor makes the retry apply the atomic after it
+    exfail_pct = 50;
+    for (int i = 0; i < 6; i++) begin
+      atomic(LSU_AMOADD, pool_line(4), 1'b1);
+      store_word(pool_line(4), q_offset[0] / 4, 32'h5100_0000 + i);
+      load_word(pool_line(4), q_offset[0] / 4);
+    end
+    drain(20000);
+    compare_memory("store behind an atomic");
+    exfail_pct = 0;
+
+    // R3: a slave without a monitor gives a bus error and writes nothing
+    no_monitor = 1'b1;
+    bus_errors = 0;
+    atomic(LSU_AMOADD, pool_line(1), 1'b0);
+    drain(5000);
+    if (bus_errors != 1) fail("no bus error from a slave without a monitor");
+    no_monitor = 1'b0;
+    compare_memory("atomic without monitor");
+
+    // Case 4: interleaved beats with an atomic outstanding
+    set_slave(20, 80, 100, 100);
+    for (int i = 0; i < 8; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(8192 + i));
+    atomic(LSU_AMOADD, pool_line(2), 1'b1);
+    for (int i = 8; i < 16; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(8192 + i));
+    drain(20000);
+    compare_memory("atomic among fills");
+
+    // Case 3: fence with misses in flight, then reads of lines stored before it
+    set_slave(50, 150, 80, 80);
+    for (int i = 0; i < 6; i++) load_line(pool_line(i));
+    store_word(pool_line(3), 1, 32'h1234_5678);
+    fence();
+    for (int i = 0; i < 6; i++) load_line(pool_line(i));
+    drain(20000);
+    compare_memory("fence");
+
+    // Bus error on a read
+    err_line_enable = 1'b1;
+    err_line = BASE_LINE + LINE_ADDR_W'(32768);
+    bus_errors = 0;
+    load_line(err_line);
+    drain(5000);
+    if (bus_errors != 1) fail("no bus error on a SLVERR read");
+    store_faults = 0;
+    store_word(err_line, 3, 32'hDEAD_0003);
+    drain(5000);
+    if (store_faults != 1) fail("a SLVERR write gave no fault");
+    err_line_enable = 1'b0;
+
+    // Random same-line traffic
+    set_slave(1, 60, 70, 70);
+    for (int i = 0; i < 1500; i++) begin
+      random_request(12);
+      if ($urandom_range(9) == 0) repeat ($urandom_range(20)) @(posedge clk);
+    end
+    drain(50000);
+    compare_memory("random same-line traffic");
+
+    // Reset with every MSHR reading, then traffic in the first cycle after
+    set_slave(300, 400, 100, 100);
+    for (int i = 0; i < L1_MSHRS; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(16384 + i));
+    repeat (60) @(posedge clk);
+    $display("reads outstanding at reset: %0d", reads_outstanding);
+    if (reads_outstanding != L1_MSHRS) fail("not every MSHR was reading at reset");
+    do_reset();
+    set_slave(1, 40, 80, 80);
+    load_line(pool_line(0));
+    store_word(pool_line(0), 2, 32'hBEEF_0002);
+    load_word(pool_line(0), 2);
+    for (int i = 0; i < 300; i++) random_request(12);
+    drain(20000);
+    compare_memory("after reset");
+
+    $display("hits %0d misses %0d, most reads outstanding %0d", hits, misses, max_outstanding);
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS tb_l1d");
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $fatal(1, "global timeout");
+  end
+
+endmodule

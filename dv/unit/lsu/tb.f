@@ -1,0 +1,14 @@
+rtl/common/aby_pkg.sv
+rtl/common/aby_sram_1p.sv
+rtl/if/aby_ctx_if.sv
+rtl/if/aby_dmem_if.sv
+rtl/if/aby_exec_if.sv
+rtl/if/aby_wb_if.sv
+rtl/if/aby_mrfwr_if.sv
+rtl/if/aby_lsu_sched_if.sv
+rtl/if/aby_fault_if.sv
+rtl/lsu/aby_lsu_smem.sv
+rtl/lsu/aby_lsu_coalesce.sv
+rtl/lsu/aby_lsu.sv
+rtl/lsu/aby_lsu_checker.sv
+dv/unit/lsu/tb_lsu.sv

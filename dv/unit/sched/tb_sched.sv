@@ -1,0 +1,1140 @@
+// Unit testbench of the warp scheduler against a behavioural scoreboard
+module tb_sched;
+  import aby_pkg::*;
+
+  localparam int unsigned DONE_PORTS = 4;
+  localparam int unsigned WARPS_PER_CTA = WARPS / CTAS;
+  localparam int unsigned USED_REGS = 12;
+  localparam int unsigned BAR_INDEX = 30;
+  localparam int unsigned PHASE_TIMEOUT = 40000;
+  localparam int unsigned SPIN_WARPS = aby_cfg_pkg::ACTIVE_DEFAULT + 1;
+  localparam int unsigned SPIN_RELEASE = 20;
+
+  typedef enum logic [2:0] {
+    T_FREE,
+    T_RUN,
+    T_ENDED,
+    T_KILLED
+  } twarp_e;
+
+  typedef enum logic [1:0] {
+    CTRL_NONE,
+    CTRL_BRANCH,
+    CTRL_BAR,
+    CTRL_EXIT
+  } ctrl_e;
+
+  // One instruction between its pick and its completion
+  typedef struct {
+    int    tag;
+    int    warp;
+    int    unit;
+    reg_t  rd;
+    bit    rd_en;
+    ctrl_e ctrl;
+    bit    mem;
+    bit    fence;
+    bit    csr;
+    bit    load;
+    bit    global_access;
+    bit    handed;
+    bit    checked;
+    bit    marked;
+    int    check_at;
+    int    mark_at;
+    int    ready_at;
+  } inst_t;
+
+  typedef struct {
+    int when;
+    int warp;
+  } event_t;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  aby_ctx_if ctx ();
+  aby_launch_if launch ();
+  aby_ibuf_if ibuf ();
+  aby_simt_if simt ();
+  aby_issue_if issue ();
+  aby_done_if done ();
+  aby_slot_if slot ();
+  aby_lsu_sched_if lsu ();
+  aby_wq_if wq ();
+  aby_fault_if fault ();
+  aby_count_if count ();
+  aby_debug_if dbg ();
+
+  aby_sched dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctx   (ctx.unit),
+      .launch(launch.sched),
+      .ibuf  (ibuf.sched),
+      .simt  (simt.sched),
+      .issue (issue.src),
+      .done  (done.sched),
+      .slot  (slot.sched),
+      .lsu   (lsu.sched),
+      .wq    (wq.sched),
+      .fault (fault.src),
+      .count (count.sched),
+      .dbg   (dbg.sched)
+  );
+
+  // Loop bounds kept in variables so that the simulator does not unroll them
+  int                     n_warps = WARPS;
+  int                     n_ctas = CTAS;
+  int                     n_slots = RFC_SLOTS;
+
+  // Testbench state
+  int                     now;
+  int                     errors;
+  int unsigned            seed;
+  twarp_e                 tstate              [    WARPS];
+  int                     cta_of_warp         [    WARPS];
+  int                     fetch_index         [    WARPS];
+  int                     issue_index         [    WARPS];
+  int                     stream_len          [    WARPS];
+  logic                   head_present        [    WARPS];
+  int                     head_delay          [    WARPS];
+  ctrl_e                  head_ctrl           [    WARPS];
+  logic                   spinning            [    WARPS];
+  logic                   chained             [    WARPS];
+  logic                   free_running        [    WARPS];
+  logic        [REGS-1:0] busy                [    WARPS];
+  logic                   ctrl_wait           [    WARPS];
+  logic                   check_wait          [    WARPS];
+  int                     fence_open          [    WARPS];
+  int                     csr_open            [    WARPS];
+  int                     wq_hold             [    WARPS];
+  int                     warp_slot           [    WARPS];
+  int                     slot_owner          [RFC_SLOTS];
+  logic                   slot_flushing       [RFC_SLOTS];
+  int                     issued_total        [    WARPS];
+  inst_t                  outstanding         [        $];
+  event_t                 resolve_queue       [        $];
+  event_t                 exit_queue          [        $];
+  event_t                 flush_queue         [        $];
+  int                     flush_queue_slot    [        $];
+  int                     bar_arrived         [     CTAS];
+  int                     bar_live            [     CTAS];
+  logic                   bar_waiting         [    WARPS];
+  int                     launch_queue        [        $];
+  int                     launch_queue_cta    [        $];
+  int                     kill_request;
+  int                     kill_driven;
+  logic                   illegal_on;
+  int                     illegal_warp;
+  int                     ctas_left;
+  int                     cta_warps;
+  int                     limit;
+  logic                   halt_on;
+  logic                   halt_seen;
+  int                     spin_count;
+
+  // Statistics
+  int                     stat_issued;
+  int                     stat_demotions;
+  int                     stat_promotions;
+  int                     stat_flushes;
+  int                     stat_kills;
+  int                     stat_faults;
+  int                     stat_halts;
+  int                     stat_dual;
+  int                     stat_ends;
+
+  int                     trace_warp;
+
+  function automatic void trace(int w, string text);
+    if (w == trace_warp) $display("TRACE %0d w%0d: %s", now, w, text);
+  endfunction
+
+  function automatic void fail(string text);
+    $display("ERROR %0d: %s", now, text);
+    errors++;
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic int outstanding_of(int w);
+    int n;
+    n = 0;
+    foreach (outstanding[i]) if (outstanding[i].warp == w) n++;
+    return n;
+  endfunction
+
+  // Short-latency results that could still reach the RFC
+  function automatic int short_of(int w);
+    int n;
+    n = 0;
+    foreach (outstanding[i]) begin
+      if (outstanding[i].warp == w && !(outstanding[i].unit == UNIT_LSU
+                                        && outstanding[i].checked
+                                        && outstanding[i].global_access)) begin
+        n++;
+      end
+    end
+    return n;
+  endfunction
+
+  function automatic logic [REGS-1:0] reg_bit(reg_t register, logic enable);
+    return (REGS)'(enable) << register;
+  endfunction
+
+  function automatic logic [REGS-1:0] uses_of(uop_t uop);
+    return reg_bit(uop.rs1, uop.rs1_en || (uop.dead && uop.dead_en[0])) |
+        reg_bit(uop.rs2, uop.rs2_en || (uop.dead && uop.dead_en[1])) |
+        reg_bit(uop.rs3, uop.rs3_en || (uop.dead && uop.dead_en[2])) | reg_bit(uop.rd, uop.rd_en);
+  endfunction
+
+  function automatic reg_t random_reg();
+    return reg_t'($urandom_range(1, USED_REGS));
+  endfunction
+
+  // Instruction stream of a warp; the tag is kept in the immediate
+  function automatic uop_t make_uop(int w, int index, output ctrl_e ctrl);
+    uop_t        uop;
+    int unsigned kind;
+    uop = '0;
+    ctrl = CTRL_NONE;
+    uop.pc = 32'h1000 + 32'(index) * 4;
+    uop.imm = (32'(w) << 20) | 32'(index);
+    uop.unit = UNIT_ALU;
+    uop.op = 6'(ALU_ADD);
+    uop.rs1 = random_reg();
+    uop.rs2 = random_reg();
+    uop.rs3 = random_reg();
+    uop.rd = random_reg();
+    uop.rs1_en = $urandom_range(0, 3) != 0;
+    uop.rs2_en = $urandom_range(0, 1) != 0;
+
+    if (!spinning[w] && index == stream_len[w]) begin
+      uop.op = 6'(ALU_EXIT);
+      uop.is_ctrl = 1'b1;
+      uop.rs1_en = 1'b0;
+      uop.rs2_en = 1'b0;
+      ctrl = CTRL_EXIT;
+      return uop;
+    end
+    if (!spinning[w] && index == BAR_INDEX) begin
+      uop.op = 6'(ALU_BAR);
+      uop.is_ctrl = 1'b1;
+      uop.rs1_en = 1'b0;
+      uop.rs2_en = 1'b0;
+      ctrl = CTRL_BAR;
+      return uop;
+    end
+    if (spinning[w] && chained[w]) begin
+      // Dependent chain: every instruction reads and writes x1
+      uop.rs1 = reg_t'(1);
+      uop.rd = reg_t'(1);
+      uop.rs1_en = 1'b1;
+      uop.rs2_en = 1'b0;
+      uop.rd_en = 1'b1;
+      return uop;
+    end
+    if (spinning[w] && free_running[w]) begin
+      // Independent instructions, always ready
+      uop.rd = reg_t'(2 + index % 10);
+      uop.rs1_en = 1'b0;
+      uop.rs2_en = 1'b0;
+      uop.rd_en = 1'b1;
+      return uop;
+    end
+    if (spinning[w]) begin
+      // Shared-memory spin loop: short loads and compares only
+      if (index % 2 == 0) begin
+        uop.unit = UNIT_LSU;
+        uop.op = 6'(LSU_LW);
+        uop.is_mem = 1'b1;
+        uop.rd_en = 1'b1;
+      end else begin
+        uop.rd_en = 1'b1;
+      end
+      return uop;
+    end
+    if (illegal_on && $urandom_range(0, 1999) == 0) begin
+      uop.illegal = 1'b1;
+      return uop;
+    end
+
+    kind = $urandom_range(0, 99);
+    if (kind < 30) begin
+      uop.rd_en = 1'b1;
+    end else if (kind < 35) begin
+      uop.op = 6'(ALU_BNE);
+      uop.is_ctrl = 1'b1;
+      ctrl = CTRL_BRANCH;
+    end else if (kind < 38) begin
+      uop.op = 6'(ALU_NOP);
+      uop.dead = 1'b1;
+      uop.rs1_en = 1'b0;
+      uop.rs2_en = 1'b0;
+      uop.dead_en = 3'($urandom_range(1, 7));
+    end else if (kind < 58) begin
+      uop.unit = UNIT_FPU;
+      uop.op = 6'(FPU_FMADD);
+      uop.rs3_en = $urandom_range(0, 1) != 0;
+      uop.rd_en = 1'b1;
+      if ($urandom_range(0, 19) == 0) begin
+        uop.op = 6'(FPU_CSRRS);
+        uop.is_csr = 1'b1;
+        uop.rs2_en = 1'b0;
+      end
+    end else if (kind < 63) begin
+      uop.unit = UNIT_DIV;
+      uop.op = 6'(DIV_DIV);
+      uop.rd_en = 1'b1;
+    end else if (kind < 82) begin
+      uop.unit = UNIT_LSU;
+      uop.op = 6'(LSU_LW);
+      uop.is_mem = 1'b1;
+      uop.rd_en = 1'b1;
+      uop.rs2_en = 1'b0;
+    end else if (kind < 95) begin
+      uop.unit = UNIT_LSU;
+      uop.op = 6'(LSU_SW);
+      uop.is_mem = 1'b1;
+      uop.rs1_en = 1'b1;
+      uop.rs2_en = 1'b1;
+    end else if (kind < 97) begin
+      uop.unit = UNIT_LSU;
+      uop.op = 6'(LSU_FENCE);
+      uop.is_mem = 1'b1;
+      uop.rs1_en = 1'b0;
+      uop.rs2_en = 1'b0;
+    end else begin
+      uop.rd_en = 1'b1;
+    end
+    return uop;
+  endfunction
+
+  // Head presented by the instruction buffer model
+  uop_t head_uop[WARPS];
+
+  task automatic drive_heads();
+    ctrl_e ctrl;
+    for (int w = 0; w < n_warps; w++) begin
+      if (!head_present[w] && tstate[w] == T_RUN && ibuf.active[w]
+          && (spinning[w] || fetch_index[w] <= stream_len[w])) begin
+        if (head_delay[w] > 0) begin
+          head_delay[w]--;
+        end else begin
+          head_uop[w] = make_uop(w, fetch_index[w], ctrl);
+          head_ctrl[w] = ctrl;
+          head_present[w] = 1'b1;
+        end
+      end
+      ibuf.head_valid[w] = head_present[w];
+      ibuf.head[w] = head_uop[w];
+    end
+  endtask
+
+  // Start a CTA of n warps in free warp slots
+  function automatic void queue_cta(int c, int n);
+    int placed;
+    placed = 0;
+    for (int w = 0; w < n_warps && placed < n; w++) begin
+      if (tstate[w] == T_FREE) begin
+        logic queued;
+        queued = 1'b0;
+        foreach (launch_queue[i]) if (launch_queue[i] == w) queued = 1'b1;
+        if (!queued) begin
+          launch_queue.push_back(w);
+          launch_queue_cta.push_back(c);
+          placed++;
+        end
+      end
+    end
+  endfunction
+
+  function automatic void start_warp(int w, int c);
+    trace(w, $sformatf("launch cta %0d", c));
+    tstate[w] = T_RUN;
+    cta_of_warp[w] = c;
+    fetch_index[w] = 0;
+    issue_index[w] = 0;
+    stream_len[w] = $urandom_range(BAR_INDEX + 10, BAR_INDEX + 120);
+    head_present[w] = 1'b0;
+    head_delay[w] = 0;
+    busy[w] = '0;
+    ctrl_wait[w] = 1'b0;
+    check_wait[w] = 1'b0;
+    fence_open[w] = 0;
+    csr_open[w] = 0;
+    bar_waiting[w] = 1'b0;
+    bar_live[c]++;
+  endfunction
+
+  // Barrier model of the SIMT side
+  function automatic void bar_release_check(int c);
+    if (bar_arrived[c] != 0 && bar_arrived[c] == bar_live[c]) begin
+      for (int v = 0; v < n_warps; v++) begin
+        if (bar_waiting[v] && cta_of_warp[v] == c) begin
+          bar_waiting[v] = 1'b0;
+          resolve_queue.push_back('{now + 1, v});
+        end
+      end
+      bar_arrived[c] = 0;
+    end
+  endfunction
+
+  // Inputs for the next cycle
+  int done_index[DONE_PORTS];
+  int check_index;
+  int mark_index;
+  int flush_done_index;
+
+  task automatic drive_inputs();
+    drive_heads();
+
+    // Completions, one per unit port
+    done.valid = '0;
+    for (int p = 0; p < DONE_PORTS; p++) begin
+      done_index[p] = -1;
+      foreach (outstanding[i]) begin
+        inst_t it;
+        logic  older_lsu;
+        it = outstanding[i];
+        if (it.unit != p || !it.handed || it.ready_at > now) continue;
+        if (it.mem && !it.fence && !it.checked) continue;
+        if (it.fence) begin
+          older_lsu = 1'b0;
+          for (int j = 0; j < i; j++) begin
+            if (outstanding[j].warp == it.warp && outstanding[j].unit == UNIT_LSU) begin
+              older_lsu = 1'b1;
+            end
+          end
+          if (older_lsu) continue;
+        end
+        done_index[p] = i;
+        break;
+      end
+      if (done_index[p] >= 0) begin
+        done.valid[p] = 1'b1;
+        done.warp[p] = warp_t'(outstanding[done_index[p]].warp);
+        done.rd[p] = outstanding[done_index[p]].rd;
+        done.rd_en[p] = outstanding[done_index[p]].rd_en;
+      end
+    end
+
+    // Address checks and long-latency marks
+    lsu.check_valid = 1'b0;
+    lsu.mark_valid = 1'b0;
+    check_index = -1;
+    mark_index = -1;
+    foreach (outstanding[i]) begin
+      if (check_index < 0 && outstanding[i].mem && !outstanding[i].fence
+          && outstanding[i].handed && !outstanding[i].checked
+          && outstanding[i].check_at <= now) begin
+        check_index = i;
+      end
+      if (mark_index < 0 && outstanding[i].checked && outstanding[i].global_access
+          && outstanding[i].load && !outstanding[i].marked && outstanding[i].mark_at <= now
+          && !(done_index[UNIT_LSU] == i)) begin
+        mark_index = i;
+      end
+    end
+    if (check_index >= 0) begin
+      lsu.check_valid  = 1'b1;
+      lsu.check_warp   = warp_t'(outstanding[check_index].warp);
+      lsu.check_global = outstanding[check_index].global_access;
+      lsu.check_fault  = 1'b0;
+    end
+    if (mark_index >= 0) begin
+      lsu.mark_valid = 1'b1;
+      lsu.mark_warp = warp_t'(outstanding[mark_index].warp);
+      lsu.mark_rd = outstanding[mark_index].rd;
+    end
+
+    // SIMT side
+    simt.resolve_valid = 1'b0;
+    if (resolve_queue.size() != 0 && resolve_queue[0].when <= now) begin
+      simt.resolve_valid = 1'b1;
+      simt.resolve_warp  = warp_t'(resolve_queue[0].warp);
+    end
+    simt.exit_valid = 1'b0;
+    if (exit_queue.size() != 0 && exit_queue[0].when <= now) begin
+      simt.exit_valid = 1'b1;
+      simt.exit_warp  = warp_t'(exit_queue[0].warp);
+    end
+    for (int w = 0; w < n_warps; w++) begin
+      simt.bar_wait[w] = bar_waiting[w];
+    end
+
+    // Register path
+    for (int s = 0; s < ISSUE_W; s++) begin
+      issue.ready[s] = $urandom_range(0, 9) != 0;
+    end
+    slot.flush_ready = $urandom_range(0, 3) != 0;
+    slot.flush_done  = 1'b0;
+    flush_done_index = -1;
+    if (flush_queue.size() != 0 && flush_queue[0].when <= now) begin
+      slot.flush_done = 1'b1;
+      slot.flush_done_slot = rfc_slot_t'(flush_queue_slot[0]);
+      flush_done_index = 0;
+    end
+    for (int w = 0; w < n_warps; w++) begin
+      wq.busy[w] = wq_hold[w] > 0;
+      ctx.warp_killed[w] = tstate[w] == T_KILLED;
+    end
+
+    // Control
+    launch.valid = 1'b0;
+    if (launch_queue.size() != 0) begin
+      int w;
+      w = launch_queue[0];
+      launch.valid = 1'b1;
+      launch.warp = warp_t'(w);
+      launch.cta = cta_t'(launch_queue_cta[0]);
+      launch.pc = 32'h1000;
+      launch.mask = '1;
+      ctx.warp_cta[w] = cta_t'(launch_queue_cta[0]);
+    end
+    ctx.kill_valid = 1'b0;
+    kill_driven = kill_request;
+    if (kill_request >= 0) begin
+      ctx.kill_valid = 1'b1;
+      ctx.kill_cta   = cta_t'(kill_request);
+    end
+    ctx.halt_req = halt_on;
+  endtask
+
+  // Effects of the cycle, sampled before the clock edge
+  task automatic sample ();
+    int active_count;
+    int picked_warp  [ISSUE_W];
+
+    if (trace_warp >= 0) begin
+      trace(trace_warp, $sformatf(
+            "pool %0d inflight %0d global %0d out %b ready %b warp %0d pick %b",
+            dut.pool[trace_warp],
+            dut.inflight[trace_warp],
+            dut.global_est[trace_warp],
+            issue.valid,
+            issue.ready,
+            issue.inst[0].warp,
+            ibuf.pop_valid
+            ));
+    end
+
+    // Picks
+    for (int s = 0; s < ISSUE_W; s++) begin
+      picked_warp[s] = -1;
+      if (ibuf.pop_valid[s]) begin
+        int    w;
+        uop_t  uop;
+        inst_t it;
+        w = int'(ibuf.pop_warp[s]);
+        picked_warp[s] = w;
+        uop = head_uop[w];
+        if (!head_present[w]) fail($sformatf("warp %0d popped without a head", w));
+        if (!ibuf.active[w]) fail($sformatf("warp %0d issued while not active", w));
+        if (tstate[w] != T_RUN) fail($sformatf("warp %0d issued after exit or kill", w));
+        if ((uses_of(uop) & busy[w]) != '0) begin
+          fail($sformatf("warp %0d issued %h with a busy register", w, uop.imm));
+        end
+        if (ctrl_wait[w]) fail($sformatf("warp %0d issued past an unresolved branch", w));
+        if (check_wait[w]) fail($sformatf("warp %0d issued past an unchecked access", w));
+        if (fence_open[w] != 0) fail($sformatf("warp %0d issued past an open fence", w));
+        if (csr_open[w] != 0) fail($sformatf("warp %0d issued past a CSR access", w));
+        if (uop.is_csr && outstanding_of(w) != 0) begin
+          fail($sformatf("warp %0d issued a CSR access with work in flight", w));
+        end
+        if (uop.illegal) fail($sformatf("warp %0d issued an illegal instruction", w));
+        if (halt_on && halt_seen) fail("issue while halted");
+        if (ISSUE_W > 1 && (uop.unit == UNIT_FPU) != (s == 1)) begin
+          fail($sformatf("slot %0d took a unit %0d instruction", s, uop.unit));
+        end
+        it = '{
+            tag: int'(uop.imm),
+            warp: w,
+            unit: int'(uop.unit),
+            rd: uop.rd,
+            rd_en: uop.rd_en,
+            ctrl: head_ctrl[w],
+            mem: uop.is_mem,
+            fence: uop.unit == UNIT_LSU && uop.op == 6'(LSU_FENCE),
+            csr: uop.is_csr,
+            load: uop.unit == UNIT_LSU && uop.rd_en,
+            global_access: 1'b0,
+            handed: 1'b0,
+            checked: 1'b0,
+            marked: 1'b0,
+            check_at: 0,
+            mark_at: 0,
+            ready_at: 0
+        };
+        outstanding.push_back(it);
+        trace(w, $sformatf(
+              "pick %h unit %0d rd %0d/%0d ctrl %0d mem %0d",
+              it.tag,
+              it.unit,
+              it.rd,
+              it.rd_en,
+              it.ctrl,
+              it.mem
+              ));
+        busy[w] |= reg_bit(uop.rd, uop.rd_en);
+        if (uop.is_ctrl) ctrl_wait[w] = 1'b1;
+        if (it.mem && !it.fence) check_wait[w] = 1'b1;
+        if (it.fence) fence_open[w]++;
+        if (it.csr) csr_open[w]++;
+        head_present[w] = 1'b0;
+        head_delay[w]   = $urandom_range(0, 2);
+        fetch_index[w]++;
+        issued_total[w]++;
+        stat_issued++;
+        if (spinning[w] && w == SPIN_WARPS - 1) spin_count++;
+      end
+    end
+    if (ISSUE_W > 1 && picked_warp[0] >= 0 && picked_warp[ISSUE_W-1] >= 0) begin
+      stat_dual++;
+      if (picked_warp[0] == picked_warp[ISSUE_W-1]) fail("both slots took one warp");
+    end
+
+    // Hand-over to the register path, in order per warp
+    for (int s = 0; s < ISSUE_W; s++) begin
+      if (issue.valid[s] && issue.ready[s]) begin
+        issue_t inst;
+        int     w;
+        int     tag;
+        inst = issue.inst[s];
+        w = int'(inst.warp);
+        tag = int'(inst.uop.imm);
+        if (tag != ((w << 20) | issue_index[w])) begin
+          fail($sformatf("warp %0d issued tag %h, expected index %0d", w, tag, issue_index[w]));
+        end
+        if (inst.seq != seq_t'(issue_index[w])) begin
+          fail($sformatf("warp %0d sequence %0d, expected %0d", w, inst.seq, issue_index[w]));
+        end
+        if (inst.mask != simt.active_mask[w]) fail($sformatf("warp %0d mask differs", w));
+        if (inst.has_slot != (warp_slot[w] >= 0)
+            || (inst.has_slot && int'(inst.slot) != warp_slot[w])) begin
+          fail($sformatf(
+               "warp %0d issued with slot %0d/%0d, model %0d",
+               w,
+               inst.has_slot,
+               inst.slot,
+               warp_slot[w]
+               ));
+        end
+        issue_index[w]++;
+        trace(w, $sformatf("hand over %h slot %0d", tag, s));
+        foreach (outstanding[i]) begin
+          if (outstanding[i].tag == tag) begin
+            outstanding[i].handed = 1'b1;
+            outstanding[i].check_at = now + $urandom_range(2, 6);
+            outstanding[i].global_access = $urandom_range(0, 1) == 0 && !spinning[w];
+            outstanding[i].mark_at = outstanding[i].check_at + $urandom_range(1, 10);
+            case (outstanding[i].unit)
+              UNIT_ALU: outstanding[i].ready_at = now + $urandom_range(2, 4);
+              UNIT_FPU: outstanding[i].ready_at = now + $urandom_range(4, 8);
+              UNIT_DIV: outstanding[i].ready_at = now + $urandom_range(8, 40);
+              default: begin
+                if (outstanding[i].global_access) begin
+                  outstanding[i].ready_at = now + $urandom_range(20, 300);
+                end else begin
+                  outstanding[i].ready_at = now + $urandom_range(4, 24);
+                end
+              end
+            endcase
+            if (outstanding[i].ctrl == CTRL_BRANCH) begin
+              resolve_queue.push_back('{now + $urandom_range(3, 8), w});
+            end else if (outstanding[i].ctrl == CTRL_BAR) begin
+              int c;
+              c = cta_of_warp[w];
+              bar_waiting[w] = 1'b1;
+              bar_arrived[c]++;
+              bar_release_check(c);
+            end else if (outstanding[i].ctrl == CTRL_EXIT) begin
+              exit_queue.push_back('{now + $urandom_range(3, 8), w});
+            end
+            break;
+          end
+        end
+      end
+    end
+
+    // Completions driven this cycle, removed last so that picks saw them busy
+    for (int p = DONE_PORTS - 1; p >= 0; p--) begin
+      if (done_index[p] >= 0) begin
+        inst_t it;
+        it = outstanding[done_index[p]];
+        trace(it.warp, $sformatf("done %h port %0d", it.tag, p));
+        if (it.rd_en) busy[it.warp][it.rd] = 1'b0;
+        if (it.fence) fence_open[it.warp]--;
+        if (it.csr) csr_open[it.warp]--;
+        if ($urandom_range(0, 3) == 0) wq_hold[it.warp] = $urandom_range(1, 6);
+      end
+    end
+    begin
+      int order[DONE_PORTS];
+      int n;
+      n = 0;
+      for (int p = 0; p < DONE_PORTS; p++) if (done_index[p] >= 0) order[n++] = done_index[p];
+      order.rsort();
+      for (int i = 0; i < n; i++) outstanding.delete(order[i]);
+    end
+
+    // Checks and marks land after completions have been removed
+    if (check_index >= 0) begin
+      int w;
+      w = int'(lsu.check_warp);
+      foreach (outstanding[i]) begin
+        if (outstanding[i].warp == w && outstanding[i].mem && !outstanding[i].fence
+            && !outstanding[i].checked) begin
+          outstanding[i].checked = 1'b1;
+          break;
+        end
+      end
+      check_wait[w] = 1'b0;
+      trace(w, $sformatf("check global %0d", lsu.check_global));
+    end
+    if (mark_index >= 0) begin
+      foreach (outstanding[i]) begin
+        if (outstanding[i].warp == int'(lsu.mark_warp) && outstanding[i].load
+            && outstanding[i].rd == lsu.mark_rd && outstanding[i].checked) begin
+          outstanding[i].marked = 1'b1;
+        end
+      end
+    end
+    if (simt.resolve_valid) begin
+      ctrl_wait[resolve_queue[0].warp] = 1'b0;
+      void'(resolve_queue.pop_front());
+    end
+    if (simt.exit_valid) begin
+      int w;
+      w = exit_queue[0].warp;
+      void'(exit_queue.pop_front());
+      ctrl_wait[w] = 1'b0;
+      if (tstate[w] == T_RUN) begin
+        tstate[w] = T_ENDED;
+        bar_live[cta_of_warp[w]]--;
+        bar_release_check(cta_of_warp[w]);
+      end
+    end
+
+    // Slots
+    if (slot.assign_valid) begin
+      int s;
+      int w;
+      s = int'(slot.assign_slot);
+      w = int'(slot.assign_warp);
+      if (slot_owner[s] >= 0) fail($sformatf("slot %0d assigned while owned", s));
+      if (warp_slot[w] >= 0) fail($sformatf("warp %0d given a second slot", w));
+      if (ctx.rfc_bypass) fail("slot assigned under bypass");
+      slot_owner[s] = w;
+      warp_slot[w]  = s;
+      trace(w, $sformatf("assign slot %0d", s));
+      stat_promotions++;
+    end
+    if (slot.flush_valid && slot.flush_ready) begin
+      int s;
+      int w;
+      s = int'(slot.flush_slot);
+      w = slot_owner[s];
+      if (w < 0 || slot_flushing[s]) begin
+        fail($sformatf("flush of slot %0d that is not held", s));
+      end else begin
+        if (short_of(w) != 0) begin
+          fail($sformatf("slot of warp %0d flushed with %0d short results in flight", w, short_of(w)
+               ));
+        end
+        if (tstate[w] == T_RUN && slot.flush_drop) begin
+          fail($sformatf("warp %0d flush drop %0d in state %0d", w, slot.flush_drop, tstate[w]));
+        end
+        slot_flushing[s] = 1'b1;
+        trace(w, $sformatf("flush slot %0d drop %0d", s, slot.flush_drop));
+        flush_queue.push_back('{now + $urandom_range(1, 8), w});
+        flush_queue_slot.push_back(s);
+        stat_flushes++;
+      end
+    end
+    if (flush_done_index >= 0) begin
+      int s;
+      s = flush_queue_slot[0];
+      warp_slot[slot_owner[s]] = -1;
+      slot_owner[s] = -1;
+      slot_flushing[s] = 1'b0;
+      void'(flush_queue.pop_front());
+      void'(flush_queue_slot.pop_front());
+    end
+
+    // Pool size and demotion
+    active_count = 0;
+    for (int w = 0; w < n_warps; w++) begin
+      if (ibuf.active[w]) active_count++;
+      if (ibuf.active[w] == 1'b0 && warp_slot[w] >= 0 && !slot_flushing[warp_slot[w]]
+          && tstate[w] == T_RUN && halt_seen == 1'b0) begin
+        fail($sformatf("warp %0d left the active pool holding slot %0d", w, warp_slot[w]));
+      end
+    end
+    if (active_count > limit)
+      fail($sformatf("%0d active warps over limit %0d", active_count, limit));
+    if (count.demotion) stat_demotions++;
+
+    // Warp end
+    if (launch.done_valid) begin
+      int w;
+      w = int'(launch.done_warp);
+      if (tstate[w] != T_ENDED && tstate[w] != T_KILLED) begin
+        fail($sformatf("warp %0d ended in state %0d", w, tstate[w]));
+      end
+      if (outstanding_of(w) != 0) fail($sformatf("warp %0d ended with work in flight", w));
+      if (wq_hold[w] > 0) fail($sformatf("warp %0d ended with queued writes", w));
+      if (warp_slot[w] >= 0) fail($sformatf("warp %0d ended holding a slot", w));
+      trace(w, "end");
+      tstate[w] = T_FREE;
+      head_present[w] = 1'b0;
+      stat_ends++;
+    end
+
+    // Illegal instruction
+    if (fault.valid) begin
+      int w;
+      w = int'(fault.warp);
+      stat_faults++;
+      if (fault.cause != FAULT_ILLEGAL || !head_present[w] || !head_uop[w].illegal
+          || fault.pc != head_uop[w].pc) begin
+        fail($sformatf("unexpected fault of warp %0d", w));
+      end
+      if (kill_request < 0 && tstate[w] == T_RUN) kill_request = cta_of_warp[w];
+    end
+
+    // Halt
+    if (dbg.halted && halt_on && !halt_seen) begin
+      halt_seen = 1'b1;
+      stat_halts++;
+      if (outstanding.size() != 0) fail("halted with work in flight");
+      for (int s = 0; s < n_slots; s++) begin
+        if (slot_owner[s] >= 0) begin
+          int w;
+          w = slot_owner[s];
+          if (tstate[w] == T_RUN) fail($sformatf("halted while warp %0d holds slot %0d", w, s));
+        end
+      end
+      if (active_count != 0) fail("halted with active warps");
+    end
+  endtask
+
+  // Housekeeping after the edge
+  task automatic after_edge();
+    if (kill_driven >= 0) begin
+      for (int w = 0; w < n_warps; w++) begin
+        if (cta_of_warp[w] == kill_driven && (tstate[w] == T_RUN || tstate[w] == T_ENDED)) begin
+          if (tstate[w] == T_RUN) bar_live[kill_driven]--;
+          tstate[w] = T_KILLED;
+          trace(w, "killed");
+          bar_waiting[w]  = 1'b0;
+          head_present[w] = 1'b0;
+        end
+      end
+      bar_arrived[kill_driven] = 0;
+      resolve_queue = resolve_queue.find(e) with (tstate[e.warp] != T_KILLED);
+      exit_queue = exit_queue.find(e) with (tstate[e.warp] != T_KILLED);
+      stat_kills++;
+      if (kill_request == kill_driven) kill_request = -1;
+      kill_driven = -1;
+    end
+    if (launch.valid) begin
+      start_warp(launch_queue[0], launch_queue_cta[0]);
+      void'(launch_queue.pop_front());
+      void'(launch_queue_cta.pop_front());
+    end
+    for (int w = 0; w < n_warps; w++) begin
+      if (wq_hold[w] > 0) wq_hold[w]--;
+    end
+  endtask
+
+  // One process runs every cycle so that the model tasks are elaborated once
+  logic running;
+
+  initial begin
+    running = 1'b0;
+    wait (running);
+    forever begin
+      #1;
+      drive_inputs();
+      @(negedge clk);
+      sample ();
+      @(posedge clk);
+      now++;
+      after_edge();
+    end
+  end
+
+  task automatic next_cycle();
+    @(posedge clk);
+    #2;
+  endtask
+
+  // Free CTA slots get new CTAs until the phase has run its count
+  function automatic int free_cta();
+    for (int c = 0; c < n_ctas; c++) begin
+      logic used;
+      used = 1'b0;
+      for (int w = 0; w < n_warps; w++) begin
+        if (tstate[w] != T_FREE && cta_of_warp[w] == c) used = 1'b1;
+      end
+      foreach (launch_queue_cta[i]) if (launch_queue_cta[i] == c) used = 1'b1;
+      if (!used) return c;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_warps();
+    int n;
+    n = 0;
+    for (int w = 0; w < n_warps; w++) if (tstate[w] == T_FREE) n++;
+    return n - launch_queue.size();
+  endfunction
+
+  function automatic logic idle();
+    for (int w = 0; w < n_warps; w++) if (tstate[w] != T_FREE) return 1'b0;
+    return launch_queue.size() == 0 && outstanding.size() == 0;
+  endfunction
+
+  task automatic run_phase(string name, int new_limit, logic bypass, int ctas, int warps,
+                           logic with_halt, logic with_kills);
+    int start;
+    int halt_at;
+    ctx.active_limit = ACTIVE_LIMIT_W'(new_limit);
+    ctx.rfc_bypass = bypass;
+    limit = new_limit;
+    ctas_left = ctas;
+    cta_warps = warps;
+    illegal_on = with_kills;
+    start = now;
+    halt_at = with_halt ? now + 3000 : -1;
+    while (ctas_left > 0 || !idle()) begin
+      int c;
+      c = free_cta();
+      if (ctas_left > 0 && c >= 0 && free_warps() >= cta_warps && bar_live[c] == 0) begin
+        bar_arrived[c] = 0;
+        queue_cta(c, cta_warps);
+        ctas_left--;
+      end
+      if (with_kills && kill_request < 0 && $urandom_range(0, 2999) == 0) begin
+        kill_request = $urandom_range(0, CTAS - 1);
+      end
+      if (now == halt_at) halt_on = 1'b1;
+      if (halt_seen && $urandom_range(0, 199) == 0) begin
+        halt_on   = 1'b0;
+        halt_seen = 1'b0;
+      end
+      next_cycle();
+      if (now - start > PHASE_TIMEOUT) begin
+        fail($sformatf("phase %s did not finish", name));
+        for (int w = 0; w < n_warps; w++) begin
+          $display(
+              "w%0d tstate %0d pool %0d active %0d head %0d idx %0d/%0d out %0d ctrl %0d check %0d bar %0d slot %0d inflight %0d",
+              w, tstate[w], dut.pool[w], ibuf.active[w], head_present[w], fetch_index[w],
+              stream_len[w], outstanding_of(w), ctrl_wait[w], check_wait[w], bar_waiting[w],
+              warp_slot[w], dut.inflight[w]);
+        end
+        $fatal(1, "FAIL: phase %s hung", name);
+        break;
+      end
+    end
+    halt_on   = 1'b0;
+    halt_seen = 1'b0;
+    $display("phase %s done at cycle %0d: issued %0d, demotions %0d, slot assigns %0d, flushes %0d",
+             name, now, stat_issued, stat_demotions, stat_promotions, stat_flushes);
+  endtask
+
+  // Second review case 1: the pool is full of warps spinning on shared memory
+  // while the warp they wait for is pending and ready.
+  task automatic run_spin_phase();
+    int start;
+    int spin_limit;
+    spin_limit = int'(aby_cfg_pkg::ACTIVE_DEFAULT);
+    ctx.active_limit = ACTIVE_LIMIT_W'(spin_limit);
+    ctx.rfc_bypass = 1'b0;
+    limit = spin_limit;
+    illegal_on = 1'b0;
+    spin_count = 0;
+    for (int w = 0; w < int'(SPIN_WARPS); w++) begin
+      spinning[w] = 1'b1;
+      launch_queue.push_back(w);
+      launch_queue_cta.push_back(0);
+    end
+    start = now;
+    while (!idle()) begin
+      if (spin_count >= SPIN_RELEASE) begin
+        for (int w = 0; w < int'(SPIN_WARPS); w++) begin
+          if (spinning[w]) begin
+            spinning[w]   = 1'b0;
+            stream_len[w] = fetch_index[w] + (head_present[w] ? 1 : 0);
+          end
+        end
+      end
+      next_cycle();
+      if (now - start > 20000) begin
+        fail($sformatf(
+             "spinning warps never let warp %0d run (%0d issued)", SPIN_WARPS - 1, spin_count));
+        break;
+      end
+    end
+    $display(
+        "phase spin done at cycle %0d: last warp issued %0d while the others spun, demotions %0d",
+        now, spin_count, stat_demotions);
+  endtask
+
+  // Review R10: older warps whose stalls cover each other must not keep a
+  // younger ready warp from issuing. Every warp has to make progress.
+  task automatic run_fair_phase();
+    int start;
+    int base[WARPS];
+    logic all_ran;
+    ctx.active_limit = ACTIVE_LIMIT_W'(WARPS);
+    ctx.rfc_bypass = 1'b0;
+    limit = WARPS;
+    illegal_on = 1'b0;
+    for (int w = 0; w < n_warps; w++) begin
+      spinning[w] = 1'b1;
+      chained[w] = w != n_warps - 1;
+      free_running[w] = w == n_warps - 1;
+      base[w] = issued_total[w];
+      launch_queue.push_back(w);
+      launch_queue_cta.push_back(w / int'(WARPS_PER_CTA));
+    end
+    start   = now;
+    all_ran = 1'b0;
+    while (!idle()) begin
+      if (!all_ran) begin
+        all_ran = 1'b1;
+        for (int w = 0; w < n_warps; w++) begin
+          if (issued_total[w] - base[w] < 10) all_ran = 1'b0;
+        end
+      end
+      if (all_ran) begin
+        for (int w = 0; w < n_warps; w++) begin
+          if (spinning[w]) begin
+            spinning[w] = 1'b0;
+            chained[w] = 1'b0;
+            free_running[w] = 1'b0;
+            stream_len[w] = fetch_index[w] + (head_present[w] ? 1 : 0);
+          end
+        end
+      end
+      next_cycle();
+      if (now - start > 20000) begin
+        for (int w = 0; w < n_warps; w++) begin
+          $display("w%0d issued %0d", w, issued_total[w] - base[w]);
+        end
+        $fatal(1, "FAIL: a ready warp was kept from issuing");
+      end
+    end
+    $display("phase fair done at cycle %0d: every warp issued at least 10", now);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("trace=%d", trace_warp)) trace_warp = -1;
+    void'($urandom(seed));
+    now = 0;
+    errors = 0;
+    kill_request = -1;
+    kill_driven = -1;
+    halt_on = 1'b0;
+    halt_seen = 1'b0;
+    illegal_on = 1'b0;
+    stat_issued = 0;
+    stat_demotions = 0;
+    stat_promotions = 0;
+    stat_flushes = 0;
+    stat_kills = 0;
+    stat_faults = 0;
+    stat_halts = 0;
+    stat_dual = 0;
+    stat_ends = 0;
+    for (int w = 0; w < n_warps; w++) begin
+      tstate[w] = T_FREE;
+      cta_of_warp[w] = -1;
+      head_present[w] = 1'b0;
+      head_uop[w] = '0;
+      spinning[w] = 1'b0;
+      chained[w] = 1'b0;
+      free_running[w] = 1'b0;
+      busy[w] = '0;
+      wq_hold[w] = 0;
+      warp_slot[w] = -1;
+      issued_total[w] = 0;
+      bar_waiting[w] = 1'b0;
+      simt.active_mask[w] = mask_t'({$urandom});
+    end
+    for (int s = 0; s < n_slots; s++) begin
+      slot_owner[s] = -1;
+      slot_flushing[s] = 1'b0;
+    end
+    for (int c = 0; c < n_ctas; c++) begin
+      bar_arrived[c] = 0;
+      bar_live[c] = 0;
+    end
+    ctx.kparam = '0;
+    ctx.kernel_start = 1'b0;
+    ctx.kernel_active = 1'b1;
+    ctx.warp_valid = '0;
+    ctx.warp_cta = '0;
+    ctx.warp_index = '0;
+    ctx.cta_id = '0;
+    ctx.cta_smem_base = '0;
+    ctx.warp_killed = '0;
+    ctx.kill_cta = '0;
+    ctx.l1_writes_pending = 1'b0;
+    ctx.icache_idle = 1'b1;
+    dbg.sel_warp = '0;
+    dbg.sel_reg = '0;
+    dbg.sel_lane = '0;
+    dbg.rd_req = 1'b0;
+    done.warp = '0;
+    done.rd = '0;
+    done.rd_en = '0;
+    lsu.check_warp = '0;
+    lsu.check_global = 1'b0;
+    lsu.check_fault = 1'b0;
+    lsu.mark_warp = '0;
+    lsu.mark_rd = '0;
+    simt.resolve_warp = '0;
+    simt.exit_warp = '0;
+    slot.flush_done_slot = '0;
+    launch.warp = '0;
+    launch.cta = '0;
+    launch.pc = '0;
+    launch.mask = '0;
+    ctx.active_limit = ACTIVE_LIMIT_W'(aby_cfg_pkg::ACTIVE_DEFAULT);
+    ctx.rfc_bypass = 1'b0;
+    rst_n = 1'b0;
+    running = 1'b1;
+    repeat (5) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    next_cycle();
+
+    run_phase("default", int'(aby_cfg_pkg::ACTIVE_DEFAULT), 1'b0, 3 * CTAS, WARPS_PER_CTA, 1'b1,
+              1'b1);
+    run_phase("limit2", 2, 1'b0, CTAS, WARPS_PER_CTA, 1'b0, 1'b0);
+    run_phase("all", WARPS, 1'b0, 2 * CTAS, WARPS_PER_CTA, 1'b0, 1'b0);
+    run_phase("bypass", int'(aby_cfg_pkg::ACTIVE_DEFAULT), 1'b1, CTAS, WARPS_PER_CTA, 1'b0, 1'b0);
+    run_spin_phase();
+    run_fair_phase();
+
+    $display("issued %0d (dual %0d), demotions %0d, slot assigns %0d, flushes %0d", stat_issued,
+             stat_dual, stat_demotions, stat_promotions, stat_flushes);
+    $display("kills %0d, illegal faults %0d, halts %0d, warp ends %0d", stat_kills, stat_faults,
+             stat_halts, stat_ends);
+    if (stat_demotions == 0) fail("no demotion was seen");
+    if (stat_flushes == 0) fail("no slot flush was seen");
+    if (stat_halts == 0) fail("the halt never completed");
+    if (ISSUE_W > 1 && stat_dual == 0) fail("no dual issue was seen");
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS tb_sched");
+    $finish;
+  end
+
+endmodule

@@ -236,7 +236,7 @@ mask.
    * - JALR, all active lanes agree on the target
      - jumps with the whole active mask
    * - JALR, lanes disagree
-     - the lanes whose target equals that of the lowest active lane jump; the rest are pushed as a divergence entry with the PC of the JALR, so that they execute it again
+     - the lanes whose target equals that of the lowest active lane jump and write ``rd``; the rest are pushed as a divergence entry with the PC of the JALR and write nothing, because they execute it again (``jalr x1, 0(x1)`` must still see the old x1)
    * - PRED rs1
      - the active mask becomes the active lanes whose ``rs1`` is non-zero; if none remain, the warp behaves as if it executed SYNC
    * - SYNC
@@ -245,6 +245,10 @@ mask.
      - clears the active lanes from the live mask, then pops as SYNC does; the warp ends when the live mask is empty
    * - BAR
      - waits until every live warp of the CTA has reached a BAR, then continues at PC + 4
+
+A branch or jump whose target, for any lane that takes it, is not a multiple
+of 4 is a misaligned fault of that instruction, reported with its PC and the
+lowest such lane, and no lane's control flow changes.
 
 Every popped mask is ANDed with the live mask, and an entry whose mask becomes
 empty is popped in turn. A pop from an empty stack with live lanes left ends
@@ -266,7 +270,10 @@ An address below 0x0001_0000 is in the shared window. It is shared memory of
 the thread's CTA and faults if it is at or above the CTA's shared size. Every
 other address is global and faults unless it is in the kernel's global window
 [base, limit). A launch whose global base is below 0x0001_0000 is refused. An
-access whose address is not a multiple of its size faults. The load-store
+access whose address is not a multiple of its size faults. A lane that is both
+misaligned and outside its window is reported as misaligned. Shared memory is
+not cleared when a CTA starts, so a shared load before any store of the CTA to
+that address returns an undefined value. The load-store
 unit checks every active lane of a memory instruction before any of them
 accesses memory, so a faulting instruction changes no memory.
 

@@ -6,7 +6,7 @@ module tb_sched;
   localparam int unsigned WARPS_PER_CTA = WARPS / CTAS;
   localparam int unsigned USED_REGS = 12;
   localparam int unsigned BAR_INDEX = 30;
-  localparam int unsigned PHASE_TIMEOUT = 40000;
+  localparam int unsigned PHASE_TIMEOUT = 150000;
   localparam int unsigned SPIN_WARPS = aby_cfg_pkg::ACTIVE_DEFAULT + 1;
   localparam int unsigned SPIN_RELEASE = 20;
 

@@ -68,14 +68,16 @@ Context (``aby_ctx_if``)
   that CTA, and ``warp_killed`` stays high for its warps until their slots
   are freed. Results of killed warps are discarded where they arrive.
   ``l1_writes_pending`` is high while any global write is not yet
-  acknowledged on B.
+  acknowledged on B, and ``icache_idle`` while the instruction cache has no
+  fill outstanding. A kernel starts only when both allow it.
 
 Launch (``aby_launch_if``)
   ``valid`` pulses once per warp with its slot, CTA slot, start PC and
   initial mask (active and live). The control unit writes the warp's hidden
   register through its write port into the MRF write queue before the
   launch pulse, and only launches into a slot that the scheduler has
-  reported free. ``done_valid`` pulses when a warp has ended (exit or kill)
+  reported free. The MRF clears the written bits of a launched warp except
+  that of the hidden register. ``done_valid`` pulses when a warp has ended (exit or kill)
   and has no instruction in flight and no write-queue entry. The slot is then
   free.
 
@@ -85,7 +87,10 @@ Instruction buffer (``aby_ibuf_if``)
   instruction may be presented in the next cycle. ``active`` marks the warps
   of the active pool, the only warps that fetch works for. Fetch follows the
   sequential path only. A redirect from SIMT control drops the warp's buffer
-  in the cycle it is seen, and fetch continues at the redirect PC.
+  in the cycle it is seen, and fetch continues at the redirect PC. An
+  instruction that cannot be executed (an illegal encoding, a register beyond
+  the allocation, or a word from a fill that returned an error) is presented
+  with ``illegal`` set, its PC, and every other field zero.
 
 Issue (``aby_issue_if``)
   Up to ``ISSUE_W`` instructions a cycle. In the large build slot 0 carries
@@ -103,7 +108,17 @@ Operands (``aby_operand_if``)
 Execute (``aby_exec_if``)
   One beat of an instruction with its three operands for the beat's lanes.
   A unit accepts the beats of one instruction in order, beat 0 first.
-  Instructions of one warp reach the units in issue order.
+  Instructions of one warp reach the units in issue order. Operands are
+  used as follows: a branch compares ``a`` with ``b``, JALR adds ``imm`` to
+  ``a``, loads, stores and FLW/FSW add ``imm`` to ``a``, AMOs use ``a`` as the
+  address, ``b`` as the source and ``c`` as the AMOCAS compare value, a CSR
+  instruction names the CSR in ``imm[11:0]`` and, in its immediate form
+  (``use_imm``), carries the 5-bit value in ``imm[16:12]``. GETID takes its
+  selector from ``imm[3:0]``. FP lane instructions take exactly four cycles
+  from acceptance to write-back. The divider holds one instruction at a time
+  and reads the per-thread rounding mode of the accepted warp in the cycle it
+  accepts a beat. An SFU beat holds ``ready`` low until its result is written
+  back.
 
 Write-back (``aby_wb_if``)
   One beat of a result, or the completion of an instruction without a result
@@ -115,9 +130,13 @@ Write-back (``aby_wb_if``)
   lane and SFU instructions and fcsr accesses on the FP port, integer and FP
   division and square root on the divider port, and every memory instruction
   on the load-store port. A global load or atomic completes with ``wr_en``
-  low after all of its data has been accepted by the MRF write queue. The
-  write-back stage always accepts the integer and FP ports (their ``ready``
-  is high unless the write queue is full).
+  low after all of its data has been accepted by the MRF write queue.
+  Write-back ports are 0 integer, 1 FP, 2 divider and 3 load-store, and
+  ``done`` uses the same numbering. A unit holds its result while ``ready``
+  is low. A divergent JALR writes its link value only for the lanes that
+  jump (``mask`` narrowed to them), and its result never allocates an RFC
+  entry on a miss (``fma_acc`` set), because the group is known only after
+  the last beat.
 
 Completion (``aby_done_if``)
   One entry per write-back port, valid in the cycle that the final beat of an
@@ -128,7 +147,10 @@ MRF write queue (``aby_mrfwr_if``)
   One beat of a write to warp register ``rd`` with a lane mask. Entries are
   written to the banks in the order they were accepted, across all ports in
   the order rfc0, rfc1, lsu, ctrl within a cycle. Reads of a register with a
-  queued write wait for it.
+  queued write wait for it. Port k is ready when at least k + 1 entries are
+  free, so ``ready`` does not depend on ``valid``. A producer enqueues every
+  beat of a register write, beat 0 included, and writes from the control
+  unit always fill the whole row.
 
 Slots (``aby_slot_if``)
   The scheduler gives RFC slot s to warp w with ``assign_valid``. A flush of
@@ -143,10 +165,19 @@ SIMT control (``aby_simt_if``, ``aby_branch_if``, ``aby_redirect_if``)
   at a time. SIMT control updates the masks and the stack, sends the next PC
   to fetch, and pulses ``resolve`` to the scheduler, which issues nothing
   more from a warp between a control instruction's issue and its resolve.
-  A BAR resolves when the barrier releases, and ``bar_wait`` is high while
-  the warp waits. ``exit_valid`` pulses when a warp's live mask becomes
-  empty. ``active_mask[w]`` is the mask that the next instruction of w
-  issues with.
+  The integer lanes send each beat of a control instruction on ``branch`` in
+  the cycle the beat is written back, with ``taken`` limited to the active
+  lanes (always set for JAL, ``rs1`` non-zero for PRED) and ``target`` holding
+  each lane's JALR target or pc + imm for the others. A BAR sends its redirect
+  when it arrives and resolves when the barrier releases, and ``bar_wait`` is
+  high while the warp waits. A CTA's live-warp count starts at the kernel's
+  warps per CTA, so a BAR cannot release before the last warp is launched.
+  An EXIT that ends the warp gives only ``exit_valid``, and a stack overflow
+  gives only the fault. ``active_mask[w]`` is the mask that the next
+  instruction of w issues with. A CSR instruction issues only when its warp
+  has nothing in flight, because the FP unit reads and writes ``fcsr`` when
+  the instruction's beat is accepted. After a FENCE the warp issues nothing
+  until every load-store instruction of it has completed.
 
 Load-store to scheduler (``aby_lsu_sched_if``)
   ``check_valid`` pulses when every lane of a memory instruction has passed
@@ -167,7 +198,9 @@ Data memory (``aby_dmem_if``)
   no lanes when it is done.
 
 Instruction fill (``aby_ifill_if``)
-  A line request, answered by the line's four 256-bit beats in order.
+  One line request at a time, answered by the line's four 256-bit beats in
+  order (``resp_beat`` 0 to 3, ``resp_last`` with beat 3). There is no
+  ``ready`` on the response.
 
 Faults (``aby_fault_if``)
   A pulse with cause, PC, lowest faulting lane and warp. The control unit
@@ -179,4 +212,5 @@ Counters (``aby_count_if``)
 Debug (``aby_debug_if``)
   ``halted`` is high once a requested halt has drained. The control unit
   selects a warp, register and lane, and reads the PC, masks and register
-  value.
+  value. ``rd_req`` is a one-cycle pulse answered by one ``rd_valid``
+  pulse.

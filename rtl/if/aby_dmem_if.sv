@@ -15,6 +15,7 @@ interface aby_dmem_if;
   warp_data_t req_data2;
 
   logic resp_valid;
+  logic resp_ready;
   logic [DMEM_TAG_W-1:0] resp_tag;
   mask_t resp_mask;
   warp_data_t resp_data;
@@ -34,6 +35,7 @@ interface aby_dmem_if;
     output req_offset,
     output req_data,
     output req_data2,
+    output resp_ready,
     input req_ready,
     input resp_valid,
     input resp_tag,
@@ -55,6 +57,7 @@ interface aby_dmem_if;
     input req_offset,
     input req_data,
     input req_data2,
+    input resp_ready,
     output req_ready,
     output resp_valid,
     output resp_tag,

@@ -65,7 +65,7 @@ model:
 	@test -n "$(MODELS)" || { echo "FAIL model: no Murphi models"; exit 1; }
 	@mkdir -p $(BUILD_DIR)/model
 	@set -e; for m in $(MODELS); do n=$$(basename $$m .m); \
-	  rumur --output $(BUILD_DIR)/model/$$n.c $$m; \
+	  rumur --deadlock-detection stuck --output $(BUILD_DIR)/model/$$n.c $$m; \
 	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$n $(BUILD_DIR)/model/$$n.c -lpthread; \
 	  timeout 300 $(BUILD_DIR)/model/$$n; \
 	done

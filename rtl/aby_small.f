@@ -23,15 +23,46 @@ rtl/if/aby_simt_if.sv
 rtl/if/aby_slot_if.sv
 rtl/if/aby_wb_if.sv
 rtl/if/aby_wq_if.sv
+rtl/ctrl/aby_ctrl_counters.sv
+rtl/ctrl/aby_ctrl_dispatch.sv
+rtl/ctrl/aby_ctrl_fault.sv
+rtl/ctrl/aby_ctrl_launch.sv
 rtl/ctrl/aby_ctrl.sv
+rtl/fetch/aby_fetch_arbiter.sv
+rtl/fetch/aby_fetch_decode.sv
+rtl/fetch/aby_fetch_ibuf.sv
+rtl/fetch/aby_fetch_icache.sv
 rtl/fetch/aby_fetch.sv
+rtl/sched/aby_sched_age.sv
+rtl/sched/aby_sched_board.sv
+rtl/sched/aby_sched_issue.sv
+rtl/sched/aby_sched_oldest.sv
 rtl/sched/aby_sched.sv
+rtl/simt/aby_simt_barrier.sv
+rtl/simt/aby_simt_gather.sv
 rtl/simt/aby_simt.sv
 rtl/rfc/aby_rfc.sv
+rtl/mrf/aby_mrf_bank.sv
+rtl/mrf/aby_mrf_wq.sv
 rtl/mrf/aby_mrf.sv
+rtl/alu/aby_alu_lane.sv
 rtl/alu/aby_alu.sv
+rtl/fpu/aby_fpu_fcsr.sv
+rtl/fpu/aby_fpu_fma.sv
+rtl/fpu/aby_fpu_lane.sv
+rtl/fpu/aby_fpu_misc.sv
+rtl/fpu/aby_fpu_sfu.sv
+rtl/fpu/aby_fpu_sfu_lane.sv
+rtl/fpu/aby_fpu_sfu_rom.sv
 rtl/fpu/aby_fpu.sv
+rtl/div/aby_div_lane.sv
+rtl/div/aby_div_round.sv
 rtl/div/aby_div.sv
+rtl/lsu/aby_lsu_coalesce.sv
+rtl/lsu/aby_lsu_smem.sv
 rtl/lsu/aby_lsu.sv
+rtl/l1d/aby_l1d_atomic.sv
+rtl/l1d/aby_l1d_data.sv
+rtl/l1d/aby_l1d_wq.sv
 rtl/l1d/aby_l1d.sv
 rtl/top/aby_sm.sv

@@ -245,10 +245,11 @@ module aby_fpu_sfu_lane
     s2_special_flags <= s1_special_flags;
   end
 
-  // Stage 3: first Horner step
-  logic signed [42:0] c2_term;
+  // Stage 3: first Horner step. c1 is added inside the multiplier so the
+  // partial products and the addend share one carry-propagate adder.
+  logic signed [48:0] slope_sum;
 
-  assign c2_term = s2_c2 * $signed({1'b0, s2_offset});
+  assign slope_sum = (49'(s2_c1) <<< 22) + s2_c2 * $signed({1'b0, s2_offset});
 
   logic [1:0] s3_func;
   logic s3_sign;
@@ -272,16 +273,16 @@ module aby_fpu_sfu_lane
     s3_log_t <= s2_log_t;
     s3_log_exp <= s2_log_exp;
     s3_c0 <= s2_c0;
-    s3_slope <= s2_c1 + 27'(c2_term >>> 22);
+    s3_slope <= 27'(slope_sum >>> 22);
     s3_special <= s2_special;
     s3_special_value <= s2_special_value;
     s3_special_flags <= s2_special_flags;
   end
 
-  // Stage 4: second Horner step
-  logic signed [50:0] slope_term;
+  // Stage 4: second Horner step, c0 folded in the same way
+  logic signed [57:0] value_sum;
 
-  assign slope_term = s3_slope * $signed({1'b0, s3_offset});
+  assign value_sum = (58'(s3_c0) <<< 24) + s3_slope * $signed({1'b0, s3_offset});
 
   logic [1:0] s4_func;
   logic s4_sign;
@@ -301,34 +302,52 @@ module aby_fpu_sfu_lane
     s4_result_exp <= s3_result_exp;
     s4_log_t <= s3_log_t;
     s4_log_exp <= s3_log_exp;
-    s4_value <= s3_c0 + 34'(slope_term >>> 24);
+    s4_value <= 34'(value_sum >>> 24);
     s4_special <= s3_special;
     s4_special_value <= s3_special_value;
     s4_special_flags <= s3_special_flags;
   end
 
-  // Stage 5: clamp into the function's range, log2 product t * g(t)
-  logic [30:0] clamped;
+  // Stage 5: clamp into the function's range, log2 product t * g(t). We
+  // multiply the unclamped value and patch the clamped cases afterwards, which
+  // keeps the range compare off the multiplier path. Only log2 uses the
+  // product, so the log2 bounds serve every function here.
+  localparam logic signed [33:0] UNIT_LOW = 34'sh0_4000_0000;
+  localparam logic signed [33:0] UNIT_HIGH = 34'sh0_7FFF_FFFF;
+
+  logic [30:5] clamped;
+  logic signed [56:0] raw_product;
   logic signed [56:0] log_product;
+
+  assign raw_product = s4_log_t * $signed({1'b0, s4_value[30:0]});
+
+  always_comb begin
+    if (s4_value < UNIT_LOW) begin
+      log_product = 57'(s4_log_t) <<< 30;
+    end else if (s4_value > UNIT_HIGH) begin
+      log_product = (57'(s4_log_t) <<< 31) - 57'(s4_log_t);
+    end else begin
+      log_product = raw_product;
+    end
+  end
 
   always_comb begin
     logic signed [33:0] low;
     logic signed [33:0] high;
     if (s4_func inside {FUNC_LOG2, FUNC_EXP2}) begin
-      low  = 34'sh0_4000_0000;
-      high = 34'sh0_7FFF_FFFF;
+      low  = UNIT_LOW;
+      high = UNIT_HIGH;
     end else begin
       low  = 34'sh0_2000_0000;
       high = 34'sh0_3FFF_FFFF;
     end
     if (s4_value < low) begin
-      clamped = 31'(low);
+      clamped = low[30:5];
     end else if (s4_value > high) begin
-      clamped = 31'(high);
+      clamped = high[30:5];
     end else begin
-      clamped = 31'(s4_value);
+      clamped = s4_value[30:5];
     end
-    log_product = s4_log_t * $signed({1'b0, clamped[30:0]});
   end
 
   logic [1:0] s5_func;

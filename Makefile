@@ -5,15 +5,17 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 JOBS        ?= $(shell nproc)
+UNIT_JOBS   ?= 4
 SEED        ?= 1
 
 UNIT_TESTS  := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
+UNIT_RUNS   := $(foreach b,$(BUILDS),$(foreach t,$(UNIT_TESTS),unit-run-$(b)-$(t)))
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                       --x-assign unique --x-initial unique -j $(JOBS) -O2 \
-                       -CFLAGS "-O2" -Iinclude
+                       --x-assign unique --x-initial unique -j $(JOBS) -O2 -Iinclude \
+                       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-.PHONY: all lint elab test test-unit test-top unit model clean
+.PHONY: all lint elab test test-unit test-top unit model mutants clean
 
 all: lint elab test
 
@@ -35,17 +37,20 @@ elab-%:
 test: test-unit test-top
 
 test-unit:
-	@set -e; for b in $(BUILDS); do for t in $(UNIT_TESTS); do \
-	  if [ -f dv/unit/$$t/builds ] && ! grep -qw $$b dv/unit/$$t/builds; then continue; fi; \
-	  $(MAKE) --no-print-directory unit BUILD=$$b TEST=$$t; \
-	done; done
+	@$(MAKE) --no-print-directory -k -j$(UNIT_JOBS) $(UNIT_RUNS)
+
+unit-run-%:
+	@b=$(word 1,$(subst -, ,$*)); t=$(word 2,$(subst -, ,$*)); \
+	if [ -f dv/unit/$$t/builds ] && ! grep -qw $$b dv/unit/$$t/builds; then exit 0; fi; \
+	$(MAKE) --no-print-directory unit BUILD=$$b TEST=$$t JOBS=2
 
 unit:
 	@mkdir -p $(BUILD_DIR)/$(BUILD)/unit_$(TEST)
 	@if [ -x dv/unit/$(TEST)/prepare ]; then dv/unit/$(TEST)/prepare $(BUILD_DIR)/$(BUILD)/unit_$(TEST) $(BUILD); fi
-	$(VERILATOR) $(VERILATOR_SIM_FLAGS) rtl/cfg/$(BUILD)/aby_cfg_pkg.sv -f dv/unit/$(TEST)/tb.f \
-	  --top-module tb_$(TEST) -Mdir $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/obj >/dev/null
-	cd $(BUILD_DIR)/$(BUILD)/unit_$(TEST) && ./obj/Vtb_$(TEST) +seed=$(SEED) > sim.log 2>&1 || \
+	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) rtl/cfg/$(BUILD)/aby_cfg_pkg.sv -f dv/unit/$(TEST)/tb.f \
+	  --top-module tb_$(TEST) -Mdir $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/obj > $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/build.log 2>&1 || \
+	  { grep -E "%Error" $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/build.log | head -n 20; echo "FAIL unit $(TEST) ($(BUILD)): does not build"; exit 1; }
+	@cd $(BUILD_DIR)/$(BUILD)/unit_$(TEST) && ./obj/Vtb_$(TEST) +seed=$(SEED) > sim.log 2>&1 || \
 	  { tail -n 40 sim.log; echo "FAIL unit $(TEST) ($(BUILD))"; exit 1; }
 	@grep -q "^PASS" $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/sim.log || \
 	  { tail -n 40 $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/sim.log; echo "FAIL unit $(TEST) ($(BUILD)): no PASS line"; exit 1; }
@@ -55,8 +60,9 @@ test-top:
 	@if [ -f dv/top.mk ]; then $(MAKE) --no-print-directory -f dv/top.mk BUILDS="$(BUILDS)" SEED=$(SEED); \
 	else echo "FAIL top-level tests: dv/top.mk missing"; exit 1; fi
 
-clean:
-	rm -rf $(BUILD_DIR)
+# Deliberate one-line faults from dv/mutants/table.tsv, each run on a copy
+mutants:
+	python3 scripts/mutants.py run --build large --jobs $(UNIT_JOBS)
 
 # Model checking of the L1's same-line ordering and MSHR rules (outside CI)
 MODELS := $(wildcard dv/model_check/*.m)
@@ -69,3 +75,6 @@ model:
 	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$n $(BUILD_DIR)/model/$$n.c -lpthread; \
 	  timeout 300 $(BUILD_DIR)/model/$$n; \
 	done
+
+clean:
+	rm -rf $(BUILD_DIR)

@@ -1,3 +1,17 @@
 `verilator_config
+
 // The clock gate's simulation model is a latch by design
-lint_off -rule LATCH -file "*/rtl/common/aby_clock_gate.sv"
+lint_off -rule LATCH -file "*rtl/common/aby_clock_gate.sv"
+
+// The package lists whole encodings and both builds' sizes, and no single
+// build or unit uses every constant
+lint_off -rule UNUSEDPARAM -file "*rtl/common/aby_pkg.sv"
+
+// Interfaces carry whole records (kernel parameters, issue bundles, tags), and
+// each consumer reads only the fields it needs
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
+
+// The operand handshake looks circular to Verilator because it treats the
+// issue lanes as one vector; make elab checks the same logic bit by bit and
+// finds no combinational loop
+lint_off -rule UNOPTFLAT -file "*rtl/if/aby_operand_if.sv"

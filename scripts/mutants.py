@@ -145,7 +145,12 @@ def run_one(row, build):
             lines = handle.readlines()
         index = int(row["line"]) - 1
         if index >= len(lines) or row["old"] not in lines[index]:
-            return row, "line gone"
+            # The line may have moved since the draw; it is gone only if no
+            # single line of the file still holds its text
+            matches = [i for i, text in enumerate(lines) if row["old"] in text]
+            if len(matches) != 1:
+                return row, "line gone"
+            index = matches[0]
         lines[index] = lines[index].replace(row["old"], row["new"], 1)
         with open(path, "w") as handle:
             handle.writelines(lines)

@@ -31,6 +31,7 @@ module aby_alu
     beat_t       beat;
     lane_mask_t  lanes;
     logic [31:0] target;
+    lane_mask_t  group;
   } header_t;
 
   function automatic lane_mask_t beat_lanes(mask_t mask, beat_t beat);
@@ -87,6 +88,55 @@ module aby_alu
   assign lanes = beat_lanes(exec.inst.mask, exec.beat);
   assign pc_imm = exec.inst.uop.pc + exec.inst.uop.imm;
 
+  // Divergent JALR group
+  // Only the lanes whose target equals that of the lowest active lane jump and
+  // write the link. The group is formed from the operands as beats are
+  // accepted, in the ungated clock domain, and the reference target is carried
+  // from beat to beat. The result never allocates in the RFC because the group
+  // is only known at the last beat.
+  logic              jalr_in;
+  logic              group_valid;
+  logic       [31:0] group_target;
+  logic       [31:0] first_base;
+  logic       [31:0] first_target;
+  logic       [31:0] reference;
+  lane_mask_t        group_in;
+
+  assign jalr_in = (op == ALU_JALR);
+
+  always_comb begin
+    first_base = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (lanes[lane]) begin
+        first_base = exec.a[lane];
+      end
+    end
+  end
+
+  assign first_target = (first_base + exec.inst.uop.imm) & ~32'd1;
+  assign reference = (group_valid && exec.beat != '0) ? group_target : first_target;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      group_in[lane] = lanes[lane]
+          && (((exec.a[lane] + exec.inst.uop.imm) & ~32'd1) == reference);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_valid <= 1'b0;
+    end else if (stage1_load && jalr_in) begin
+      group_valid <= (group_valid && exec.beat != '0) || (|lanes);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage1_load && jalr_in) begin
+      group_target <= reference;
+    end
+  end
+
   // Values shared by every lane of the beat
   ctaid_t        cta_index;
   logic   [31:0] identity;
@@ -139,6 +189,7 @@ module aby_alu
       stage1.beat      <= exec.beat;
       stage1.lanes     <= lanes;
       stage1.target    <= pc_imm;
+      stage1.group     <= jalr_in ? group_in : lanes;
       stage1_lane_data <= lane_data;
     end
   end
@@ -190,16 +241,31 @@ module aby_alu
     end
   end
 
+  // Link mask of a divergent JALR
+  logic  jalr;
+  mask_t link_mask;
+
+  assign jalr = (stage2.op == ALU_JALR);
+
+  always_comb begin
+    link_mask = stage2.mask;
+    for (int i = 0; i < BEATS; i++) begin
+      if (32'(stage2.beat) == i) begin
+        link_mask[i*LANES+:LANES] = stage2.group;
+      end
+    end
+  end
+
   assign wb.valid = stage2_valid;
   assign wb.warp = stage2.warp;
   assign wb.seq = stage2.seq;
   assign wb.pc = stage2.pc;
-  assign wb.mask = stage2.mask;
+  assign wb.mask = jalr ? link_mask : stage2.mask;
   assign wb.rd = stage2.rd;
   assign wb.rd_en = stage2.rd_en;
   assign wb.rd_fp = stage2.rd_fp;
   assign wb.wr_en = stage2.rd_en;
-  assign wb.fma_acc = stage2.fma_acc;
+  assign wb.fma_acc = stage2.fma_acc || jalr;
   assign wb.beat = stage2.beat;
   assign wb.last = (32'(stage2.beat) == BEATS - 1);
 

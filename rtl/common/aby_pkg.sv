@@ -27,7 +27,6 @@ package aby_pkg;
   localparam int unsigned MRF_ROWS = 256;
   localparam int unsigned MRF_ROW_W = $clog2(MRF_ROWS);
   localparam int unsigned COLLECTORS = 4;
-  localparam int unsigned COLLECTOR_W = $clog2(COLLECTORS);
 
   // Memory system
   localparam int unsigned SMEM_BYTES = aby_cfg_pkg::SMEM_BYTES;

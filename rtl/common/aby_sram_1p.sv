@@ -13,10 +13,10 @@ module aby_sram_1p #(
   output logic [WIDTH-1:0]         rdata
 );
 
+`ifdef ABY_ASAP7
   localparam int unsigned TILE_WIDTH = 32;
   localparam int unsigned TILE_DEPTH = 256;
 
-`ifdef ABY_ASAP7
   if (WIDTH * DEPTH > 4096) begin : g_macro
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;

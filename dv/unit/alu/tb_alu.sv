@@ -35,6 +35,7 @@ module tb_alu;
     logic [31:0] pc;
     logic [31:0] imm;
     mask_t       mask;
+    mask_t       branch_mask;
     alu_op_e     op;
     reg_t        rd;
     logic        rd_en;
@@ -288,6 +289,7 @@ module tb_alu;
     e.last = (32'(beat) == BEATS - 1);
     e.is_ctrl = inst.uop.is_ctrl;
     e.check_target = op inside {[ALU_BEQ : ALU_SSY]};
+    e.branch_mask = inst.mask;
     for (int lane = 0; lane < LANES; lane++) begin
       int unsigned thread;
       thread = 32'(beat) * LANES + lane;
@@ -301,6 +303,9 @@ module tb_alu;
     return e;
   endfunction
 
+  logic        jalr_reference_valid;
+  logic [31:0] jalr_reference;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       // Keep a beat waiting through reset, so it is taken in the first cycle after
@@ -309,7 +314,24 @@ module tb_alu;
       drive_beat();
     end else begin
       if (exec.valid && exec.ready) begin
-        expected.push_back(expect_beat(exec.inst, exec.beat, exec.a, exec.b));
+        expect_t e;
+        e = expect_beat(exec.inst, exec.beat, exec.a, exec.b);
+        // A divergent JALR links only the lanes that jump with the lowest active lane
+        if (e.op == ALU_JALR) begin
+          if (exec.beat == '0) jalr_reference_valid = 1'b0;
+          for (int lane = 0; lane < LANES; lane++) begin
+            if (e.lanes[lane] && !jalr_reference_valid) begin
+              jalr_reference_valid = 1'b1;
+              jalr_reference = e.target[lane];
+            end
+          end
+          for (int lane = 0; lane < LANES; lane++) begin
+            e.lanes[lane] = e.lanes[lane] && (e.target[lane] == jalr_reference);
+          end
+          e.mask[32'(exec.beat)*LANES+:LANES] = e.lanes;
+          e.fma_acc = 1'b1;
+        end
+        expected.push_back(e);
         beats_sent++;
         beat_index++;
         if (beat_index == BEATS) begin
@@ -391,7 +413,7 @@ module tb_alu;
           end else if (e.is_ctrl) begin
             branches_checked++;
             if (branch.warp !== e.warp || branch.op !== e.op || branch.pc !== e.pc
-                || branch.imm !== e.imm || branch.mask !== e.mask || branch.beat !== e.beat) begin
+                || branch.imm !== e.imm || branch.mask !== e.branch_mask || branch.beat !== e.beat) begin
               fail($sformatf("branch header mismatch op %s", e.op.name()));
             end
             if (branch.taken !== e.taken) begin
@@ -446,7 +468,9 @@ module tb_alu;
     always @(posedge clk) begin
       if (stage2_loaded) begin
         stage2_loaded <= 1'b0;
-        if (rst_n && !(wb.valid && wb.mask[32'(wb.beat)*LANES+lane])) begin
+        // A divergent JALR narrows the write-back mask to the jumping lanes, while
+        // every active lane still computes its target
+        if (rst_n && !(wb.valid && (wb.mask[32'(wb.beat)*LANES+lane] || wb.fma_acc))) begin
           fail($sformatf("lane %0d stage 2 clocked for a beat without it", lane));
         end
       end

@@ -12,7 +12,7 @@ RANDOM_PROGRAMS ?= 4
 CASE_DIR    := dv/tests/cases
 CASES       := $(basename $(notdir $(wildcard $(CASE_DIR)/*.cfg)))
 RANDOMS     := $(addprefix random_,$(shell seq 1 $(RANDOM_PROGRAMS)))
-MODEL_TESTS ?= fp decode $(CASES) $(RANDOMS)
+MODEL_TESTS ?= fp decode rules $(CASES) $(RANDOMS)
 TOP_TESTS   ?= $(CASES) $(RANDOMS)
 
 MODEL_SRC   := dv/model/aby_model.c dv/model/aby_fp.c dv/model/aby_mem.c dv/model/aby_case.c \
@@ -29,51 +29,68 @@ SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --time
                -j $(JOBS) -O2 -Iinclude \
                -MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=-O0"
 
-.PHONY: all
+KNOWN       := dv/tests/known_failures.txt
+TEST_TIMEOUT ?= 900
+RUN         := dv/tests/run_case
+
+# Both builds and all their tests go through one make, so a build's cases start as soon as its
+# simulator is ready and never wait for the other build
+.PHONY: all runs
 all:
-	@fail=0; total=0; \
-	for b in $(BUILDS); do \
-	  d=$(BUILD_DIR)/$$b/top; mkdir -p $$d/cases $$d/logs; \
-	  $(MAKE) --no-print-directory -f dv/top.mk prepare BUILD=$$b || exit 1; \
-	  for t in $(MODEL_TESTS); do \
-	    total=$$((total+1)); \
-	    if [ $$t = fp ]; then \
-	      $$d/aby_fp_test $$d/fp_vectors.txt > $$d/logs/model_fp.log 2>&1; \
-	    elif [ $$t = decode ]; then \
-	      $$d/aby_decode_test > $$d/logs/model_decode.log 2>&1; \
-	    else \
-	      $$d/aby_run $$d/cases/$$t.cfg $$d/cases/$$t.elf > $$d/logs/model_$$t.log 2>&1; \
-	    fi; \
-	    if grep -q "^PASS" $$d/logs/model_$$t.log; then echo "PASS model $$t ($$b)"; \
-	    else tail -n 5 $$d/logs/model_$$t.log; echo "FAIL model $$t ($$b)"; fail=$$((fail+1)); fi; \
-	  done; \
-	  if [ -n "$(strip $(TOP_TESTS))" ]; then \
-	    if ! $(MAKE) --no-print-directory -f dv/top.mk sim BUILD=$$b > $$d/logs/sim_build.log 2>&1; then \
-	      grep -E "%Error" $$d/logs/sim_build.log | head -n 10; \
-	      for t in $(TOP_TESTS); do echo "FAIL top $$t ($$b): testbench does not build"; done; \
-	      fail=$$((fail+$(words $(TOP_TESTS)))); total=$$((total+$(words $(TOP_TESTS)))); continue; \
-	    fi; \
-	    for t in $(TOP_TESTS); do \
-	      only=$$(sed -n 's/^builds[[:space:]]*//p' $$d/cases/$$t.cfg); \
-	      if [ -n "$$only" ] && ! echo "$$only" | grep -qw $$b; then continue; fi; \
-	      total=$$((total+1)); \
-	      opts=$$(sed -n 's/^sim[[:space:]]*//p' $$d/cases/$$t.cfg | tr '\n' ' '); \
-	      ( cd $$d && timeout 600 ./obj/Vtb_aby_sm +case=cases/$$t.cfg +elf=cases/$$t.elf \
-	          +name=$$t +seed=$(SEED) $$opts ) > $$d/logs/top_$$t.log 2>&1; \
-	      if grep -q "^PASS" $$d/logs/top_$$t.log; then echo "PASS top $$t ($$b)"; \
-	      else grep -E "ERROR|FAIL|Error|fatal" $$d/logs/top_$$t.log | head -n 6; \
-	        echo "FAIL top $$t ($$b)"; fail=$$((fail+1)); fi; \
-	    done; \
-	  fi; \
-	done; \
-	echo "top-level tests: $$((total-fail)) of $$total passed"; \
-	[ $$fail -eq 0 ]
+	@rm -rf $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/top/results)
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -f dv/top.mk -k -j $(JOBS) runs || status=1; \
+	stale=0; \
+	while read -r t b rest; do \
+	  case "$$t" in ''|\#*) continue ;; esac; \
+	  if [ ! -f $(CASE_DIR)/$$t.cfg ] && ! echo "$$t" | grep -qE '^random_[0-9]+$$' || \
+	     [ ! -f rtl/aby_$$b.f ]; then \
+	    echo "FAIL $(KNOWN): '$$t $$b' names no case or build"; stale=$$((stale+1)); fi; \
+	done < $(KNOWN); \
+	echo "--- summary, $$(( $$(date +%s) - start )) s"; \
+	cat $(foreach b,$(BUILDS),$(BUILD_DIR)/$(b)/top/results/*) 2>/dev/null | sort -k2,3 > $(BUILD_DIR)/top_summary.txt; \
+	cat $(BUILD_DIR)/top_summary.txt; \
+	count() { grep -c "^$$1 " $(BUILD_DIR)/top_summary.txt; }; \
+	fail=$$(( $$(count FAIL) + stale )); \
+	echo "top-level tests: $$(count PASS) passed, $$fail failed, $$(count XFAIL) xfail, $$(count XPASS) xpass"; \
+	[ $$status -eq 0 ] || echo "FAIL: a model or simulator build failed, see the logs"; \
+	[ $$fail -eq 0 ] && [ $$status -eq 0 ]
+
+runs: $(foreach b,$(BUILDS),$(addprefix $(BUILD_DIR)/$(b)/top/results/model_,$(MODEL_TESTS)))
+ifneq ($(strip $(TOP_TESTS)),)
+runs: $(foreach b,$(BUILDS),$(addprefix $(BUILD_DIR)/$(b)/top/results/top_,$(TOP_TESTS)))
+endif
+
+define build_rules
+.PHONY: prepare-$(1) sim-$(1)
+prepare-$(1):
+	@mkdir -p $(BUILD_DIR)/$(1)/top/logs
+	@$$(MAKE) --no-print-directory -f dv/top.mk prepare BUILD=$(1) > $(BUILD_DIR)/$(1)/top/logs/prepare.log 2>&1 || \
+	  { tail -n 20 $(BUILD_DIR)/$(1)/top/logs/prepare.log; echo "FAIL prepare ($(1))"; exit 1; }
+
+sim-$(1): prepare-$(1)
+	@start=$$$$(date +%s); \
+	if $$(MAKE) --no-print-directory -f dv/top.mk sim BUILD=$(1) > $(BUILD_DIR)/$(1)/top/logs/sim_build.log 2>&1; then \
+	  echo "simulator of $(1) built in $$$$(( $$$$(date +%s) - start )) s"; \
+	else \
+	  grep -E "%Error" $(BUILD_DIR)/$(1)/top/logs/sim_build.log | head -n 10; \
+	  for t in $(TOP_TESTS); do $(RUN) broken $(1) $$$$t $(BUILD_DIR)/$(1)/top $(SEED) 0; done; \
+	  exit 1; \
+	fi
+
+$(BUILD_DIR)/$(1)/top/results/model_%: prepare-$(1)
+	@$(RUN) model $(1) $$* $(BUILD_DIR)/$(1)/top $(SEED) 0
+
+$(BUILD_DIR)/$(1)/top/results/top_%: sim-$(1)
+	@$(RUN) top $(1) $$* $(BUILD_DIR)/$(1)/top $(SEED) $(TEST_TIMEOUT)
+endef
+$(foreach b,$(BUILDS),$(eval $(call build_rules,$(b))))
 
 # Model, vectors, kernels and random programs of one build
 .PHONY: prepare sim
 D := $(BUILD_DIR)/$(BUILD)/top
 
-prepare: $(D)/aby_run $(D)/aby_fp_test $(D)/aby_decode_test $(D)/fp_vectors.txt \
+prepare: $(D)/aby_run $(D)/aby_fp_test $(D)/aby_decode_test $(D)/aby_rules_test $(D)/fp_vectors.txt \
          $(addprefix $(D)/cases/,$(addsuffix .elf,$(CASES) $(RANDOMS)))
 
 $(D)/libabymodel.a: $(MODEL_SRC) $(DPI_SRC) dv/model/aby_model.h dv/model/aby_case.h
@@ -92,6 +109,9 @@ $(D)/aby_fp_test: dv/model/aby_fp_test.c dv/model/aby_fp.c dv/model/aby_model.h
 
 $(D)/aby_decode_test: dv/model/aby_decode_test.c $(MODEL_SRC) dv/model/aby_model.h
 	$(CC) $(MODEL_CFLAGS) -o $@ dv/model/aby_decode_test.c $(MODEL_SRC) -lm
+
+$(D)/aby_rules_test: dv/model/aby_rules_test.c $(MODEL_SRC) dv/model/aby_model.h
+	$(CC) $(MODEL_CFLAGS) -o $@ dv/model/aby_rules_test.c $(MODEL_SRC) -lm
 
 $(D)/fp_vectors.txt: dv/model/fp_vectors.py
 	$(PYTHON) dv/model/fp_vectors.py 400 > $@

@@ -260,6 +260,10 @@ int aby_case_load(aby_case_t *cs, const char *cfg_path, const char *elf_path, ab
     } else if (!strcmp(tok[0], "fault") && ntok > 1) {
       cs->expect_fault = fault_cause(tok[1]);
       if (ntok > 2) cs->expect_fault_lane = (int)strtol(tok[2], NULL, 0);
+      if (ntok > 3) {
+        cs->expect_fault_pc_set = 1;
+        if (parse_value(&ld, tok[3], &cs->expect_fault_pc)) status = -1;
+      }
     } else if (!strcmp(tok[0], "active_limit") && ntok > 1) {
       cs->active_limit = (uint32_t)strtoul(tok[1], NULL, 0);
     } else if (!strcmp(tok[0], "rfc_bypass")) {

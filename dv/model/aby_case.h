@@ -25,6 +25,8 @@ typedef struct {
   uint32_t arg[ABY_CASE_MAX_ARGS];
   int expect_fault;        /* fault cause the first fault must have, 0 for none */
   int expect_fault_lane;   /* -1 when any lane is fine */
+  int expect_fault_pc_set;
+  uint32_t expect_fault_pc;
   uint32_t active_limit;   /* 0 keeps the reset value */
   int rfc_bypass;
   uint64_t max_cycles;

@@ -325,6 +325,7 @@ static void finish(entry_t *e, int warp, int seq) {
     int mismatches = 0;
     for (int lane = 0; lane < ABY_THREADS; lane++) {
       if (!((x->wr_mask & e->seen_mask) >> lane & 1)) continue;
+      if (x->undefined >> lane & 1) continue;
       compared_lanes++;
       int ok;
       if (x->is_amo) ok = 1;
@@ -334,10 +335,12 @@ static void finish(entry_t *e, int warp, int seq) {
         error("warp %d seq %d pc 0x%08x insn 0x%08x lane %d reg %d: expected 0x%08x, seen 0x%08x",
               warp, seq, e->pc, x->insn, lane, x->rd, x->value[lane], e->seen[lane]);
     }
-    /* order-free results (AMO return values, special functions) are taken from the DUT */
+    /* order-free results (AMO return values, special functions, shared memory the CTA has
+       not written) are taken from the DUT */
     if (x->is_amo) check_amo_order(e, warp, seq);
-    if (x->is_amo || x->approx)
-      aby_model_set_reg(&model, warp, x->rd, x->wr_mask & e->seen_mask, e->seen);
+    uint32_t free_lanes = x->is_amo || x->approx ? x->wr_mask : x->undefined;
+    if (free_lanes)
+      aby_model_set_reg(&model, warp, x->rd, free_lanes & e->seen_mask, e->seen);
   } else if (e->seen_mask) {
     error("warp %d seq %d pc 0x%08x insn 0x%08x: register data written, model has no destination",
           warp, seq, e->pc, x->insn);
@@ -403,6 +406,8 @@ int tb_check_fault(int cause, int pc, int where) {
           warp);
   if (cs.expect_fault_lane >= 0 && cause && lane != cs.expect_fault_lane)
     error("fault lane %d, the case expects %d", lane, cs.expect_fault_lane);
+  if (cs.expect_fault_pc_set && cause && (uint32_t)pc != cs.expect_fault_pc)
+    error("fault pc 0x%08x, the case expects 0x%08x", pc, cs.expect_fault_pc);
   /* bus errors come from the L2 model's injection, which the reference model does not see */
   if (!cause || !warp_valid || cause == ABY_F_BUS) return errors - before;
   if (model.first_fault_cause != ABY_F_NONE) {

@@ -220,11 +220,16 @@ static int check_access(ctx_t *c, uint32_t active, const uint32_t *addr, int siz
   return 1;
 }
 
-static uint32_t mem_load(ctx_t *c, lane_addr_t a, int size) {
+static uint32_t mem_load(ctx_t *c, lane_addr_t a, int size, int lane) {
   uint32_t value = 0;
   for (int i = 0; i < size; i++) {
-    uint8_t byte = a.shared ? c->cta->smem[a.addr + i]
-                            : aby_mem_read8(c->model->mem, a.addr + (uint32_t)i);
+    uint8_t byte;
+    if (a.shared) {
+      byte = c->cta->smem[a.addr + i];
+      if (!c->cta->smem_written[a.addr + i]) c->r->undefined |= 1u << lane;
+    } else {
+      byte = aby_mem_read8(c->model->mem, a.addr + (uint32_t)i);
+    }
     value |= (uint32_t)byte << (8 * i);
   }
   return value;
@@ -233,10 +238,12 @@ static uint32_t mem_load(ctx_t *c, lane_addr_t a, int size) {
 static void mem_store(ctx_t *c, lane_addr_t a, int size, uint32_t value) {
   for (int i = 0; i < size; i++) {
     uint8_t byte = (uint8_t)(value >> (8 * i));
-    if (a.shared)
+    if (a.shared) {
       c->cta->smem[a.addr + i] = byte;
-    else
+      c->cta->smem_written[a.addr + i] = 1;
+    } else {
       aby_mem_write8(c->model->mem, a.addr + (uint32_t)i, byte);
+    }
   }
 }
 
@@ -320,6 +327,15 @@ static void exec_upper(ctx_t *c, int is_auipc) {
   c->w->pc = c->pc + 4;
 }
 
+/* The fault is taken before any push or link write, so no lane's control flow changes */
+static int target_aligned(ctx_t *c, uint32_t target, int lane) {
+  if ((target & 3) == 0) return 1;
+  c->r->status = ABY_STEP_FAULT;
+  c->r->fault_cause = ABY_F_MISALIGNED;
+  c->r->fault_lane = lane;
+  return 0;
+}
+
 static void exec_branch(ctx_t *c) {
   int f3 = c->funct3;
   if (f3 == 2 || f3 == 3) { illegal(c); return; }
@@ -343,6 +359,7 @@ static void exec_branch(ctx_t *c) {
     if (t) taken |= 1u << lane;
   }
   uint32_t target = c->pc + imm_b(c->insn);
+  if (taken && !target_aligned(c, target, __builtin_ctz(taken))) return;
   uint32_t not_taken = c->active & ~taken;
   if (taken == c->active) {
     c->w->pc = target;
@@ -361,11 +378,13 @@ static void exec_branch(ctx_t *c) {
 
 static void exec_jal(ctx_t *c) {
   if (!x_ok(c, c->rd)) { illegal(c); return; }
+  uint32_t target = c->pc + imm_j(c->insn);
+  if (!target_aligned(c, target, __builtin_ctz(c->active))) return;
   dest_x(c, c->rd);
   for (int lane = 0; lane < ABY_THREADS; lane++)
     if (c->active >> lane & 1) put(c, lane, c->pc + 4);
   commit(c);
-  c->w->pc = c->pc + imm_j(c->insn);
+  c->w->pc = target;
 }
 
 static void exec_jalr(ctx_t *c) {
@@ -378,8 +397,10 @@ static void exec_jalr(ctx_t *c) {
   uint32_t group = 0;
   for (int lane = 0; lane < ABY_THREADS; lane++)
     if ((c->active >> lane & 1) && target[lane] == target[lowest]) group |= 1u << lane;
+  /* The lanes pushed back run the JALR again, so only the jumping group checks its target and
+     writes rd now. */
+  if (!target_aligned(c, target[lowest], lowest)) return;
   if (group != c->active && !push(c, ENTRY_DIVERGE, c->pc, c->active & ~group)) return;
-  /* the lanes pushed back execute the JALR again, so only the jumping group writes rd */
   dest_x(c, c->rd);
   for (int lane = 0; lane < ABY_THREADS; lane++)
     if (group >> lane & 1) put(c, lane, c->pc + 4);
@@ -427,7 +448,7 @@ static void exec_load_store(ctx_t *c, int is_store, int is_fp) {
       uint32_t v = is_fp ? rf(c, c->rs2, lane) : rx(c, c->rs2, lane);
       mem_store(c, a[lane], size, v);
     } else {
-      uint32_t v = mem_load(c, a[lane], size);
+      uint32_t v = mem_load(c, a[lane], size, lane);
       if (f3 == 0) v = (uint32_t)sext(v, 8);
       if (f3 == 1) v = (uint32_t)sext(v, 16);
       put(c, lane, v);
@@ -475,10 +496,13 @@ static void exec_amo(ctx_t *c) {
   c->r->amo_op = f5;
   for (int lane = 0; lane < ABY_THREADS; lane++) {
     if (!(c->active >> lane & 1)) continue;
-    uint32_t old = mem_load(c, a[lane], 4);
+    uint32_t old = mem_load(c, a[lane], 4, lane);
     uint32_t b = rx(c, c->rs2, lane);
     uint32_t compare = rx(c, c->rd, lane);
+    int was_undefined = c->r->undefined >> lane & 1;
     mem_store(c, a[lane], 4, aby_amo_apply(f5, old, b, compare));
+    /* an update of an undefined word stays undefined, except a swap */
+    if (was_undefined && f5 != 0x01) memset(&c->cta->smem_written[a[lane].addr], 0, 4);
     if (!a[lane].shared) c->r->is_global_amo = 1;
     else c->r->amo_shared |= 1u << lane;
     c->r->amo_addr[lane] = a[lane].addr;
@@ -731,7 +755,10 @@ static void exec_simt(ctx_t *c) {
 
 /* Model state */
 void aby_model_init(aby_model_t *model, aby_mem_t *mem) {
-  for (int i = 0; i < ABY_MAX_CTAS; i++) free(model->cta[i].smem);
+  for (int i = 0; i < ABY_MAX_CTAS; i++) {
+    free(model->cta[i].smem);
+    free(model->cta[i].smem_written);
+  }
   memset(model, 0, sizeof(*model));
   model->mem = mem;
   model->first_fault_cause = ABY_F_NONE;
@@ -750,11 +777,17 @@ int aby_model_warps_per_cta(const aby_kdesc_t *desc) {
 void aby_model_start_cta(aby_model_t *model, int cta_slot, const uint32_t id[3]) {
   aby_cta_t *cta = &model->cta[cta_slot];
   free(cta->smem);
+  free(cta->smem_written);
   memset(cta, 0, sizeof(*cta));
   cta->valid = 1;
   memcpy(cta->id, id, sizeof(cta->id));
   cta->warps = aby_model_warps_per_cta(&model->kernel);
-  cta->smem = calloc(model->kernel.smem ? model->kernel.smem : 4, 1);
+  /* Fill shared memory with a non-zero pattern, so a kernel that expects zeros at CTA start
+     fails its own checks on the model alone. */
+  size_t bytes = model->kernel.smem ? model->kernel.smem : 4;
+  cta->smem = malloc(bytes);
+  memset(cta->smem, 0xA5, bytes);
+  cta->smem_written = calloc(bytes, 1);
 }
 
 void aby_model_launch_warp(aby_model_t *model, int warp, int cta_slot, int index, uint32_t pc,
@@ -779,7 +812,9 @@ void aby_model_end_cta(aby_model_t *model, int cta_slot) {
   for (int i = 0; i < ABY_MAX_WARPS; i++)
     if (model->warp[i].valid && model->warp[i].cta == cta_slot) model->warp[i].valid = 0;
   free(cta->smem);
+  free(cta->smem_written);
   cta->smem = NULL;
+  cta->smem_written = NULL;
   cta->valid = 0;
 }
 
@@ -883,5 +918,7 @@ void aby_model_step(aby_model_t *model, int warp, aby_result_t *result) {
     return;
   }
   if (result->status == ABY_STEP_PROGRAM_ERROR) model->program_errors++;
+  result->undefined &= result->wr_mask;
+  model->undefined_loads += (uint64_t)__builtin_popcount(result->undefined);
   w->retired++;
 }

@@ -73,6 +73,7 @@ typedef struct {
   uint32_t amo_operand[ABY_THREADS];
   uint32_t amo_compare[ABY_THREADS];
   int approx;  /* special-function result, compared within 2 ulp */
+  uint32_t undefined; /* lanes that loaded shared memory the CTA has not written */
   int is_mem;
   int fault_cause;
   int fault_lane;
@@ -113,6 +114,7 @@ typedef struct {
   int ended_warps;
   int arrived;
   uint8_t *smem;
+  uint8_t *smem_written;
 } aby_cta_t;
 
 typedef struct {
@@ -128,6 +130,7 @@ typedef struct {
   uint32_t first_fault_pc;
   int fault_count;
   int program_errors;
+  uint64_t undefined_loads; /* lanes, counted over the whole run */
   int verbose;
 } aby_model_t;
 

@@ -121,6 +121,10 @@ int main(int argc, char **argv) {
     printf("first fault lane %d, expected %d\n", model.first_fault_lane, cs.expect_fault_lane);
     status = -1;
   }
+  if (status == 0 && !bus_case && cs.expect_fault_pc_set && model.first_fault_pc != cs.expect_fault_pc) {
+    printf("first fault pc 0x%08x, expected 0x%08x\n", model.first_fault_pc, cs.expect_fault_pc);
+    status = -1;
+  }
   if (status == 0 && steps == 0) {
     printf("no instruction ran\n");
     status = -1;
@@ -133,6 +137,9 @@ int main(int argc, char **argv) {
     printf("FAIL model %s\n", name);
     return 1;
   }
+  if (model.undefined_loads)
+    printf("note: %llu lanes loaded shared memory their CTA had not written\n",
+           (unsigned long long)model.undefined_loads);
   printf("PASS model %s: %llu warp instructions\n", name, (unsigned long long)steps);
   return 0;
 }

@@ -248,7 +248,10 @@ mask.
 
 A branch or jump whose target, for any lane that takes it, is not a multiple
 of 4 is a misaligned fault of that instruction, reported with its PC and the
-lowest such lane, and no lane's control flow changes.
+lowest such lane, and no lane's control flow changes. It is reported as
+misaligned even when the branch would also overflow the stack. For a
+divergent JALR only the jumping group is checked, because the other lanes
+are checked when they execute it again.
 
 Every popped mask is ANDed with the live mask, and an entry whose mask becomes
 empty is popped in turn. A pop from an empty stack with live lanes left ends

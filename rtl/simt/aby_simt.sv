@@ -195,13 +195,17 @@ module aby_simt
   logic          do_end;
   logic          do_arrive;
   logic          do_fault;
+  logic          do_misaligned;
+  mask_t         fault_lanes;
   mask_t         pop_live;
   mask_t         taken;
   mask_t         popped;
   logic          want_pop;
+  logic          target_misaligned;
 
-  assign taken  = head.taken & cur_active;
+  assign taken = head.taken & cur_active;
   assign popped = cur_top.mask & pop_live;
+  assign target_misaligned = head.target[1:0] != '0;
 
   always_comb begin
     do_redirect = 1'b0;
@@ -217,11 +221,17 @@ module aby_simt
     pop_live = cur_live;
     do_end = 1'b0;
     do_arrive = 1'b0;
+    do_misaligned = 1'b0;
+    fault_lanes = cur_active;
 
     unique case (op)
       ALU_BEQ, ALU_BNE, ALU_BLT, ALU_BGE, ALU_BLTU, ALU_BGEU: begin
         do_redirect = 1'b1;
         do_resolve  = 1'b1;
+        if (target_misaligned && taken != '0) begin
+          do_misaligned = 1'b1;
+          fault_lanes   = taken;
+        end
         if (taken == cur_active) begin
           next_pc = head.target;
         end else if (taken != '0) begin
@@ -241,12 +251,19 @@ module aby_simt
       ALU_JAL: begin
         do_redirect = 1'b1;
         do_resolve = 1'b1;
+        do_misaligned = target_misaligned;
         next_pc = head.target;
       end
 
+      // Only the group of the lowest active lane takes a JALR, and its lanes
+      // share the target. The pushed lanes are checked when they run it again.
       ALU_JALR: begin
         do_redirect = 1'b1;
-        do_resolve = 1'b1;
+        do_resolve  = 1'b1;
+        if (target_misaligned && taken != '0) begin
+          do_misaligned = 1'b1;
+          fault_lanes   = taken;
+        end
         next_pc = head.target;
         if (taken != cur_active) begin
           do_push = 1'b1;
@@ -323,8 +340,8 @@ module aby_simt
       end
     end
 
-    // Overflow stops the warp
-    do_fault = do_push && (cur_depth == depth_t'(STACK_DEPTH));
+    // A fault stops the warp with its masks and stack as they were
+    do_fault = do_misaligned || (do_push && (cur_depth == depth_t'(STACK_DEPTH)));
     if (do_fault) begin
       do_push = 1'b0;
       do_redirect = 1'b0;
@@ -525,12 +542,12 @@ module aby_simt
     redirect.pc <= next_pc;
     sched.resolve_warp <= release_go ? release_warp : warp;
     sched.exit_warp <= warp;
+    fault.cause <= do_misaligned ? FAULT_MISALIGNED : FAULT_STACK;
     fault.pc <= op_pc;
-    fault.lane <= lowest_lane(cur_active);
+    fault.lane <= lowest_lane(fault_lanes);
     fault.warp <= warp;
   end
 
-  assign fault.cause = FAULT_STACK;
   assign fault.warp_valid = 1'b1;
   assign sched.active_mask = active;
   assign sched.bar_wait = bar_wait;

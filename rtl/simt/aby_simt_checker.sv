@@ -19,6 +19,11 @@ module aby_simt_checker
     input logic                             set_active,
     input mask_t                            next_active,
     input logic                             set_live,
+    input logic                             do_redirect,
+    input logic                             do_resolve,
+    input logic                             do_end,
+    input logic                             do_arrive,
+    input logic                             do_fault,
     input logic  [ENTRY_W-1:0]              push_entry,
     input logic  [ENTRY_W-1:0]              cur_top,
     input logic  [DEPTH_W-1:0]              cur_depth,
@@ -67,6 +72,25 @@ module aby_simt_checker
 
     assert property (@(posedge clk) disable iff (!rst_n) settled[w] |-> active[w] != '0)
     else $error("simt: live warp %0d has an empty active mask", w);
+  end
+
+  // Faults leave the warp as it was
+  assert property (@(posedge clk) disable iff (!rst_n)
+    engine_take && do_fault |-> !(do_push || do_pop || set_active || set_live || do_redirect
+                                  || do_resolve || do_end || do_arrive))
+  else $error("simt: warp %0d faulted and changed its state", warp);
+
+  // A stopped warp holds its masks and depth until it is launched again
+  for (genvar w = 0; w < WARPS; w++) begin : g_stopped
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !alive[w] && !(launch_valid && launch_warp == warp_t'(w)) |=> $stable(
+        active[w]
+    ) && $stable(
+        live[w]
+    ) && $stable(
+        depth[w]
+    ))
+    else $error("simt: stopped warp %0d changed its masks or depth", w);
   end
 
   // A popped mask, ANDed with live, is what the warp continues with
@@ -154,6 +178,11 @@ bind aby_simt aby_simt_checker #(
     .set_active   (set_active),
     .next_active  (next_active),
     .set_live     (set_live),
+    .do_redirect  (do_redirect),
+    .do_resolve   (do_resolve),
+    .do_end       (do_end),
+    .do_arrive    (do_arrive),
+    .do_fault     (do_fault),
     .push_entry   (push_entry),
     .cur_top      (cur_top),
     .cur_depth    (cur_depth),

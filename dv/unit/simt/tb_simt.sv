@@ -78,8 +78,14 @@ module tb_simt;
   mask_t              exp_mask        [WARPS];
   logic               exp_exit        [WARPS];
   logic               exp_fault       [WARPS];
+  fault_e             exp_fault_cause [WARPS];
   logic        [31:0] exp_fault_pc    [WARPS];
   logic        [ 4:0] exp_fault_lane  [WARPS];
+
+  // Last fault seen per warp
+  fault_e             seen_fault_cause[WARPS];
+  logic        [31:0] seen_fault_pc   [WARPS];
+  logic        [ 4:0] seen_fault_lane [WARPS];
 
   // Loop program state
   int                 trips           [WARPS] [    THREADS];
@@ -87,6 +93,8 @@ module tb_simt;
   int                 loop_max_depth  [WARPS];
   int                 loops_done;
   int                 overflow_faults;
+  int                 misaligned_faults;
+  int                 misaligned_untaken;
   int                 stat_ops        [   32];
   int                 stat_pops;
   int                 stat_exits;
@@ -144,12 +152,33 @@ module tb_simt;
     if (m_depth[w] == STACK_DEPTH) begin
       overflow = 1'b1;
       exp_fault[w] = 1'b1;
+      exp_fault_cause[w] = FAULT_STACK;
       exp_fault_pc[w] = op_pc;
       exp_fault_lane[w] = lowest(m_active[w]);
       return;
     end
     m_stack[w][m_depth[w]] = '{divergent, pc, mask};
     m_depth[w]++;
+  endfunction
+
+  // A target that is not a multiple of 4 faults only for lanes that take it
+  function automatic logic misaligned(int w, logic [31:0] pc, mask_t lanes, mask_t active,
+                                      logic [31:0] targets[THREADS]);
+    mask_t bad;
+    mask_t bad_active;
+    for (int i = 0; i < THREADS; i++) begin
+      bad[i] = lanes[i] && targets[i][1:0] != '0;
+      bad_active[i] = active[i] && targets[i][1:0] != '0;
+    end
+    if (bad == '0) begin
+      if (bad_active != '0) misaligned_untaken++;
+      return 1'b0;
+    end
+    exp_fault[w] = 1'b1;
+    exp_fault_cause[w] = FAULT_MISALIGNED;
+    exp_fault_pc[w] = pc;
+    exp_fault_lane[w] = lowest(bad);
+    return 1'b1;
   endfunction
 
   // SYNC semantics, also used by EXIT and an empty PRED
@@ -191,6 +220,7 @@ module tb_simt;
     mask_t        active;
     mask_t        group;
     logic  [31:0] target;
+    logic  [31:0] relative[THREADS];
     logic         overflow;
     int           c;
 
@@ -200,11 +230,14 @@ module tb_simt;
     stat_ops[op]++;
     state[w] = W_BUSY;
     busy_cycles[w] = 0;
+    for (int i = 0; i < THREADS; i++) relative[i] = target;
 
     case (op)
       ALU_BEQ, ALU_BNE, ALU_BLT, ALU_BGE, ALU_BLTU, ALU_BGEU: begin
         taken = taken & active;
-        if (taken == active) begin
+        if (misaligned(w, pc, taken, active, relative)) begin
+          return;
+        end else if (taken == active) begin
           expect_resolve(w, target, active);
         end else if (taken == '0) begin
           expect_resolve(w, pc + 4, active);
@@ -216,14 +249,18 @@ module tb_simt;
           if (!overflow) expect_resolve(w, pc + 4, active & ~taken);
         end
       end
-      ALU_JAL:  expect_resolve(w, target, active);
+      ALU_JAL: begin
+        if (!misaligned(w, pc, active, active, relative)) expect_resolve(w, target, active);
+      end
       ALU_JALR: begin
         target = targets[lowest(active)];
         group  = '0;
         for (int i = 0; i < THREADS; i++) begin
           group[i] = active[i] && targets[i] == target;
         end
-        if (group == active) begin
+        if (misaligned(w, pc, group, active, targets)) begin
+          return;
+        end else if (group == active) begin
           expect_resolve(w, target, active);
         end else begin
           push(w, 1'b1, pc, active & ~group, pc, overflow);
@@ -384,6 +421,19 @@ module tb_simt;
     end else begin
       op = ALU_BNE;
     end
+
+    // Occasional misaligned targets, bit 1 only because encodings and JALR clear bit 0
+    if ((op inside {ALU_BEQ, ALU_BNE, ALU_BLT, ALU_BGE, ALU_BLTU, ALU_BGEU, ALU_JAL})
+        && $urandom_range(0, 127) == 0) begin
+      imm = imm + 32'd2;
+    end
+    if (op == ALU_JALR && $urandom_range(0, 47) == 0) begin
+      logic [31:0] bent;
+      bent = choices[$urandom_range(0, 2)];
+      for (int i = 0; i < THREADS; i++) begin
+        if (targets[i] == bent) targets[i] = bent | 32'd2;
+      end
+    end
     send_op(w, op, pc, imm, random_subset(m_active[w]), targets);
   endtask
 
@@ -447,6 +497,119 @@ module tb_simt;
     send_op(w, ALU_SSY, m_pc[w], 32'h40, '0, targets);
   endtask
 
+  // Directed misaligned targets
+  task automatic wait_outcome(int w);
+    int cycles;
+    cycles = 0;
+    while (state[w] == W_BUSY && cycles < TIMEOUT) begin
+      @(posedge clk);
+      #1;
+      cycles++;
+    end
+    if (state[w] == W_BUSY) fail($sformatf("directed: warp %0d got no outcome", w));
+    repeat (20) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic expect_state(int w, logic fault_seen, mask_t active, int depth);
+    if (faulted[w] != fault_seen) begin
+      fail($sformatf("directed: warp %0d fault seen %0d, expected %0d", w, faulted[w], fault_seen));
+    end
+    if (sched.active_mask[w] != active || int'(dut.depth[w]) != depth) begin
+      fail($sformatf("directed: warp %0d active %h depth %0d, expected %h %0d", w,
+                     sched.active_mask[w], dut.depth[w], active, depth));
+    end
+  endtask
+
+  task automatic expect_fault(int w, logic [31:0] pc, int lane);
+    if (seen_fault_cause[w] != FAULT_MISALIGNED || seen_fault_pc[w] != pc
+        || int'(seen_fault_lane[w]) != lane) begin
+      fail($sformatf("directed: warp %0d fault %s pc %h lane %0d, expected misaligned %h lane %0d",
+                     w, seen_fault_cause[w].name(), seen_fault_pc[w], seen_fault_lane[w], pc, lane));
+    end
+  endtask
+
+  task automatic directed_misaligned();
+    logic [31:0] targets[THREADS];
+    logic [31:0] base;
+    int          w;
+
+    for (int i = 0; i < THREADS; i++) targets[i] = '0;
+
+    // Divergent forward branch under an SSY, lanes 20 to 23 taken
+    w = 0;
+    base = m_pc[w];
+    send_op(w, ALU_SSY, base, 32'h100, '0, targets);
+    wait_outcome(w);
+    send_op(w, ALU_BNE, base + 4, 32'h22, mask_t'(32'h00F0_0000), targets);
+    wait_outcome(w);
+    expect_state(w, 1'b1, '1, 1);
+    expect_fault(w, base + 4, 20);
+
+    // Untaken misaligned branch, then a JALR whose upper group is misaligned
+    w = WARPS_PER_CTA;
+    base = m_pc[w];
+    send_op(w, ALU_BEQ, base, 32'h42, '0, targets);
+    wait_outcome(w);
+    expect_state(w, 1'b0, '1, 0);
+    for (int i = 0; i < THREADS; i++) targets[i] = (i < 16) ? 32'h8000 : 32'h8042;
+    send_op(w, ALU_JALR, base + 4, '0, '0, targets);
+    wait_outcome(w);
+    expect_state(w, 1'b0, mask_t'(32'h0000_FFFF), 1);
+
+    // The pushed lanes run the JALR again and fault on their own target
+    send_op(w, ALU_SYNC, 32'h8000, '0, '0, targets);
+    wait_outcome(w);
+    expect_state(w, 1'b0, mask_t'(32'hFFFF_0000), 0);
+    send_op(w, ALU_JALR, base + 4, '0, '0, targets);
+    wait_outcome(w);
+    expect_state(w, 1'b1, mask_t'(32'hFFFF_0000), 0);
+    expect_fault(w, base + 4, 16);
+
+    // JAL with lanes 0 to 7 predicated off
+    w = 2 * WARPS_PER_CTA;
+    base = m_pc[w];
+    send_op(w, ALU_PRED, base, '0, mask_t'(32'hFFFF_FF00), targets);
+    wait_outcome(w);
+    send_op(w, ALU_JAL, base + 4, 32'h12, '0, targets);
+    wait_outcome(w);
+    expect_state(w, 1'b1, mask_t'(32'hFFFF_FF00), 0);
+    expect_fault(w, base + 4, 8);
+
+    // On a full stack a misaligned divergent branch faults as misaligned
+    w = 3 * WARPS_PER_CTA;
+    base = m_pc[w];
+    for (int k = 0; k < STACK_DEPTH; k++) begin
+      send_op(w, ALU_SSY, base + 32'(4 * k), 32'h100, '0, targets);
+      wait_outcome(w);
+    end
+    send_op(w, ALU_BLT, base + 32'h40, -32'sd62, mask_t'(32'h0000_0006), targets);
+    wait_outcome(w);
+    expect_state(w, 1'b1, '1, STACK_DEPTH);
+    expect_fault(w, base + 32'h40, 1);
+
+    for (int c = 0; c < 4; c++) kill_cta(c);
+  endtask
+
+  // A faulting instruction leaves the masks and the stack as the model has them
+  function automatic void check_untouched(int w);
+    entry_t top;
+    if (sched.active_mask[w] != m_active[w] || dut.live[w] != m_live[w]) begin
+      fail($sformatf("faulted warp %0d active %h live %h, model %h %h", w, sched.active_mask[w],
+                     dut.live[w], m_active[w], m_live[w]));
+    end
+    if (int'(dut.depth[w]) != m_depth[w]) begin
+      fail($sformatf("faulted warp %0d depth %0d, model %0d", w, dut.depth[w], m_depth[w]));
+    end else if (m_depth[w] > 0) begin
+      top = m_stack[w][m_depth[w]-1];
+      if (dut.top[w].divergent != top.divergent || dut.top[w].pc != top.pc
+          || dut.top[w].mask != top.mask) begin
+        fail($sformatf("faulted warp %0d stack top %h %h, model %h %h", w, dut.top[w].pc,
+                       dut.top[w].mask, top.pc, top.mask));
+      end
+    end
+  endfunction
+
   // Output monitor
   always @(negedge clk) begin
     if (rst_n) begin
@@ -483,22 +646,30 @@ module tb_simt;
         state[sched.exit_warp] = W_FREE;
       end
       if (fault.valid && state[fault.warp] != W_KILLED) begin
-        if (!exp_fault[fault.warp] || fault.cause != FAULT_STACK) begin
-          fail($sformatf("unexpected fault of warp %0d", fault.warp));
-        end else if (fault.pc != exp_fault_pc[fault.warp]
+        if (!exp_fault[fault.warp]) begin
+          fail($sformatf("unexpected fault %s of warp %0d", fault.cause.name(), fault.warp));
+        end else if (fault.cause != exp_fault_cause[fault.warp]
+                     || fault.pc != exp_fault_pc[fault.warp]
                      || fault.lane != exp_fault_lane[fault.warp]) begin
           fail($sformatf(
-               "warp %0d fault pc %h lane %0d, model %h lane %0d",
+               "warp %0d fault %s pc %h lane %0d, model %s pc %h lane %0d",
                fault.warp,
+               fault.cause.name(),
                fault.pc,
                fault.lane,
+               exp_fault_cause[fault.warp].name(),
                exp_fault_pc[fault.warp],
                exp_fault_lane[fault.warp]
                ));
         end
+        check_untouched(int'(fault.warp));
         exp_fault[fault.warp] = 1'b0;
-        faulted[fault.warp]   = 1'b1;
-        overflow_faults++;
+        faulted[fault.warp] = 1'b1;
+        seen_fault_cause[fault.warp] = fault.cause;
+        seen_fault_pc[fault.warp] = fault.pc;
+        seen_fault_lane[fault.warp] = fault.lane;
+        if (fault.cause == FAULT_MISALIGNED) misaligned_faults++;
+        else overflow_faults++;
       end
 
       for (int w = 0; w < WARPS; w++) begin
@@ -524,6 +695,7 @@ module tb_simt;
   // Stimulus
   int faulted_cta;
   int loops_started;
+  int directed_faults;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -532,6 +704,8 @@ module tb_simt;
     loops_done = 0;
     loops_started = 0;
     overflow_faults = 0;
+    misaligned_faults = 0;
+    misaligned_untaken = 0;
     stat_pops = 0;
     stat_exits = 0;
     stat_releases = 0;
@@ -579,6 +753,8 @@ module tb_simt;
     #1;
 
     for (int c = 0; c < USED_CTAS; c++) launch_cta(c);
+    directed_misaligned();
+    directed_faults = misaligned_faults;
 
     for (int cycle = 0; cycle < RANDOM_CYCLES; cycle++) begin
       int unsigned start;
@@ -673,11 +849,15 @@ module tb_simt;
         stat_ops[ALU_JALR], stat_ops[ALU_EXIT], stat_ops[ALU_BAR]);
     $display("pops %0d, exits %0d, barrier releases %0d, loops %0d, overflow faults %0d",
              stat_pops, stat_exits, stat_releases, loops_done, overflow_faults);
+    $display("misaligned faults %0d (%0d directed), misaligned targets no lane took %0d",
+             misaligned_faults, directed_faults, misaligned_untaken);
     $display("pops through empty entries %0d, deepest outcome queue %0d", stat_cascades,
              max_backlog);
     if (stat_cascades == 0) fail("no pop went through an empty entry");
     if (loops_done < LOOP_RUNS) fail($sformatf("only %0d divergent loops ran", loops_done));
     if (overflow_faults == 0) fail("no stack overflow was seen");
+    if (misaligned_faults == directed_faults) fail("no random misaligned fault was seen");
+    if (misaligned_untaken == 0) fail("no misaligned target went untaken");
     if (stat_releases == 0) fail("no barrier released");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_simt");

@@ -15,7 +15,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
                        --x-assign unique --x-initial unique -j $(JOBS) -O2 -Iinclude \
                        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-.PHONY: all lint elab test test-unit test-top unit model mutants clean
+.PHONY: all lint elab test test-unit test-top unit model mutants lane-timing clean
 
 all: lint elab test
 
@@ -63,6 +63,10 @@ test-top:
 # Deliberate one-line faults from dv/mutants/table.tsv, each run on a copy
 mutants:
 	python3 scripts/mutants.py run --build large --jobs $(UNIT_JOBS)
+
+# Slow-corner timing of the FP lane modules at 2.5 ns (outside CI)
+lane-timing:
+	syn/lane_timing.sh $(BUILD_DIR)/lane_timing
 
 # Model checking of the L1's same-line ordering and MSHR rules (outside CI)
 MODELS := $(wildcard dv/model_check/*.m)

@@ -355,7 +355,11 @@ void tb_wb(int port, int warp, int seq, int pc, int mask, int rd, int rd_en, int
   if (!e) return;
   if (killed) e->killed = 1;
   if (!e->killed) {
-    if ((uint32_t)pc != e->pc || (uint32_t)mask != e->mask)
+    /* a divergent JALR writes back only its jumping lanes; finish() checks them against the
+       model's write mask */
+    int jalr = (e->expect.insn & 0x7F) == 0x67;
+    int mask_ok = jalr ? ((uint32_t)mask & ~e->mask) == 0 : (uint32_t)mask == e->mask;
+    if ((uint32_t)pc != e->pc || !mask_ok)
       error("write-back port %d warp %d seq %d: pc 0x%08x mask 0x%08x, issued pc 0x%08x mask 0x%08x",
             port, warp, seq, pc, mask, e->pc, e->mask);
     if (wr_en) {

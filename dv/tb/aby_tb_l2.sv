@@ -235,6 +235,8 @@ module aby_tb_l2
       end
       if (!read_busy) begin
         int candidates[$];
+        // Block variables of a static process keep their value between cycles
+        candidates.delete();
         for (int k = 0; k < reads.size(); k++) begin
           bit older_same_id;
           older_same_id = 0;

@@ -695,9 +695,13 @@ module aby_l1d
   logic resp_take_reader;
   logic [COLUMNS-1:0][31:0] array_rdata;
 
-  assign issue_from_serve = serve_job_valid;
+  // A hit job part way through its segments keeps the reader, because a serve
+  // job taking over would inherit the hit's earlier segments
+  logic issue_hit_active;
+
+  assign issue_from_serve = serve_job_valid && !issue_hit_active;
   assign issue_valid = serve_job_valid || hit_valid[hit_head];
-  assign issue_job = serve_job_valid ? serve_job : hit_job[hit_head];
+  assign issue_job = issue_from_serve ? serve_job : hit_job[hit_head];
   assign issue_last_seg = (SEGMENTS == 1) || (issue_seg == SEG_W'(SEGMENTS - 1)) || issue_job.from_fb;
 
   // A new job starts only when its line will have a place to land
@@ -713,12 +717,15 @@ module aby_l1d
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       issue_seg <= '0;
+      issue_hit_active <= 1'b0;
       capture_valid <= 1'b0;
     end else begin
       if (issue_done) begin
         issue_seg <= '0;
+        issue_hit_active <= 1'b0;
       end else if (issue_read) begin
         issue_seg <= issue_seg + 1'b1;
+        issue_hit_active <= !issue_from_serve;
       end
       capture_valid <= issue_read || (issue_done && issue_job.from_fb);
     end

@@ -60,9 +60,13 @@ test-top:
 	@if [ -f dv/top.mk ]; then $(MAKE) --no-print-directory -f dv/top.mk BUILDS="$(BUILDS)" SEED=$(SEED); \
 	else echo "FAIL top-level tests: dv/top.mk missing"; exit 1; fi
 
-# Deliberate one-line faults from dv/mutants/table.tsv, each run on a copy
+# Deliberate one-line faults from dv/mutants/table.tsv, each run on a copy.
+# M18 is waived: its loop bound adds an iteration whose indices are out of
+# range, which read as zero and write nothing, so the logic is unchanged.
+MUTANTS_WAIVED := M18
+
 mutants:
-	python3 scripts/mutants.py run --build large --jobs $(UNIT_JOBS)
+	python3 scripts/mutants.py run --build large --jobs $(UNIT_JOBS) --waived $(MUTANTS_WAIVED)
 
 # Slow-corner timing of the FP lane modules at 2.5 ns (outside CI)
 lane-timing:

@@ -45,6 +45,13 @@ UNIT_TEST = {
 }
 
 
+def test_of(path):
+    """The unit testbench that covers a file; the SFU has a testbench of its own."""
+    if "_sfu" in os.path.basename(path):
+        return "sfu"
+    return UNIT_TEST[path.split("/")[1]]
+
+
 def candidate_lines():
     """Code lines of the units that one operator can change."""
     control, data = [], []
@@ -106,9 +113,8 @@ def draw(args):
         with open(os.path.join(ROOT, path)) as handle:
             text = handle.readlines()[int(number) - 1].rstrip("\n")
         new, old = mutate(text)
-        unit = path.split("/")[1]
         rows.append({"id": f"M{next_id:02d}", "file": path, "line": number, "class": kind,
-                     "old": old.strip(), "new": new.strip(), "test": UNIT_TEST[unit]})
+                     "old": old.strip(), "new": new.strip(), "test": test_of(path)})
         next_id += 1
     save_table(rows)
     print(f"{len(picks)} rows added to {os.path.relpath(TABLE, ROOT)}")

@@ -5,9 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. Each row below is a fault
 they showed with a concrete case, the fix now in the design, and the test or
 run that covers it. A second reading of the plan later added the rows S1 to
-S6. "Planned" in the last column means that the covering test is written into
-the test plan but does not exist yet, and the README's known-issues list
-carries it.
+S6. Where a covering run is not measured yet or a covering test fails, the
+README's known-issues list carries it.
 
 .. list-table::
    :header-rows: 1
@@ -22,42 +21,42 @@ carries it.
      - An older shared load of a warp allocates the RFC entry that a younger ``ADDI x5, x5, 1`` matched at R, so the ADDI's result lands in the entry now tagged x9 and x5's new value is lost.
      - critical
      - Destinations are matched at write-back against the tags as they are then. Two allocations in one cycle take different victims.
-     - ``dv/unit/regpath`` out-of-order completion across units; top-level random programs (planned)
+     - ``dv/unit/regpath`` out-of-order completion across units; top-level random programs (``random_N``, failing, see the known issues)
    * - R2
      - A store to a line with a load miss in flight, then a load of the stored word, returns the value from before the store when the fill installs old data.
      - critical
      - A store or atomic that finds an MSHR for its line marks it no-install and closes it to merges.
-     - ``dv/unit/l1d`` load miss, store, load of the same word with a delayed read
+     - ``dv/unit/l1d`` load miss, store, load of the same word with a delayed read; top-level ``same_line``
    * - R3
      - A global AMO that reads with one ID and writes exclusively with another never pairs in the slave's monitor, and the histogram hangs. A slave without a monitor would apply each retry again.
      - critical
      - The exclusive write uses the read's ID, address, size and length. OKAY to the exclusive read is a bus error, OKAY to the exclusive write retries.
-     - ``dv/unit/l1d`` atomics with forced exclusive failures and with a slave without a monitor
+     - ``dv/unit/l1d`` atomics with forced exclusive failures and with a slave without a monitor; top-level ``histogram_excl`` and ``amo_no_monitor`` (both failing, see the known issues)
    * - R4
      - The second of two queued bitonic stages starts while the first still writes the array, and its start invalidates the caches under it.
      - major
      - Kernels run in queue order, each starting when the previous one is done, with the caches invalidated then.
-     - ``dv/unit/ctrl`` queued kernels in order; top-level bitonic sort as queued kernels (planned)
+     - ``dv/unit/ctrl`` queued kernels in order; top-level ``bitonic`` as ten queued kernels
    * - R5
      - A fixed register chunk per warp caps the small build at 16 registers a warp and leaves 15 usable registers at 48 warps in the large build.
      - critical
      - The MRF is carved into equal per-warp ranges at kernel start, up to 64 registers a warp.
-     - ``dv/unit/ctrl`` carve-out at 64 registers (both builds) and 48 warps of 20 registers
+     - ``dv/unit/ctrl`` carve-out at 64 registers (both builds) and 48 warps of 20 registers; top-level ``regs_max`` (failing, see the known issues) and ``warps48``
    * - R6
      - A descriptor whose CTA can never fit blocks the dispatcher forever.
      - major
      - Such a descriptor is refused at launch with a reason and is never queued.
-     - ``dv/unit/ctrl`` every refusal reason followed by a valid launch
+     - ``dv/unit/ctrl`` every refusal reason followed by a valid launch; top-level ``launch_refusals``
    * - R7
      - A CTA killed by a fault is freed while its warps still have a divide, a queued eviction and a load miss in flight, and the late writes land in the next CTA's registers.
      - critical
      - A killed CTA's RFC slots are dropped, late results are discarded, and its slots are freed only when none of its warps has an unfinished instruction or a write-queue entry. Warp exit uses the same condition.
-     - ``dv/unit/sched`` exit and kill only after drain; top-level fault with loads and a divide in flight (planned)
+     - ``dv/unit/sched`` exit and kill only after drain; top-level ``fault_barrier`` (failing on a testbench fault, see the known issues)
    * - R8
      - Load data reaches the MRF on a path separate from RFC write-backs and lands before an older write-back of the same register when a warp is demoted with a load in flight.
      - major
      - Every MRF write goes through one in-order write queue that reads search.
-     - ``dv/unit/regpath`` demotion with a load in flight to a dirty entry, full and partial masks
+     - ``dv/unit/regpath`` demotion with a load in flight to a dirty entry, full and partial masks; top-level ``demote_inflight``
    * - R9
      - Byte and halfword stores meet shared-memory banks and L1 columns without a write mask.
      - major
@@ -67,47 +66,47 @@ carries it.
      - Two older warps cover each other's stalls under greedy-then-oldest, and a younger ready warp never issues.
      - major
      - A ready warp that has not issued for 64 cycles goes first.
-     - ``dv/unit/sched`` issue-bound assertion and starvation case
+     - ``dv/unit/sched`` issue-bound assertion and starvation case; the bound checker runs in every top-level test
    * - B1
      - SGEMM with a large register tile under write-allocate FIFO misses on every accumulator, so MRF traffic barely falls and the banks leave no room for 85% FMA issue.
      - critical
      - An FMA whose addend is its destination and that missed at R writes the MRF without allocating. The suite's SGEMM uses a small tile with DEAD hints.
-     - target 1 and target 3 runs (planned)
+     - target 1 and target 3 runs (not measured yet)
    * - B2
      - Four collectors held three cycles each carry at most 1.33 instructions a cycle, below what dual issue at 85% FMA needs.
      - critical
      - Instructions whose sources are all RFC hits, x0, immediates or unwritten registers go to dispatch without a collector when no older instruction of their warp holds one.
-     - ``dv/unit/regpath`` direct dispatch; target 3 run (planned)
+     - target 3 run with collector occupancy (not measured yet)
    * - B3
      - The L1 array takes a cycle for every R beat, so fills and replays cap the fill rate at 25.6 bytes a cycle, below the 32 the MSHRs are sized for.
      - major
      - Four line fill buffers write a whole line in one cycle and serve its merged requests.
-     - ``dv/unit/l1d`` streaming loads at 200-cycle latency with bytes per cycle reported
+     - ``dv/unit/l1d`` streaming loads at 200-cycle latency with bytes per cycle reported (23.4 in the large build, below the 32 aimed for, see the known issues)
    * - B4
      - Fetch of two instructions a cycle for one warp is below the 1.6 a cycle that the dual-issue SGEMM loop needs. No failure was shown.
      - minor
      - Fetch serves two warps a cycle from two I-cache data banks.
-     - target 3 run with fetch-starved slots counted (planned)
+     - target 3 run with fetch-starved slots counted (not measured yet)
    * - P1
      - With single issue an RV32F SGEMM loop is at most 69% FMAs, so 85% FMA issue is out of reach.
      - critical
      - The large build issues two instructions a cycle, at most one to the FP lanes.
-     - target 3 run (planned)
+     - target 3 run (not measured yet)
    * - S1
      - With an active limit of 8, eight active warps spin on a shared-memory flag that a ninth, pending and ready, will set. None of them is ever demoted, so the CTA hangs.
      - major
      - A pending warp that has been ready for a fixed time while the pool is full causes the longest-active warp to be demoted, and promotion goes by waiting time.
-     - ``dv/unit/sched`` nine spinning warps at limit 8
+     - ``dv/unit/sched`` nine spinning warps at limit 8; top-level ``spin_wait``
    * - S2
      - A loop inside SSY and SYNC where lane k runs k+1 iterations pushes one entry per iteration and overflows the 16-entry stack.
      - major
      - A divergent backward branch pushes the taken lanes and runs the fall-through lanes first, which pop the entry at the SYNC.
-     - ``dv/unit/simt`` divergent loops with per-lane trip counts 1 to 32
+     - ``dv/unit/simt`` divergent loops with per-lane trip counts 1 to 32; top-level ``loop_trips``
    * - S3
      - A load after FENCE merges into an MSHR whose read was served before the fence and returns old data, and the fence does not wait for the warp's older loads.
      - major
      - FENCE waits for the warp's older loads and for the acknowledgement of older writes, and closes every MSHR in flight to merges when it invalidates the L1.
-     - ``dv/unit/l1d`` fence with misses in flight
+     - ``dv/unit/l1d`` fence with misses in flight; ``dv/unit/lsu`` fence after older loads
    * - S4
      - Four loads take the four fill buffers with their first beats, and the next beat belongs to an atomic's read, which has no reserved way. R stalls, and the beats that would free a buffer are behind it.
      - major

@@ -779,7 +779,7 @@ module tb_l1d;
     no_monitor = 1'b0;
     compare_memory("atomic without monitor");
 
-    // Case 4: interleaved beats with an atomic outstanding
+    // Design review S4: interleaved beats with an atomic outstanding
     set_slave(20, 80, 100, 100);
     for (int i = 0; i < 8; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(8192 + i));
     atomic(LSU_AMOADD, pool_line(2), 1'b1);
@@ -787,7 +787,7 @@ module tb_l1d;
     drain(20000);
     compare_memory("atomic among fills");
 
-    // Case 3: fence with misses in flight, then reads of lines stored before it
+    // Design review S3: fence with misses in flight, then reads of lines stored before it
     set_slave(50, 150, 80, 80);
     for (int i = 0; i < 6; i++) load_line(pool_line(i));
     store_word(pool_line(3), 1, 32'h1234_5678);

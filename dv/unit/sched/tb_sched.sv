@@ -947,7 +947,7 @@ module tb_sched;
              name, now, stat_issued, stat_demotions, stat_promotions, stat_flushes);
   endtask
 
-  // Second review case 1: the pool is full of warps spinning on shared memory
+  // Design review S1: the pool is full of warps spinning on shared memory
   // while the warp they wait for is pending and ready.
   task automatic run_spin_phase();
     int start;
@@ -985,7 +985,7 @@ module tb_sched;
         now, spin_count, stat_demotions);
   endtask
 
-  // Review R10: older warps whose stalls cover each other must not keep a
+  // Design review R10: older warps whose stalls cover each other must not keep a
   // younger ready warp from issuing. Every warp has to make progress.
   task automatic run_fair_phase();
     int start;

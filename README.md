@@ -116,7 +116,56 @@ RESULTS_TABLE
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a missed target, a failing test or a feature not yet built, with
+its reason. Failing top-level tests are also listed in
+`dv/tests/known_failures.txt`, so that they run in every CI pass without
+failing it.
+
+- The whole SM does not yet pass every top-level test. `histogram` and
+  `histogram_excl` hang on both builds (global atomics stop completing and a
+  ready pending warp is never promoted), `regs_max` hangs or trips the
+  scheduler's issue-bound check at 64 registers a warp, and `random_2` hangs.
+  The causes are not found yet.
+- Two top-level checks are wrong in the testbench, not the design:
+  `amo_no_monitor` checks the lane order of AMO return values on an access
+  that got a bus error, and `fault_barrier` compares the fault record with a
+  warp of the next kernel.
+- `random_1`, `random_3`, `random_4`, `simt_rules` and `misaligned_jump` are
+  listed as expected failures because they were last seen failing on a
+  write-back mask check that has since been corrected to the specification,
+  or were never run against the SM. CI reports them as XPASS when they pass.
+- Targets 1 (MRF reads and writes against the bypassed cache), 2 (8 of 48
+  warps active within 5% of all 48) and 3 (85% FMA issue in SGEMM at a
+  200-cycle L2) are not measured yet, because the suite does not yet run
+  end to end with the counters read back.
+- L1 streaming loads at a 200-cycle L2 latency reach 23.4 bytes a cycle in
+  the large build against the 32 that the MSHRs are sized for, because R
+  beats written straight into a way take the array port from fill serving.
+- Timing at 2.5 ns is shown only for single FP lane modules (`make
+  lane-timing`, ideal clock, rough placement). No unit and no build has been
+  through `make synth` or `make pnr`, which do not exist yet.
+- `aby_l1d.sv` (about 1,250 lines) and `aby_lsu.sv` (about 620) are past the
+  600-line split rule.
+- The MRF write queue drains one entry a cycle, so under RFC bypass the large
+  build's two results a cycle back-pressure the write-back ports.
+- The divider holds one warp instruction at a time (radix 2, about 142 cycles
+  a full warp in the large build), and the SFU does not overlap the two beats
+  of a small-build instruction.
+- The L1 applies one global atomic at a time, one lane a cycle.
+- Shared-memory bank-conflict replays are counted inside the load-store unit
+  but have no host counter.
+- The I-cache fill path through the L1 is tested only at the top level, and
+  results of killed warps in the memory path are not tested in the unit
+  testbenches.
+- The counters' high-word snapshot is not exercised (no counter passes 2^32
+  in simulation).
+- Debug halt is exercised in the scheduler testbench once per run and never
+  together with a kill.
+- CI takes longer than ten minutes, mostly Verilator building the whole SM
+  twice and the mutant runs.
+- The coverage and formal CI targets, SymbiYosys proofs of pool conservation
+  and register coherence, `make synth` and `make pnr` are not built yet.
+- Spike is not available from any served package, see above.
 
 ## Layout
 

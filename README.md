@@ -112,7 +112,21 @@ computation.
 
 ## Measured results
 
-RESULTS_TABLE
+Figures are from the make target named beside each. The customer's targets 1
+to 3 are listed with their status.
+
+| result | figure | make target |
+|---|---|---|
+| unit testbenches, both builds | 22 of 22 pass (11 units) | `make test-unit` |
+| top-level tests against the reference model, both builds | 42 of 57 runs pass, the other 15 are listed known failures; the reference model alone passes all 64 of its runs | `make test-top` |
+| deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` |
+| SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |
+| FP lane slack at 2,500 ps, ASAP7 slow corner, one lane, ideal clock | FMA +560 ps, compare/convert +1261 ps, SFU +606 ps | `make lane-timing` |
+| L1 streaming loads at a 200-cycle L2 latency | large 23.4, small 8.6 bytes a cycle (32 aimed for in the large build) | `make unit TEST=l1d` |
+| L1 ordering model | 463,992 states, no error, no deadlock | `make model` |
+| target 1: MRF reads -35%, writes -45% against bypass | not measured | |
+| target 2: 8 of 48 warps active within 5% of 48 | not measured | |
+| target 3: SGEMM FMA issue in 85% of cycles at a 200-cycle L2 | not measured | |
 
 ## Known issues
 
@@ -121,19 +135,18 @@ its reason. Failing top-level tests are also listed in
 `dv/tests/known_failures.txt`, so that they run in every CI pass without
 failing it.
 
-- The whole SM does not yet pass every top-level test. `histogram` and
-  `histogram_excl` hang on both builds (global atomics stop completing and a
-  ready pending warp is never promoted), `regs_max` hangs or trips the
-  scheduler's issue-bound check at 64 registers a warp, and `random_2` hangs.
-  The causes are not found yet.
+- Eleven top-level runs fail on the design. Seven stop on the scheduler's
+  promotion-bound check (a ready pending warp not promoted for 8,193 or
+  24,577 cycles): `histogram` and `histogram_excl` on both builds, `random_2`
+  and `random_4` on the small build and `random_3` on the large build.
+  `regs_max` trips the issue-bound check on the large build, and `regs_max`
+  on the small build, `random_2` on the large build and `random_3` on the
+  small build reach the 200,000-cycle watchdog. The causes are not found yet,
+  so a hang remains and this is not a release.
 - Two top-level checks are wrong in the testbench, not the design:
   `amo_no_monitor` checks the lane order of AMO return values on an access
   that got a bus error, and `fault_barrier` compares the fault record with a
   warp of the next kernel.
-- `random_1`, `random_3`, `random_4`, `simt_rules` and `misaligned_jump` are
-  listed as expected failures because they were last seen failing on a
-  write-back mask check that has since been corrected to the specification,
-  or were never run against the SM. CI reports them as XPASS when they pass.
 - Targets 1 (MRF reads and writes against the bypassed cache), 2 (8 of 48
   warps active within 5% of all 48) and 3 (85% FMA issue in SGEMM at a
   200-cycle L2) are not measured yet, because the suite does not yet run

@@ -174,8 +174,9 @@ failing it.
   in simulation).
 - Debug halt is exercised in the scheduler testbench once per run and never
   together with a kill.
-- CI takes longer than ten minutes, mostly Verilator building the whole SM
-  twice and the mutant runs.
+- CI took 27 minutes (`bash .ci/run` on a clean clone, 8 cores) against the
+  ten aimed for, mostly Verilator building the whole SM twice and the mutant
+  runs.
 - The coverage and formal CI targets, SymbiYosys proofs of pool conservation
   and register coherence, `make synth` and `make pnr` are not built yet.
 - Spike is not available from any served package, see above.

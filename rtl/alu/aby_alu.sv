@@ -92,8 +92,10 @@ module aby_alu
   // Only the lanes whose target equals that of the lowest active lane jump and
   // write the link. The group is formed from the operands as beats are
   // accepted, in the ungated clock domain, and the reference target is carried
-  // from beat to beat. The result never allocates in the RFC because the group
-  // is only known at the last beat.
+  // from beat to beat. This repeats the lanes' target adders, because comparing
+  // the gated lane outputs across all lanes made Verilator's scheduling run out
+  // of memory. The result never allocates in the RFC because the group is only
+  // known at the last beat.
   logic              jalr_in;
   logic              group_valid;
   logic       [31:0] group_target;
@@ -241,7 +243,7 @@ module aby_alu
     end
   end
 
-  // Link mask of a divergent JALR
+  // Write-back mask, narrowed to the jumping lanes for a JALR
   logic  jalr;
   mask_t link_mask;
 
@@ -260,7 +262,7 @@ module aby_alu
   assign wb.warp = stage2.warp;
   assign wb.seq = stage2.seq;
   assign wb.pc = stage2.pc;
-  assign wb.mask = jalr ? link_mask : stage2.mask;
+  assign wb.mask = link_mask;
   assign wb.rd = stage2.rd;
   assign wb.rd_en = stage2.rd_en;
   assign wb.rd_fp = stage2.rd_fp;

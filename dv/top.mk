@@ -114,7 +114,8 @@ $(D)/aby_rules_test: dv/model/aby_rules_test.c $(MODEL_SRC) dv/model/aby_model.h
 	$(CC) $(MODEL_CFLAGS) -o $@ dv/model/aby_rules_test.c $(MODEL_SRC) -lm
 
 $(D)/fp_vectors.txt: dv/model/fp_vectors.py
-	$(PYTHON) dv/model/fp_vectors.py 400 > $@
+	$(PYTHON) dv/model/fp_vectors.py 400 > $@.tmp
+	mv $@.tmp $@
 
 # A case file may name its program, otherwise the program has the case's name
 $(D)/cases/%.elf: $(CASE_DIR)/%.cfg $(wildcard $(CASE_DIR)/*.S) $(CASE_DIR)/simt.inc $(CASE_DIR)/kernel.ld

@@ -63,6 +63,9 @@ rtl/lsu/aby_lsu_smem.sv
 rtl/lsu/aby_lsu.sv
 rtl/l1d/aby_l1d_atomic.sv
 rtl/l1d/aby_l1d_data.sv
+rtl/l1d/aby_l1d_fill.sv
+rtl/l1d/aby_l1d_mshr.sv
+rtl/l1d/aby_l1d_reader.sv
 rtl/l1d/aby_l1d_wq.sv
 rtl/l1d/aby_l1d.sv
 rtl/top/aby_sm.sv

@@ -1,9 +1,8 @@
 // L1 data cache and AXI4 master: write-through, no write allocation, MSHRs with merging.
 // Requests are taken in order, one line a cycle, and a request that must wait
-// for a same-line rule, a free MSHR or a free way holds the head. A miss
-// reserves a way and reads the line on ARID = MSHR number. R beats go to one
-// of four line fill buffers, or straight into the reserved way when none is
-// free, and merged loads are served from there once the line is complete.
+// for a same-line rule, a free MSHR or a free way holds the head. This level
+// makes the accept decision, builds store line images and owns the data array
+// port, and the tags, fill buffers, reader, write queue and atomics sit below.
 module aby_l1d
   import aby_pkg::*;
 (
@@ -54,7 +53,6 @@ module aby_l1d
   // Geometry
   localparam int unsigned SETS = L1_BYTES / (LINE_BYTES * L1_WAYS);
   localparam int unsigned SET_W = $clog2(SETS);
-  localparam int unsigned TAG_W = LINE_ADDR_W - SET_W;
   localparam int unsigned WAY_W = $clog2(L1_WAYS);
   localparam int unsigned COLUMNS = L1_READ_BYTES / 4;
   localparam int unsigned SEGMENTS = LINE_WORDS / COLUMNS;
@@ -68,41 +66,12 @@ module aby_l1d
   localparam int unsigned TARGET_W = $clog2(TARGETS);
   localparam int unsigned FILL_BUFFERS = 4;
   localparam int unsigned FB_W = $clog2(FILL_BUFFERS);
-  localparam int unsigned HIT_DEPTH = 4;
-  localparam int unsigned HIT_PTR_W = $clog2(HIT_DEPTH);
 
   // AXI constants
   localparam logic [7:0] AXI_LEN_LINE = 8'(AXI_BEATS_PER_LINE - 1);
   localparam logic [2:0] AXI_SIZE_BEAT = 3'($clog2(AXI_STRB_W));
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
-
-  typedef enum logic [1:0] {
-    MSHR_LOAD,
-    MSHR_ATOMIC,
-    MSHR_IFILL
-  } mshr_kind_e;
-
-  // Load target as kept in the target RAM
-  typedef struct packed {
-    logic [DMEM_TAG_W-1:0] tag;
-    mask_t mask;
-    logic [THREADS-1:0][WORD_W-1:0] word;
-  } target_t;
-
-  // Read job of the data reader
-  typedef struct packed {
-    logic [DMEM_TAG_W-1:0] tag;
-    mask_t mask;
-    logic [THREADS-1:0][WORD_W-1:0] word;
-    logic [SET_W-1:0] set;
-    logic [WAY_W-1:0] way;
-    logic from_fb;
-    logic [FB_W-1:0] fb;
-    logic err;
-    logic fill;
-    logic [MSHR_W-1:0] mshr;
-  } job_t;
 
   logic running;
 
@@ -118,148 +87,45 @@ module aby_l1d
   end
   assign running = running_q && rst_n;
 
-  // State
-
-  // A store hit writing the data array this cycle
-  logic store_hit_write_now;
-
-  // Tags in flops
-  logic [SETS-1:0][L1_WAYS-1:0] tag_valid;
-  logic [SETS-1:0][L1_WAYS-1:0] way_reserved;
-  logic [SETS-1:0][L1_WAYS-1:0][TAG_W-1:0] tag_value;
-  logic [SETS-1:0][WAY_W-1:0] victim_pointer;
-
-  // MSHR file
+  // MSHR state
   logic [L1_MSHRS-1:0] mshr_valid;
   logic [L1_MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line;
-  mshr_kind_e [L1_MSHRS-1:0] mshr_kind;
+  logic [L1_MSHRS-1:0] mshr_load;
+  logic [L1_MSHRS-1:0] mshr_atomic;
+  logic [L1_MSHRS-1:0] mshr_ifill;
   logic [L1_MSHRS-1:0][WAY_W-1:0] mshr_way;
   logic [L1_MSHRS-1:0] mshr_no_install;
-  logic [L1_MSHRS-1:0] mshr_open;
-  logic [L1_MSHRS-1:0] mshr_ar_pending;
   logic [L1_MSHRS-1:0][1:0] mshr_beats;
   logic [L1_MSHRS-1:0] mshr_complete;
+  logic [L1_MSHRS-1:0] mshr_installed;
   logic [L1_MSHRS-1:0] mshr_err;
   logic [L1_MSHRS-1:0] mshr_has_fb;
   logic [L1_MSHRS-1:0][FB_W-1:0] mshr_fb;
   logic [L1_MSHRS-1:0][TARGET_W:0] mshr_count;
-  logic [L1_MSHRS-1:0] mshr_picked;
-  logic [L1_MSHRS-1:0] mshr_served;
-  logic [L1_MSHRS-1:0] mshr_installed;
-
-  // Fill buffers
-  logic [FILL_BUFFERS-1:0] fb_busy;
-  logic [FILL_BUFFERS-1:0][MSHR_W-1:0] fb_owner;
-  logic [FILL_BUFFERS-1:0][LINE_WORDS-1:0][31:0] fb_data;
+  logic [L1_MSHRS-1:0] mshr_free_now;
 
   // Request decode
   logic [SET_W-1:0] req_set;
-  logic [TAG_W-1:0] req_tag_bits;
-  logic [L1_WAYS-1:0] req_hit_ways;
   logic req_hit;
   logic [WAY_W-1:0] req_hit_way;
-  logic [L1_MSHRS-1:0] req_match;
-  logic [L1_MSHRS-1:0] req_load_match;
-  logic [L1_MSHRS-1:0] req_merge_match;
   logic req_merge;
   logic [MSHR_W-1:0] req_merge_mshr;
   logic req_completing;
   logic req_line_owned;
   logic req_atomic_line;
   logic req_write_pending;
-  logic [LINE_ADDR_W-1:0] wq_query_line;
   logic free_found;
   logic [MSHR_W-1:0] free_mshr;
   logic victim_found;
-  logic [WAY_W-1:0] victim_way;
   logic [THREADS-1:0][WORD_W-1:0] req_word;
   logic req_word_store;
 
   assign req_set = dmem.req_line[SET_W-1:0];
-  assign req_tag_bits = dmem.req_line[LINE_ADDR_W-1:SET_W];
-  assign wq_query_line = dmem.req_line;
   assign req_word_store = (dmem.req_op == LSU_SW);
 
   always_comb begin
     for (int l = 0; l < THREADS; l++) begin
       req_word[l] = dmem.req_offset[l][LINE_OFF_W-1:2];
-    end
-  end
-
-  always_comb begin
-    req_hit_way = '0;
-    for (int w = 0; w < L1_WAYS; w++) begin
-      req_hit_ways[w] = tag_valid[req_set][w] && (tag_value[req_set][w] == req_tag_bits);
-    end
-    for (int w = L1_WAYS - 1; w >= 0; w--) begin
-      if (req_hit_ways[w]) begin
-        req_hit_way = WAY_W'(w);
-      end
-    end
-  end
-  assign req_hit = |req_hit_ways;
-
-  // MSHR search on the request line
-  always_comb begin
-    req_merge_mshr  = '0;
-    req_completing  = 1'b0;
-    req_line_owned  = 1'b0;
-    req_atomic_line = 1'b0;
-    for (int m = 0; m < L1_MSHRS; m++) begin
-      req_match[m] = mshr_valid[m] && (mshr_line[m] == dmem.req_line) && (mshr_kind[m] != MSHR_IFILL);
-      req_load_match[m] = req_match[m] && (mshr_kind[m] == MSHR_LOAD);
-      req_merge_match[m] = req_load_match[m] && mshr_open[m] && (mshr_count[m] != (TARGET_W + 1)'(TARGETS));
-      if (req_load_match[m] && mshr_complete[m]) begin
-        req_completing = 1'b1;
-      end
-      if (req_load_match[m] && !mshr_open[m] && !mshr_no_install[m]) begin
-        req_completing = 1'b1;
-      end
-      // A full MSHR still installs the line, so a second one would duplicate it
-      if (req_load_match[m] && !mshr_no_install[m]) begin
-        req_line_owned = 1'b1;
-      end
-      if (req_match[m] && (mshr_kind[m] == MSHR_ATOMIC)) begin
-        req_atomic_line = 1'b1;
-      end
-    end
-    for (int m = L1_MSHRS - 1; m >= 0; m--) begin
-      if (req_merge_match[m]) begin
-        req_merge_mshr = MSHR_W'(m);
-      end
-    end
-  end
-  assign req_merge = |req_merge_match;
-
-  // Free MSHR, lowest first. Atomics skip MSHR 0, because their exclusive
-  // write reuses the read's ID and AWID 0 belongs to the stores.
-  always_comb begin
-    free_found = 1'b0;
-    free_mshr  = '0;
-    for (int m = L1_MSHRS - 1; m >= 0; m--) begin
-      if (!mshr_valid[m] && (m != 0 || dmem.req_kind != DMEM_ATOMIC)) begin
-        free_found = 1'b1;
-        free_mshr  = MSHR_W'(m);
-      end
-    end
-  end
-
-  // Victim: an invalid unreserved way, else round robin over unreserved ways
-  always_comb begin
-    logic [WAY_W-1:0] candidate;
-    victim_found = 1'b0;
-    victim_way   = '0;
-    for (int i = L1_WAYS - 1; i >= 0; i--) begin
-      candidate = victim_pointer[req_set] + WAY_W'(i);
-      if (!way_reserved[req_set][candidate]) begin
-        victim_found = 1'b1;
-        victim_way   = candidate;
-      end
-    end
-    for (int w = L1_WAYS - 1; w >= 0; w--) begin
-      if (!way_reserved[req_set][w] && !tag_valid[req_set][w]) begin
-        victim_way = WAY_W'(w);
-      end
     end
   end
 
@@ -294,13 +160,12 @@ module aby_l1d
   logic atomic_idle;
   logic atomic_busy;
   logic atomic_write_pending;
-  logic [LINE_ADDR_W-1:0] atomic_line;
-  logic [MSHR_W-1:0] atomic_mshr;
   logic hit_full;
   logic reader_busy;
   logic target_port_busy;
   logic fence_resp_pending;
   logic array_store_free;
+  logic store_hit_write_now;
   logic [SEG_W-1:0] store_seg;
   logic store_last_seg;
 
@@ -374,78 +239,112 @@ module aby_l1d
   assign count.l1_misses = 3'(accept && (dmem.req_kind == DMEM_ATOMIC
       || (!req_hit && (dmem.req_kind == DMEM_LOAD || dmem.req_kind == DMEM_STORE))));
 
-  // Target RAM
-  logic target_en;
-  logic target_we;
-  logic [MSHR_W+TARGET_W-1:0] target_addr;
-  target_t target_wdata;
-  target_t target_rdata;
-  logic serve_read;
-  logic [MSHR_W-1:0] serve_mshr;
-  logic [TARGET_W-1:0] serve_index;
-
-  assign target_port_busy = serve_read;
-  assign target_en = serve_read || accept_merge || accept_alloc;
-  assign target_we = !serve_read;
-  assign target_wdata = '{tag: dmem.req_tag, mask: dmem.req_mask, word: req_word};
-
-  always_comb begin
-    if (serve_read) begin
-      target_addr = {serve_mshr, serve_index};
-    end else if (accept_merge) begin
-      target_addr = {req_merge_mshr, mshr_count[req_merge_mshr][TARGET_W-1:0]};
-    end else begin
-      target_addr = {free_mshr, TARGET_W'(0)};
-    end
-  end
-
-  aby_sram_1p #(
-      .WIDTH($bits(target_t)),
-      .DEPTH(L1_MSHRS * TARGETS)
-  ) u_targets (
-      .clk  (clk),
-      .en   (target_en),
-      .we   (target_we),
-      .addr (target_addr),
-      .wdata(target_wdata),
-      .rdata(target_rdata)
-  );
-
-  // AR issue, lowest pending MSHR first
-  logic ar_found;
-  logic [MSHR_W-1:0] ar_mshr;
-  logic ar_load;
+  // Tags and MSHR file
+  logic invalidate_all;
   logic ifill_accept;
+  logic r_beat;
+  logic [MSHR_W-1:0] r_mshr;
+  logic [1:0] r_index;
+  logic r_last_beat;
+  logic r_error;
+  logic r_load;
+  logic r_direct;
+  logic r_fb_new;
+  logic [FB_W-1:0] r_fb_free;
+  logic install_write;
+  logic install_skip;
+  logic [FB_W-1:0] install_fb;
+  logic [MSHR_W-1:0] install_mshr;
+  logic [SEG_W-1:0] install_seg;
+  logic install_last_seg;
+  logic serve_found;
+  logic [MSHR_W-1:0] serve_pick;
+  logic serve_claim;
+  logic served_valid;
+  logic [MSHR_W-1:0] served_mshr;
+  logic atomic_done;
+  logic [MSHR_W-1:0] atomic_mshr;
+  logic atomic_read_again;
+  logic [LINE_ADDR_W-1:0] atomic_line;
+  logic atomic_line_busy;
+  logic wq_head_valid;
+  logic [LINE_ADDR_W-1:0] wq_head_line;
+  logic wq_head_blocked;
 
-  always_comb begin
-    ar_found = 1'b0;
-    ar_mshr  = '0;
-    for (int m = L1_MSHRS - 1; m >= 0; m--) begin
-      if (mshr_valid[m] && mshr_ar_pending[m]) begin
-        ar_found = 1'b1;
-        ar_mshr  = MSHR_W'(m);
-      end
-    end
-  end
-  assign ar_load = ar_found && (!m_axi_arvalid || m_axi_arready);
+  assign invalidate_all = accept_fence || ctx.kernel_start;
+  assign ifill_accept = running && ifill.req_valid && free_found && !accept_alloc && !accept_atomic;
+  assign ifill.req_ready = ifill_accept;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      m_axi_arvalid <= 1'b0;
-    end else if (ar_load) begin
-      m_axi_arvalid <= 1'b1;
-    end else if (m_axi_arready) begin
-      m_axi_arvalid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (ar_load) begin
-      m_axi_arid   <= AXI_ID_W'(ar_mshr);
-      m_axi_araddr <= {mshr_line[ar_mshr], {LINE_OFF_W{1'b0}}};
-      m_axi_arlock <= (mshr_kind[ar_mshr] == MSHR_ATOMIC);
-    end
-  end
+  aby_l1d_mshr u_mshr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .req_kind         (dmem.req_kind),
+      .req_line         (dmem.req_line),
+      .req_word_store   (req_word_store),
+      .req_hit          (req_hit),
+      .req_hit_way      (req_hit_way),
+      .req_merge        (req_merge),
+      .req_merge_mshr   (req_merge_mshr),
+      .req_completing   (req_completing),
+      .req_line_owned   (req_line_owned),
+      .req_atomic_line  (req_atomic_line),
+      .free_found       (free_found),
+      .free_mshr        (free_mshr),
+      .victim_found     (victim_found),
+      .accept_alloc     (accept_alloc),
+      .accept_merge     (accept_merge),
+      .accept_store     (accept_store),
+      .accept_atomic    (accept_atomic),
+      .invalidate_all   (invalidate_all),
+      .ifill_accept     (ifill_accept),
+      .ifill_line       (ifill.req_line),
+      .r_beat           (r_beat),
+      .r_mshr           (r_mshr),
+      .r_last           (r_last_beat),
+      .r_error          (r_error),
+      .r_load           (r_load),
+      .r_direct         (r_direct),
+      .r_fb_new         (r_fb_new),
+      .r_fb_free        (r_fb_free),
+      .install_skip     (install_skip),
+      .install_write    (install_write),
+      .install_last_seg (install_last_seg),
+      .install_mshr     (install_mshr),
+      .serve_found      (serve_found),
+      .serve_pick       (serve_pick),
+      .serve_claim      (serve_claim),
+      .served_valid     (served_valid),
+      .served_mshr      (served_mshr),
+      .atomic_done      (atomic_done),
+      .atomic_done_mshr (atomic_mshr),
+      .atomic_read_again(atomic_read_again),
+      .atomic_again_mshr(atomic_mshr),
+      .wq_head_valid    (wq_head_valid),
+      .wq_head_line     (wq_head_line),
+      .wq_head_blocked  (wq_head_blocked),
+      .atomic_line      (atomic_line),
+      .atomic_line_busy (atomic_line_busy),
+      .mshr_valid       (mshr_valid),
+      .mshr_line        (mshr_line),
+      .mshr_load        (mshr_load),
+      .mshr_atomic      (mshr_atomic),
+      .mshr_ifill       (mshr_ifill),
+      .mshr_way         (mshr_way),
+      .mshr_no_install  (mshr_no_install),
+      .mshr_beats       (mshr_beats),
+      .mshr_complete    (mshr_complete),
+      .mshr_installed   (mshr_installed),
+      .mshr_err         (mshr_err),
+      .mshr_has_fb      (mshr_has_fb),
+      .mshr_fb          (mshr_fb),
+      .mshr_count       (mshr_count),
+      .mshr_free_now    (mshr_free_now),
+      .arvalid          (m_axi_arvalid),
+      .arready          (m_axi_arready),
+      .arid             (m_axi_arid),
+      .araddr           (m_axi_araddr),
+      .arlock           (m_axi_arlock)
+  );
 
   assign m_axi_arlen   = AXI_LEN_LINE;
   assign m_axi_arsize  = AXI_SIZE_BEAT;
@@ -453,422 +352,122 @@ module aby_l1d
   assign m_axi_arcache = AXI_CACHE_MODIFIABLE;
   assign m_axi_arprot  = 3'b000;
 
-  // R beats
-  logic r_beat;
-  logic [MSHR_W-1:0] r_mshr;
-  logic [1:0] r_index;
-  logic r_last_beat;
-  logic r_error;
-  logic r_load;
-  logic r_fb_new;
-  logic [FB_W-1:0] r_fb_free;
-  logic r_fb_found;
-  logic r_to_fb;
-  logic [FB_W-1:0] r_fb;
-  logic r_direct;
-  logic [SET_W-1:0] r_set;
+  // Fill buffers and R channel
+  logic reader_wants_array;
+  logic [FILL_BUFFERS-1:0][LINE_WORDS-1:0][31:0] fb_data;
 
+  aby_l1d_fill u_fill (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .running            (running),
+      .rvalid             (m_axi_rvalid),
+      .rready             (m_axi_rready),
+      .rid                (m_axi_rid),
+      .rdata              (m_axi_rdata),
+      .r_beat             (r_beat),
+      .r_mshr             (r_mshr),
+      .r_index            (r_index),
+      .r_load             (r_load),
+      .r_direct           (r_direct),
+      .r_fb_new           (r_fb_new),
+      .r_fb_free          (r_fb_free),
+      .mshr_load          (mshr_load),
+      .mshr_beats         (mshr_beats),
+      .mshr_complete      (mshr_complete),
+      .mshr_installed     (mshr_installed),
+      .mshr_no_install    (mshr_no_install),
+      .mshr_err           (mshr_err),
+      .mshr_has_fb        (mshr_has_fb),
+      .mshr_fb            (mshr_fb),
+      .mshr_free_now      (mshr_free_now),
+      .store_hit_write_now(store_hit_write_now),
+      .reader_wants_array (reader_wants_array),
+      .install_write      (install_write),
+      .install_skip       (install_skip),
+      .install_fb         (install_fb),
+      .install_mshr       (install_mshr),
+      .install_seg        (install_seg),
+      .install_last_seg   (install_last_seg),
+      .fb_data            (fb_data)
+  );
 
-  // IDs above the MSHR count never occur, and the checker watches for them
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic rid_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign rid_unused = ^m_axi_rid;
-  assign r_beat = m_axi_rvalid && m_axi_rready;
-  assign r_mshr = m_axi_rid[MSHR_W-1:0];
-  assign r_index = mshr_beats[r_mshr];
   assign r_last_beat = m_axi_rlast;
   assign r_error = m_axi_rresp[1];
-  assign r_load = r_beat && (mshr_kind[r_mshr] == MSHR_LOAD);
-  assign r_set = mshr_line[r_mshr][SET_W-1:0];
-
-  always_comb begin
-    r_fb_found = 1'b0;
-    r_fb_free  = '0;
-    for (int f = FILL_BUFFERS - 1; f >= 0; f--) begin
-      if (!fb_busy[f]) begin
-        r_fb_found = 1'b1;
-        r_fb_free  = FB_W'(f);
-      end
-    end
-  end
-
-  assign r_fb_new = r_load && (r_index == 2'd0) && r_fb_found;
-  assign r_to_fb = r_load && (mshr_has_fb[r_mshr] || r_fb_new);
-  assign r_fb = mshr_has_fb[r_mshr] ? mshr_fb[r_mshr] : r_fb_free;
-  assign r_direct = r_load && !r_to_fb;
 
   // Instruction fills pass through, fetch takes every beat
-  assign ifill.resp_valid = r_beat && (mshr_kind[r_mshr] == MSHR_IFILL);
+  assign ifill.resp_valid = r_beat && mshr_ifill[r_mshr];
   assign ifill.resp_beat = r_index;
   assign ifill.resp_data = m_axi_rdata;
   assign ifill.resp_last = r_last_beat;
   assign ifill.resp_err = r_error;
 
-  // Fill buffer install
-  logic install_found;
-  logic [FB_W-1:0] install_fb;
-  logic [MSHR_W-1:0] install_mshr;
-  logic [SEG_W-1:0] install_seg;
-  logic install_last_seg;
-  logic install_write;
-  logic install_skip;
-
-  // A multi-segment install keeps its fill buffer until the last segment
-  logic [FB_W-1:0] install_fb_held;
-
-  always_comb begin
-    install_found = 1'b0;
-    install_fb = '0;
-    for (int f = FILL_BUFFERS - 1; f >= 0; f--) begin
-      if (fb_busy[f] && mshr_complete[fb_owner[f]] && !mshr_installed[fb_owner[f]]) begin
-        install_found = 1'b1;
-        install_fb = FB_W'(f);
-      end
-    end
-    if (install_seg != '0) begin
-      install_found = 1'b1;
-      install_fb = install_fb_held;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (install_write && install_seg == '0) begin
-      install_fb_held <= install_fb;
-    end
-  end
-
-  assign install_mshr = fb_owner[install_fb];
-  assign install_last_seg = (SEGMENTS == 1) || (install_seg == SEG_W'(SEGMENTS - 1));
-  assign install_skip = install_found && (mshr_no_install[install_mshr] || mshr_err[install_mshr]);
-  assign install_write = install_found && !install_skip && !r_direct && !store_hit_write_now;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      install_seg <= '0;
-    end else if (install_skip) begin
-      install_seg <= '0;
-    end else if (install_write) begin
-      install_seg <= install_last_seg ? '0 : install_seg + 1'b1;
-    end
-  end
-
-  // Target serving: one target read from the RAM, then one reader job
-  typedef enum logic [1:0] {
-    SERVE_IDLE,
-    SERVE_READ,
-    SERVE_PRESENT
-  } serve_e;
-  serve_e serve_state;
-  logic serve_found;
-  logic [MSHR_W-1:0] serve_pick;
-  logic serve_job_valid;
-  job_t serve_job;
-  logic serve_job_taken;
-  logic serve_job_last;
-
-  always_comb begin
-    serve_found = 1'b0;
-    serve_pick  = '0;
-    for (int m = L1_MSHRS - 1; m >= 0; m--) begin
-      if (mshr_valid[m] && mshr_kind[m] == MSHR_LOAD && mshr_complete[m] && !mshr_picked[m]) begin
-        serve_found = 1'b1;
-        serve_pick  = MSHR_W'(m);
-      end
-    end
-  end
-
-  assign serve_read = (serve_state == SERVE_READ);
-  assign serve_job_valid = (serve_state == SERVE_PRESENT);
-  assign serve_job_last = ((TARGET_W + 1)'(serve_index) == mshr_count[serve_mshr] - 1'b1);
-
-  always_comb begin
-    serve_job.tag = target_rdata.tag;
-    serve_job.mask = target_rdata.mask;
-    serve_job.word = target_rdata.word;
-    serve_job.set = mshr_line[serve_mshr][SET_W-1:0];
-    serve_job.way = mshr_way[serve_mshr];
-    serve_job.from_fb = mshr_has_fb[serve_mshr];
-    serve_job.fb = mshr_fb[serve_mshr];
-    serve_job.err = mshr_err[serve_mshr];
-    serve_job.fill = serve_job_last;
-    serve_job.mshr = serve_mshr;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      serve_state <= SERVE_IDLE;
-      serve_mshr  <= '0;
-      serve_index <= '0;
-    end else begin
-      unique case (serve_state)
-        SERVE_IDLE: begin
-          if (serve_found) begin
-            serve_state <= SERVE_READ;
-            serve_mshr  <= serve_pick;
-            serve_index <= '0;
-          end
-        end
-        SERVE_READ: begin
-          serve_state <= SERVE_PRESENT;
-        end
-        SERVE_PRESENT: begin
-          if (serve_job_taken) begin
-            if (serve_job_last) begin
-              serve_state <= SERVE_IDLE;
-            end else begin
-              serve_state <= SERVE_READ;
-              serve_index <= serve_index + 1'b1;
-            end
-          end
-        end
-        default: serve_state <= SERVE_IDLE;
-      endcase
-    end
-  end
-
-  // Hit queue
-  job_t [HIT_DEPTH-1:0] hit_job;
-  logic [HIT_DEPTH-1:0] hit_valid;
-  logic [HIT_PTR_W-1:0] hit_head;
-  logic [HIT_PTR_W-1:0] hit_tail;
-  logic hit_pop;
-  job_t hit_new;
-
-  assign hit_full = hit_valid[hit_tail];
-
-  always_comb begin
-    hit_new.tag = dmem.req_tag;
-    hit_new.mask = dmem.req_mask;
-    hit_new.word = req_word;
-    hit_new.set = req_set;
-    hit_new.way = req_hit_way;
-    hit_new.from_fb = 1'b0;
-    hit_new.fb = '0;
-    hit_new.err = 1'b0;
-    hit_new.fill = 1'b0;
-    hit_new.mshr = '0;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hit_valid <= '0;
-      hit_head  <= '0;
-      hit_tail  <= '0;
-    end else begin
-      if (accept_load_hit) begin
-        hit_valid[hit_tail] <= 1'b1;
-        hit_tail <= hit_tail + 1'b1;
-      end
-      if (hit_pop) begin
-        hit_valid[hit_head] <= 1'b0;
-        hit_head <= hit_head + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept_load_hit) begin
-      hit_job[hit_tail] <= hit_new;
-    end
-  end
-
-  // Data reader: array or fill buffer, then lane word select
-  logic issue_valid;
-  job_t issue_job;
-  logic issue_from_serve;
-  logic [SEG_W-1:0] issue_seg;
-  logic issue_last_seg;
+  // Data reader and responses
   logic issue_read;
-  logic issue_done;
-  logic capture_valid;
-  job_t capture_job;
-  logic [SEG_W-1:0] capture_seg;
-  logic capture_last;
-  logic [LINE_WORDS-1:0][31:0] capture_line;
-  logic [LINE_WORDS-1:0][31:0] gather_line;
-  logic held_valid;
-  job_t held_job;
-  logic [LINE_WORDS-1:0][31:0] held_line;
-  logic reader_free_next;
-  logic resp_free;
-  logic resp_take_reader;
+  logic [SET_W-1:0] issue_set;
+  logic [WAY_W-1:0] issue_way;
+  logic [SEG_W-1:0] issue_seg;
   logic [COLUMNS-1:0][31:0] array_rdata;
-
-  // A hit job part way through its segments keeps the reader, because a serve
-  // job taking over would inherit the hit's earlier segments
-  logic issue_hit_active;
-
-  assign issue_from_serve = serve_job_valid && !issue_hit_active;
-  assign issue_valid = serve_job_valid || hit_valid[hit_head];
-  assign issue_job = issue_from_serve ? serve_job : hit_job[hit_head];
-  assign issue_last_seg = (SEGMENTS == 1) || (issue_seg == SEG_W'(SEGMENTS - 1)) || issue_job.from_fb;
-
-  // A new job starts only when its line will have a place to land
-  assign reader_free_next = !held_valid && !(capture_valid && capture_last && !resp_take_reader);
-  assign issue_read = issue_valid && !issue_job.from_fb && !r_direct && !store_hit_write_now
-      && !install_write && (issue_seg != '0 || reader_free_next);
-  assign issue_done = issue_valid && (issue_job.from_fb ? reader_free_next : (issue_read && issue_last_seg));
-  assign serve_job_taken = issue_from_serve && issue_done;
-  assign hit_pop = !issue_from_serve && issue_done;
-  // Hit jobs still waiting to read the array hold off stores and new fills
-  assign reader_busy = |hit_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      issue_seg <= '0;
-      issue_hit_active <= 1'b0;
-      capture_valid <= 1'b0;
-    end else begin
-      if (issue_done) begin
-        issue_seg <= '0;
-        issue_hit_active <= 1'b0;
-      end else if (issue_read) begin
-        issue_seg <= issue_seg + 1'b1;
-        issue_hit_active <= !issue_from_serve;
-      end
-      capture_valid <= issue_read || (issue_done && issue_job.from_fb);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_read || issue_done) begin
-      capture_job  <= issue_job;
-      capture_seg  <= issue_seg;
-      capture_last <= issue_last_seg;
-    end
-  end
-
-  // Assemble the line: earlier segments from the held copy, the last from the array
-  always_comb begin
-    gather_line = capture_line;
-    if (capture_job.from_fb) begin
-      gather_line = fb_data[capture_job.fb];
-    end else begin
-      for (int c = 0; c < COLUMNS; c++) begin
-        gather_line[int'(capture_seg)*COLUMNS+c] = array_rdata[c];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (capture_valid) begin
-      capture_line <= gather_line;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      held_valid <= 1'b0;
-    end else if (held_valid && resp_take_reader) begin
-      held_valid <= 1'b0;
-    end else if (capture_valid && capture_last && !resp_take_reader) begin
-      held_valid <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (capture_valid && capture_last && !held_valid) begin
-      held_job  <= capture_job;
-      held_line <= gather_line;
-    end
-  end
-
-  // Response register
-  logic reader_out_valid;
-  // The output only needs the tag, lanes, words and flags of the job
-  /* verilator lint_off UNUSEDSIGNAL */
-  job_t reader_out_job;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [LINE_WORDS-1:0][31:0] reader_out_line;
-  logic fence_resp_take;
   logic atomic_resp_valid;
   logic [DMEM_TAG_W-1:0] atomic_resp_tag;
   mask_t atomic_resp_mask;
   warp_data_t atomic_resp_data;
   logic atomic_resp_err;
   logic atomic_resp_take;
-  logic [DMEM_TAG_W-1:0] fence_tag;
-  logic served_valid;
-  logic [MSHR_W-1:0] served_mshr;
 
-  assign reader_out_valid = held_valid || (capture_valid && capture_last);
-  assign reader_out_job = held_valid ? held_job : capture_job;
-  assign reader_out_line = held_valid ? held_line : gather_line;
-  assign resp_free = !dmem.resp_valid || dmem.resp_ready;
-  assign fence_resp_take = resp_free && fence_resp_pending;
-  assign atomic_resp_take = resp_free && !fence_resp_pending && atomic_resp_valid;
-  assign resp_take_reader = resp_free && !fence_resp_pending && !atomic_resp_valid && reader_out_valid;
-  assign served_valid = resp_take_reader && reader_out_job.fill;
-  assign served_mshr = reader_out_job.mshr;
+  aby_l1d_reader u_reader (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .req_tag            (dmem.req_tag),
+      .req_mask           (dmem.req_mask),
+      .req_word           (req_word),
+      .req_set            (req_set),
+      .req_hit_way        (req_hit_way),
+      .req_merge_mshr     (req_merge_mshr),
+      .free_mshr          (free_mshr),
+      .accept_load_hit    (accept_load_hit),
+      .accept_merge       (accept_merge),
+      .accept_alloc       (accept_alloc),
+      .accept_fence       (accept_fence),
+      .target_port_busy   (target_port_busy),
+      .hit_full           (hit_full),
+      .reader_busy        (reader_busy),
+      .fence_resp_pending (fence_resp_pending),
+      .mshr_line          (mshr_line),
+      .mshr_way           (mshr_way),
+      .mshr_err           (mshr_err),
+      .mshr_has_fb        (mshr_has_fb),
+      .mshr_fb            (mshr_fb),
+      .mshr_count         (mshr_count),
+      .serve_found        (serve_found),
+      .serve_pick         (serve_pick),
+      .serve_claim        (serve_claim),
+      .served_valid       (served_valid),
+      .served_mshr        (served_mshr),
+      .r_direct           (r_direct),
+      .store_hit_write_now(store_hit_write_now),
+      .install_write      (install_write),
+      .wants_array        (reader_wants_array),
+      .issue_read         (issue_read),
+      .issue_set          (issue_set),
+      .issue_way          (issue_way),
+      .issue_seg          (issue_seg),
+      .array_rdata        (array_rdata),
+      .fb_data            (fb_data),
+      .atomic_resp_valid  (atomic_resp_valid),
+      .atomic_resp_tag    (atomic_resp_tag),
+      .atomic_resp_mask   (atomic_resp_mask),
+      .atomic_resp_data   (atomic_resp_data),
+      .atomic_resp_err    (atomic_resp_err),
+      .atomic_resp_take   (atomic_resp_take),
+      .resp_valid         (dmem.resp_valid),
+      .resp_ready         (dmem.resp_ready),
+      .resp_tag           (dmem.resp_tag),
+      .resp_mask          (dmem.resp_mask),
+      .resp_data          (dmem.resp_data),
+      .resp_err           (dmem.resp_err)
+  );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dmem.resp_valid <= 1'b0;
-    end else if (fence_resp_take || atomic_resp_take || resp_take_reader) begin
-      dmem.resp_valid <= 1'b1;
-    end else if (dmem.resp_ready) begin
-      dmem.resp_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fence_resp_take) begin
-      dmem.resp_tag  <= fence_tag;
-      dmem.resp_mask <= '0;
-      dmem.resp_err  <= 1'b0;
-    end else if (atomic_resp_take) begin
-      dmem.resp_tag  <= atomic_resp_tag;
-      dmem.resp_mask <= atomic_resp_mask;
-      dmem.resp_data <= atomic_resp_data;
-      dmem.resp_err  <= atomic_resp_err;
-    end else if (resp_take_reader) begin
-      dmem.resp_tag  <= reader_out_job.tag;
-      dmem.resp_mask <= reader_out_job.mask;
-      dmem.resp_err  <= reader_out_job.err;
-      for (int l = 0; l < THREADS; l++) begin
-        dmem.resp_data[l] <= reader_out_line[reader_out_job.word[l]];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fence_resp_pending <= 1'b0;
-    end else if (accept_fence) begin
-      fence_resp_pending <= 1'b1;
-    end else if (fence_resp_take) begin
-      fence_resp_pending <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept_fence) begin
-      fence_tag <= dmem.req_tag;
-    end
-  end
-
-  // A beat that would go straight into a way takes the array port, so it is
-  // held off every other cycle while fills or reads wait for the array.
-  // Fill buffer beats and other IDs are never held off.
-  logic r_would_direct;
-  logic array_wanted;
-  logic yield_turn;
-
-  assign r_would_direct = m_axi_rvalid && (mshr_kind[r_mshr] == MSHR_LOAD) && !mshr_has_fb[r_mshr]
-      && !((r_index == 2'd0) && r_fb_found);
-  assign array_wanted = (install_found && !install_skip) || (issue_valid && !issue_job.from_fb);
-  assign m_axi_rready = running && !(r_would_direct && array_wanted && yield_turn);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      yield_turn <= 1'b0;
-    end else if (r_would_direct && array_wanted) begin
-      yield_turn <= !yield_turn;
-    end
-  end
-
-  // Data array port
+  // Data array port: direct beats first, then store hits, installs and reads
   logic [COLUMNS-1:0] array_en;
   logic array_we;
   logic [ROW_W-1:0] array_row;
@@ -893,9 +492,12 @@ module aby_l1d
     array_row = '0;
     array_wdata = '0;
     if (r_direct) begin
-      // One R beat into the reserved way
-      array_we  = 1'b1;
-      array_row = row_of(r_set, mshr_way[r_mshr], SEG_W'((int'(r_index) * BEAT_WORDS) / COLUMNS));
+      array_we = 1'b1;
+      array_row = row_of(
+        mshr_line[r_mshr][SET_W-1:0],
+        mshr_way[r_mshr],
+        SEG_W'((int'(r_index) * BEAT_WORDS) / COLUMNS)
+      );
       for (int c = 0; c < COLUMNS; c++) begin
         if (c / BEAT_WORDS == (int'(r_index) * BEAT_WORDS % COLUMNS) / BEAT_WORDS) begin
           array_en[c] = 1'b1;
@@ -917,7 +519,7 @@ module aby_l1d
         array_wdata[c] = fb_data[install_fb][int'(install_seg)*COLUMNS+c];
       end
     end else if (issue_read) begin
-      array_row = row_of(issue_job.set, issue_job.way, issue_seg);
+      array_row = row_of(issue_set, issue_way, issue_seg);
       array_en  = '1;
     end
   end
@@ -934,199 +536,7 @@ module aby_l1d
       .rdata(array_rdata)
   );
 
-  // Tag, MSHR and fill buffer updates
-  logic invalidate_all;
-  logic closing_line;
-  logic atomic_read_again;
-  logic atomic_done;
-  logic [L1_MSHRS-1:0] mshr_free_now;
-
-  assign invalidate_all = accept_fence || ctx.kernel_start;
-  assign closing_line = accept_store || accept_atomic;
-  assign ifill_accept = running && ifill.req_valid && free_found && !accept_alloc && !accept_atomic;
-  assign ifill.req_ready = ifill_accept;
-
-  always_comb begin
-    for (int m = 0; m < L1_MSHRS; m++) begin
-      mshr_free_now[m] = mshr_valid[m] && mshr_kind[m] == MSHR_LOAD && mshr_served[m] && mshr_installed[m];
-    end
-    if (atomic_done) begin
-      mshr_free_now[atomic_mshr] = 1'b1;
-    end
-    if (r_beat && r_last_beat && mshr_kind[r_mshr] == MSHR_IFILL) begin
-      mshr_free_now[r_mshr] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tag_valid <= '0;
-      way_reserved <= '0;
-      victim_pointer <= '0;
-    end else begin
-      if (accept_alloc) begin
-        tag_valid[req_set][victim_way] <= 1'b0;
-        way_reserved[req_set][victim_way] <= 1'b1;
-        victim_pointer[req_set] <= victim_way + 1'b1;
-      end
-      if (accept_store && req_hit && !req_word_store) begin
-        tag_valid[req_set][req_hit_way] <= 1'b0;
-      end
-      if (accept_atomic && req_hit) begin
-        tag_valid[req_set][req_hit_way] <= 1'b0;
-      end
-
-      // Direct fills become valid with their last beat
-      if (r_direct && r_last_beat && !mshr_no_install[r_mshr] && !mshr_err[r_mshr] && !r_error
-          && !(closing_line && dmem.req_line == mshr_line[r_mshr])) begin
-        tag_valid[r_set][mshr_way[r_mshr]] <= 1'b1;
-      end
-      if (install_write && install_last_seg && !mshr_no_install[install_mshr]
-          && !(closing_line && dmem.req_line == mshr_line[install_mshr])) begin
-        tag_valid[mshr_line[install_mshr][SET_W-1:0]][mshr_way[install_mshr]] <= 1'b1;
-      end
-
-      for (int m = 0; m < L1_MSHRS; m++) begin
-        if (mshr_free_now[m] && mshr_kind[m] == MSHR_LOAD) begin
-          way_reserved[mshr_line[m][SET_W-1:0]][mshr_way[m]] <= 1'b0;
-        end
-      end
-
-      // Invalidation clears valid bits only, a fill may own a reserved way's data
-      if (invalidate_all) begin
-        tag_valid <= '0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept_alloc) begin
-      tag_value[req_set][victim_way] <= req_tag_bits;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      mshr_valid <= '0;
-      mshr_ar_pending <= '0;
-      mshr_complete <= '0;
-      mshr_picked <= '0;
-      mshr_served <= '0;
-      mshr_installed <= '0;
-      mshr_has_fb <= '0;
-      mshr_open <= '0;
-      mshr_no_install <= '0;
-      mshr_err <= '0;
-      mshr_beats <= '0;
-      mshr_count <= '0;
-      fb_busy <= '0;
-    end else begin
-      // Allocation
-      if (accept_alloc || accept_atomic || ifill_accept) begin
-        mshr_valid[free_mshr] <= 1'b1;
-        mshr_ar_pending[free_mshr] <= 1'b1;
-        mshr_complete[free_mshr] <= 1'b0;
-        mshr_picked[free_mshr] <= 1'b0;
-        mshr_served[free_mshr] <= 1'b0;
-        mshr_installed[free_mshr] <= 1'b0;
-        mshr_has_fb[free_mshr] <= 1'b0;
-        mshr_open[free_mshr] <= accept_alloc;
-        mshr_no_install[free_mshr] <= !accept_alloc;
-        mshr_err[free_mshr] <= 1'b0;
-        mshr_beats[free_mshr] <= '0;
-        mshr_count[free_mshr] <= (TARGET_W + 1)'(accept_alloc);
-      end
-      if (accept_merge) begin
-        mshr_count[req_merge_mshr] <= mshr_count[req_merge_mshr] + 1'b1;
-      end
-
-      // A store or atomic closes every MSHR of its line
-      if (accept_store || accept_atomic) begin
-        for (int m = 0; m < L1_MSHRS; m++) begin
-          if (req_load_match[m]) begin
-            mshr_no_install[m] <= 1'b1;
-            mshr_open[m] <= 1'b0;
-          end
-        end
-      end
-      if (invalidate_all) begin
-        for (int m = 0; m < L1_MSHRS; m++) begin
-          if (mshr_kind[m] == MSHR_LOAD) begin
-            mshr_no_install[m] <= 1'b1;
-            mshr_open[m] <= 1'b0;
-          end
-        end
-      end
-
-      if (ar_load) begin
-        mshr_ar_pending[ar_mshr] <= 1'b0;
-      end
-      if (atomic_read_again) begin
-        mshr_ar_pending[atomic_mshr] <= 1'b1;
-        mshr_beats[atomic_mshr] <= '0;
-      end
-
-      // Beats
-      if (r_beat) begin
-        mshr_beats[r_mshr] <= r_index + 1'b1;
-        if (r_error) begin
-          mshr_err[r_mshr] <= 1'b1;
-        end
-        if (r_last_beat) begin
-          mshr_beats[r_mshr] <= '0;
-          mshr_open[r_mshr]  <= 1'b0;
-          if (r_load) begin
-            mshr_complete[r_mshr]  <= 1'b1;
-            mshr_installed[r_mshr] <= r_direct;
-          end
-        end
-      end
-      if (r_fb_new) begin
-        mshr_has_fb[r_mshr] <= 1'b1;
-        mshr_fb[r_mshr] <= r_fb_free;
-        fb_busy[r_fb_free] <= 1'b1;
-      end
-
-      if (install_skip || (install_write && install_last_seg)) begin
-        mshr_installed[install_mshr] <= 1'b1;
-      end
-      if (serve_state == SERVE_IDLE && serve_found) begin
-        mshr_picked[serve_pick] <= 1'b1;
-      end
-      if (served_valid) begin
-        mshr_served[served_mshr] <= 1'b1;
-      end
-
-      // Release
-      for (int m = 0; m < L1_MSHRS; m++) begin
-        if (mshr_free_now[m]) begin
-          mshr_valid[m] <= 1'b0;
-          if (mshr_has_fb[m]) begin
-            fb_busy[mshr_fb[m]] <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept_alloc || accept_atomic || ifill_accept) begin
-      mshr_line[free_mshr] <= ifill_accept ? ifill.req_line : dmem.req_line;
-      mshr_way[free_mshr] <= victim_way;
-      mshr_kind[free_mshr] <= ifill_accept ? MSHR_IFILL : (accept_atomic ? MSHR_ATOMIC : MSHR_LOAD);
-    end
-    if (r_fb_new) begin
-      fb_owner[r_fb_free] <= r_mshr;
-    end
-    if (r_to_fb) begin
-      fb_data[r_fb][r_index*BEAT_WORDS+:BEAT_WORDS] <= m_axi_rdata;
-    end
-  end
-
   // Write path and atomics
-  logic wq_head_valid;
-  logic [LINE_ADDR_W-1:0] wq_head_line;
-  logic wq_head_blocked;
   logic atomic_write_valid;
   logic [LINE_WORDS-1:0][31:0] atomic_write_data;
   logic [LINE_BYTES-1:0] atomic_write_strobe;
@@ -1134,21 +544,6 @@ module aby_l1d
   logic atomic_b_valid;
   logic [1:0] atomic_b_resp;
   logic store_error;
-  logic atomic_line_busy;
-
-  // A write waits for every older read and atomic of its line
-  always_comb begin
-    wq_head_blocked  = 1'b0;
-    atomic_line_busy = 1'b0;
-    for (int m = 0; m < L1_MSHRS; m++) begin
-      if (wq_head_valid && mshr_valid[m] && mshr_kind[m] != MSHR_IFILL && mshr_line[m] == wq_head_line) begin
-        wq_head_blocked = 1'b1;
-      end
-      if (mshr_valid[m] && mshr_kind[m] == MSHR_LOAD && mshr_line[m] == atomic_line) begin
-        atomic_line_busy = 1'b1;
-      end
-    end
-  end
 
   aby_l1d_wq u_wq (
       .clk           (clk),
@@ -1158,7 +553,7 @@ module aby_l1d
       .push_data     (store_data),
       .push_strobe   (store_strobe),
       .full          (wq_full),
-      .query_line    (wq_query_line),
+      .query_line    (dmem.req_line),
       .query_hit     (wq_query_hit),
       .pending       (wq_pending),
       .head_valid    (wq_head_valid),
@@ -1211,7 +606,7 @@ module aby_l1d
       .busy          (atomic_busy),
       .line          (atomic_line),
       .mshr          (atomic_mshr),
-      .beat_valid    (r_beat && mshr_kind[r_mshr] == MSHR_ATOMIC),
+      .beat_valid    (r_beat && mshr_atomic[r_mshr]),
       .beat_index    (r_index),
       .beat_data     (m_axi_rdata),
       .beat_resp     (m_axi_rresp),

@@ -6,8 +6,15 @@ rtl/if/aby_ifill_if.sv
 rtl/if/aby_count_if.sv
 rtl/if/aby_fault_if.sv
 rtl/l1d/aby_l1d_data.sv
+rtl/l1d/aby_l1d_fill.sv
+rtl/l1d/aby_l1d_mshr.sv
+rtl/l1d/aby_l1d_reader.sv
 rtl/l1d/aby_l1d_wq.sv
 rtl/l1d/aby_l1d_atomic.sv
 rtl/l1d/aby_l1d.sv
 rtl/l1d/aby_l1d_checker.sv
+rtl/l1d/aby_l1d_fill_checker.sv
+rtl/l1d/aby_l1d_mshr_checker.sv
+rtl/l1d/aby_l1d_reader_checker.sv
+rtl/l1d/aby_l1d_wq_checker.sv
 dv/unit/l1d/tb_l1d.sv

@@ -4,6 +4,7 @@ rtl/div/aby_div_checker.sv
 rtl/fetch/aby_fetch_checker.sv
 rtl/fpu/aby_fpu_checker.sv
 rtl/l1d/aby_l1d_checker.sv
+rtl/l1d/aby_l1d_atomic_checker.sv
 rtl/l1d/aby_l1d_fill_checker.sv
 rtl/l1d/aby_l1d_mshr_checker.sv
 rtl/l1d/aby_l1d_reader_checker.sv

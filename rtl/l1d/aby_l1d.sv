@@ -66,6 +66,7 @@ module aby_l1d
   localparam int unsigned TARGET_W = $clog2(TARGETS);
   localparam int unsigned FILL_BUFFERS = 4;
   localparam int unsigned FB_W = $clog2(FILL_BUFFERS);
+  localparam int unsigned ATOMIC_SLOTS = 4;
 
   // AXI constants
   localparam logic [7:0] AXI_LEN_LINE = 8'(AXI_BEATS_PER_LINE - 1);
@@ -157,7 +158,7 @@ module aby_l1d
   logic wq_full;
   logic wq_query_hit;
   logic wq_pending;
-  logic atomic_idle;
+  logic atomic_slot_free;
   logic atomic_busy;
   logic atomic_write_pending;
   logic hit_full;
@@ -203,7 +204,7 @@ module aby_l1d
               && (!store_hit_write || store_last_seg) && array_store_free;
         end
         DMEM_ATOMIC: begin
-          req_can_go = atomic_idle && free_found && !req_write_pending;
+          req_can_go = atomic_slot_free && free_found && !req_write_pending;
         end
         default: begin
           req_can_go = !wq_pending && !atomic_busy && !fence_resp_pending;
@@ -263,10 +264,11 @@ module aby_l1d
   logic served_valid;
   logic [MSHR_W-1:0] served_mshr;
   logic atomic_done;
-  logic [MSHR_W-1:0] atomic_mshr;
+  logic [MSHR_W-1:0] atomic_done_mshr;
   logic atomic_read_again;
-  logic [LINE_ADDR_W-1:0] atomic_line;
-  logic atomic_line_busy;
+  logic [MSHR_W-1:0] atomic_again_mshr;
+  logic [ATOMIC_SLOTS-1:0][LINE_ADDR_W-1:0] atomic_line;
+  logic [ATOMIC_SLOTS-1:0] atomic_line_busy;
   logic wq_head_valid;
   logic [LINE_ADDR_W-1:0] wq_head_line;
   logic wq_head_blocked;
@@ -275,7 +277,9 @@ module aby_l1d
   assign ifill_accept = running && ifill.req_valid && free_found && !accept_alloc && !accept_atomic;
   assign ifill.req_ready = ifill_accept;
 
-  aby_l1d_mshr u_mshr (
+  aby_l1d_mshr #(
+      .ATOMIC_SLOTS(ATOMIC_SLOTS)
+  ) u_mshr (
       .clk              (clk),
       .rst_n            (rst_n),
       .req_kind         (dmem.req_kind),
@@ -316,9 +320,9 @@ module aby_l1d
       .served_valid     (served_valid),
       .served_mshr      (served_mshr),
       .atomic_done      (atomic_done),
-      .atomic_done_mshr (atomic_mshr),
+      .atomic_done_mshr (atomic_done_mshr),
       .atomic_read_again(atomic_read_again),
-      .atomic_again_mshr(atomic_mshr),
+      .atomic_again_mshr(atomic_again_mshr),
       .wq_head_valid    (wq_head_valid),
       .wq_head_line     (wq_head_line),
       .wq_head_blocked  (wq_head_blocked),
@@ -538,6 +542,8 @@ module aby_l1d
 
   // Write path and atomics
   logic atomic_write_valid;
+  logic [AXI_ID_W-1:0] atomic_write_id;
+  logic [LINE_ADDR_W-1:0] atomic_write_line;
   logic [LINE_WORDS-1:0][31:0] atomic_write_data;
   logic [LINE_BYTES-1:0] atomic_write_strobe;
   logic atomic_write_sent;
@@ -560,8 +566,8 @@ module aby_l1d
       .head_line     (wq_head_line),
       .head_blocked  (wq_head_blocked),
       .atomic_valid  (atomic_write_valid),
-      .atomic_id     (AXI_ID_W'(atomic_mshr)),
-      .atomic_line   (atomic_line),
+      .atomic_id     (atomic_write_id),
+      .atomic_line   (atomic_write_line),
       .atomic_data   (atomic_write_data),
       .atomic_strobe (atomic_write_strobe),
       .atomic_sent   (atomic_write_sent),
@@ -590,42 +596,49 @@ module aby_l1d
   assign m_axi_awcache = AXI_CACHE_MODIFIABLE;
   assign m_axi_awprot  = 3'b000;
 
-  aby_l1d_atomic u_atomic (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start_valid   (accept_atomic),
-      .start_op      (dmem.req_op),
-      .start_tag     (dmem.req_tag),
-      .start_line    (dmem.req_line),
-      .start_mask    (dmem.req_mask),
-      .start_word    (req_word),
-      .start_data    (dmem.req_data),
-      .start_data2   (dmem.req_data2),
-      .start_mshr    (free_mshr),
-      .idle          (atomic_idle),
-      .busy          (atomic_busy),
-      .line          (atomic_line),
-      .mshr          (atomic_mshr),
-      .beat_valid    (r_beat && mshr_atomic[r_mshr]),
-      .beat_index    (r_index),
-      .beat_data     (m_axi_rdata),
-      .beat_resp     (m_axi_rresp),
-      .read_again    (atomic_read_again),
-      .line_read_busy(atomic_line_busy),
-      .write_valid   (atomic_write_valid),
-      .write_data    (atomic_write_data),
-      .write_strobe  (atomic_write_strobe),
-      .write_sent    (atomic_write_sent),
-      .write_pending (atomic_write_pending),
-      .b_valid       (atomic_b_valid),
-      .b_resp        (atomic_b_resp),
-      .resp_valid    (atomic_resp_valid),
-      .resp_tag      (atomic_resp_tag),
-      .resp_mask     (atomic_resp_mask),
-      .resp_data     (atomic_resp_data),
-      .resp_err      (atomic_resp_err),
-      .resp_taken    (atomic_resp_take),
-      .done          (atomic_done)
+  aby_l1d_atomic #(
+      .SLOTS(ATOMIC_SLOTS)
+  ) u_atomic (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start_valid        (accept_atomic),
+      .start_op           (dmem.req_op),
+      .start_tag          (dmem.req_tag),
+      .start_line         (dmem.req_line),
+      .start_mask         (dmem.req_mask),
+      .start_word         (req_word),
+      .start_data         (dmem.req_data),
+      .start_data2        (dmem.req_data2),
+      .start_mshr         (free_mshr),
+      .slot_free          (atomic_slot_free),
+      .busy               (atomic_busy),
+      .slot_line          (atomic_line),
+      .slot_line_read_busy(atomic_line_busy),
+      .beat_valid         (r_beat && mshr_atomic[r_mshr]),
+      .beat_mshr          (r_mshr),
+      .beat_index         (r_index),
+      .beat_data          (m_axi_rdata),
+      .beat_resp          (m_axi_rresp),
+      .read_again         (atomic_read_again),
+      .again_mshr         (atomic_again_mshr),
+      .write_valid        (atomic_write_valid),
+      .write_id           (atomic_write_id),
+      .write_line         (atomic_write_line),
+      .write_data         (atomic_write_data),
+      .write_strobe       (atomic_write_strobe),
+      .write_sent         (atomic_write_sent),
+      .write_pending      (atomic_write_pending),
+      .b_valid            (atomic_b_valid),
+      .b_id               (m_axi_bid),
+      .b_resp             (atomic_b_resp),
+      .resp_valid         (atomic_resp_valid),
+      .resp_tag           (atomic_resp_tag),
+      .resp_mask          (atomic_resp_mask),
+      .resp_data          (atomic_resp_data),
+      .resp_err           (atomic_resp_err),
+      .resp_taken         (atomic_resp_take),
+      .done               (atomic_done),
+      .done_mshr          (atomic_done_mshr)
   );
 
   // Status and faults

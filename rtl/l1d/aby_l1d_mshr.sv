@@ -7,6 +7,7 @@
 module aby_l1d_mshr
   import aby_pkg::*;
 #(
+    parameter int unsigned ATOMIC_SLOTS = 4,
     localparam int unsigned SETS = L1_BYTES / (LINE_BYTES * L1_WAYS),
     localparam int unsigned SET_W = $clog2(SETS),
     localparam int unsigned WAY_W = $clog2(L1_WAYS),
@@ -72,11 +73,11 @@ module aby_l1d_mshr
     input logic [MSHR_W-1:0] atomic_again_mshr,
 
     // Same-line searches for the write path and the atomics
-    input  logic                   wq_head_valid,
-    input  logic [LINE_ADDR_W-1:0] wq_head_line,
-    output logic                   wq_head_blocked,
-    input  logic [LINE_ADDR_W-1:0] atomic_line,
-    output logic                   atomic_line_busy,
+    input  logic                                     wq_head_valid,
+    input  logic [ LINE_ADDR_W-1:0]                  wq_head_line,
+    output logic                                     wq_head_blocked,
+    input  logic [ATOMIC_SLOTS-1:0][LINE_ADDR_W-1:0] atomic_line,
+    output logic [ATOMIC_SLOTS-1:0]                  atomic_line_busy,
 
     // MSHR state
     output logic [L1_MSHRS-1:0]                  mshr_valid,
@@ -240,13 +241,15 @@ module aby_l1d_mshr
   // A write waits for every older read and atomic of its line
   always_comb begin
     wq_head_blocked  = 1'b0;
-    atomic_line_busy = 1'b0;
+    atomic_line_busy = '0;
     for (int m = 0; m < L1_MSHRS; m++) begin
       if (wq_head_valid && mshr_valid[m] && mshr_kind[m] != MSHR_IFILL && mshr_line[m] == wq_head_line) begin
         wq_head_blocked = 1'b1;
       end
-      if (mshr_valid[m] && mshr_kind[m] == MSHR_LOAD && mshr_line[m] == atomic_line) begin
-        atomic_line_busy = 1'b1;
+      for (int s = 0; s < ATOMIC_SLOTS; s++) begin
+        if (mshr_valid[m] && mshr_kind[m] == MSHR_LOAD && mshr_line[m] == atomic_line[s]) begin
+          atomic_line_busy[s] = 1'b1;
+        end
       end
     end
   end

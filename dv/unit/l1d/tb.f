@@ -13,6 +13,7 @@ rtl/l1d/aby_l1d_wq.sv
 rtl/l1d/aby_l1d_atomic.sv
 rtl/l1d/aby_l1d.sv
 rtl/l1d/aby_l1d_checker.sv
+rtl/l1d/aby_l1d_atomic_checker.sv
 rtl/l1d/aby_l1d_fill_checker.sv
 rtl/l1d/aby_l1d_mshr_checker.sv
 rtl/l1d/aby_l1d_reader_checker.sv

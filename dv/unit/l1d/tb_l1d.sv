@@ -451,9 +451,9 @@ module tb_l1d;
       while (!dmem.req_ready) begin
         @(posedge clk);
         if (cycle - wait_start > 20000) begin
-          $display("stuck: hit %0d merge %0d completing %0d write_pending %0d free %0d victim %0d target_busy %0d reader_busy %0d atomic_idle %0d wq_full %0d",
+          $display("stuck: hit %0d merge %0d completing %0d write_pending %0d free %0d victim %0d target_busy %0d reader_busy %0d atomic_slot_free %0d wq_full %0d",
                    dut.req_hit, dut.req_merge, dut.req_completing, dut.req_write_pending, dut.free_found,
-                   dut.victim_found, dut.target_port_busy, dut.reader_busy, dut.atomic_idle, dut.wq_full);
+                   dut.victim_found, dut.target_port_busy, dut.reader_busy, dut.atomic_slot_free, dut.wq_full);
           $fatal(1, "request never accepted");
         end
       end
@@ -747,6 +747,32 @@ module tb_l1d;
              bytes_returned, cycle - start, real'(bytes_returned) / real'(cycle - start));
     resp_ready_pct = 80;
     interleave_pct = 100;
+
+    // Histogram: every lane adds one to a random bin of eight lines, 200-cycle L2
+    set_slave(200, 200, 100, 100);
+    resp_ready_pct = 100;
+    begin
+      int unsigned lanes;
+      lanes = 0;
+      start = cycle;
+      for (int i = 0; i < 64; i++) begin
+        q_kind = DMEM_ATOMIC;
+        q_op = LSU_AMOADD;
+        q_line = BASE_LINE + LINE_ADDR_W'(40960 + i % 8);
+        q_mask = '1;
+        for (int l = 0; l < n_threads; l++) begin
+          q_offset[l] = LINE_OFF_W'($urandom_range(LINE_WORDS - 1) * 4);
+          q_data[l] = 32'd1;
+        end
+        send();
+        lanes += THREADS;
+      end
+      drain(200000);
+      $display("histogram atomics: %0d lanes in %0d cycles, %0.2f lanes per cycle", lanes, cycle - start,
+               real'(lanes) / real'(cycle - start));
+    end
+    compare_memory("histogram atomics");
+    resp_ready_pct = 80;
 
     // R3: atomics with forced exclusive failures
     set_slave(5, 60, 80, 80);

@@ -5,6 +5,10 @@ rtl/if/aby_dmem_if.sv
 rtl/if/aby_ifill_if.sv
 rtl/if/aby_count_if.sv
 rtl/if/aby_fault_if.sv
+rtl/if/aby_exec_if.sv
+rtl/if/aby_wb_if.sv
+rtl/if/aby_mrfwr_if.sv
+rtl/if/aby_lsu_sched_if.sv
 rtl/l1d/aby_l1d_data.sv
 rtl/l1d/aby_l1d_fill.sv
 rtl/l1d/aby_l1d_mshr.sv
@@ -12,10 +16,14 @@ rtl/l1d/aby_l1d_reader.sv
 rtl/l1d/aby_l1d_wq.sv
 rtl/l1d/aby_l1d_atomic.sv
 rtl/l1d/aby_l1d.sv
+rtl/lsu/aby_lsu_smem.sv
+rtl/lsu/aby_lsu_coalesce.sv
+rtl/lsu/aby_lsu.sv
 rtl/l1d/aby_l1d_checker.sv
 rtl/l1d/aby_l1d_atomic_checker.sv
 rtl/l1d/aby_l1d_fill_checker.sv
 rtl/l1d/aby_l1d_mshr_checker.sv
 rtl/l1d/aby_l1d_reader_checker.sv
 rtl/l1d/aby_l1d_wq_checker.sv
+rtl/lsu/aby_lsu_checker.sv
 dv/unit/l1d/tb_l1d.sv

@@ -61,6 +61,8 @@ module tb_l1d;
 
   aby_ctx_if ctx ();
   aby_dmem_if dmem ();
+  aby_dmem_if tbd ();
+  aby_dmem_if lsud ();
   aby_ifill_if ifill ();
   aby_count_if count ();
   aby_fault_if fault ();
@@ -108,6 +110,71 @@ module tb_l1d;
     .ifill         (ifill.l1d),
     .count         (count.l1d),
     .fault         (fault.src)
+  );
+
+  // The L1 takes requests from the test tasks, or from a load-store unit for the kill test
+  bit lsu_mode;
+
+  always_comb begin
+    if (lsu_mode) begin
+      dmem.req_valid = lsud.req_valid;
+      dmem.req_kind = lsud.req_kind;
+      dmem.req_op = lsud.req_op;
+      dmem.req_warp = lsud.req_warp;
+      dmem.req_tag = lsud.req_tag;
+      dmem.req_line = lsud.req_line;
+      dmem.req_mask = lsud.req_mask;
+      dmem.req_offset = lsud.req_offset;
+      dmem.req_data = lsud.req_data;
+      dmem.req_data2 = lsud.req_data2;
+      dmem.resp_ready = lsud.resp_ready;
+    end else begin
+      dmem.req_valid = tbd.req_valid;
+      dmem.req_kind = tbd.req_kind;
+      dmem.req_op = tbd.req_op;
+      dmem.req_warp = tbd.req_warp;
+      dmem.req_tag = tbd.req_tag;
+      dmem.req_line = tbd.req_line;
+      dmem.req_mask = tbd.req_mask;
+      dmem.req_offset = tbd.req_offset;
+      dmem.req_data = tbd.req_data;
+      dmem.req_data2 = tbd.req_data2;
+      dmem.resp_ready = tbd.resp_ready;
+    end
+    tbd.req_ready = !lsu_mode && dmem.req_ready;
+    tbd.resp_valid = !lsu_mode && dmem.resp_valid;
+    tbd.miss_valid = !lsu_mode && dmem.miss_valid;
+    lsud.req_ready = lsu_mode && dmem.req_ready;
+    lsud.resp_valid = lsu_mode && dmem.resp_valid;
+    lsud.miss_valid = lsu_mode && dmem.miss_valid;
+    tbd.resp_tag = dmem.resp_tag;
+    tbd.resp_mask = dmem.resp_mask;
+    tbd.resp_data = dmem.resp_data;
+    tbd.resp_err = dmem.resp_err;
+    tbd.miss_tag = dmem.miss_tag;
+    lsud.resp_tag = dmem.resp_tag;
+    lsud.resp_mask = dmem.resp_mask;
+    lsud.resp_data = dmem.resp_data;
+    lsud.resp_err = dmem.resp_err;
+    lsud.miss_tag = dmem.miss_tag;
+  end
+
+  aby_exec_if exec ();
+  aby_wb_if wb ();
+  aby_mrfwr_if mrfwr ();
+  aby_lsu_sched_if sched ();
+  aby_fault_if lsu_fault ();
+
+  aby_lsu u_lsu (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .ctx   (ctx.unit),
+    .exec  (exec.unit),
+    .wb    (wb.unit),
+    .mrfwr (mrfwr.src),
+    .dmem  (lsud.lsu),
+    .sched (sched.lsu),
+    .fault (lsu_fault.src)
   );
 
   int unsigned errors;
@@ -434,21 +501,21 @@ module tb_l1d;
     // Driven between clock edges, so the request and its acceptance never race
     @(negedge clk);
     request_serial++;
-    dmem.req_valid = 1'b1;
-    dmem.req_kind = q_kind;
-    dmem.req_op = q_op;
-    dmem.req_warp = '0;
-    dmem.req_tag = DMEM_TAG_W'(t);
-    dmem.req_line = q_line;
-    dmem.req_mask = q_mask;
-    dmem.req_offset = q_offset;
-    dmem.req_data = q_data;
-    dmem.req_data2 = q_data2;
+    tbd.req_valid = 1'b1;
+    tbd.req_kind = q_kind;
+    tbd.req_op = q_op;
+    tbd.req_warp = '0;
+    tbd.req_tag = DMEM_TAG_W'(t);
+    tbd.req_line = q_line;
+    tbd.req_mask = q_mask;
+    tbd.req_offset = q_offset;
+    tbd.req_data = q_data;
+    tbd.req_data2 = q_data2;
     @(posedge clk);
     begin
       longint unsigned wait_start;
       wait_start = cycle;
-      while (!dmem.req_ready) begin
+      while (!tbd.req_ready) begin
         @(posedge clk);
         if (cycle - wait_start > 20000) begin
           $display("stuck: hit %0d merge %0d completing %0d write_pending %0d free %0d victim %0d target_busy %0d reader_busy %0d atomic_slot_free %0d wq_full %0d",
@@ -464,7 +531,7 @@ module tb_l1d;
         int unsigned serial;
         serial = request_serial;
         @(negedge clk);
-        if (request_serial == serial) dmem.req_valid = 1'b0;
+        if (request_serial == serial) tbd.req_valid = 1'b0;
       end
     join_none
 
@@ -506,21 +573,21 @@ module tb_l1d;
   // Responses
   always @(posedge clk) begin
     if (!rst_n) begin
-      dmem.resp_ready <= 1'b0;
+      tbd.resp_ready <= 1'b0;
     end else begin
-      if (dmem.resp_valid && dmem.resp_ready) begin
+      if (tbd.resp_valid && tbd.resp_ready) begin
         int t;
-        t = dmem.resp_tag;
+        t = tbd.resp_tag;
         if (!tags[t].busy) begin
           fail($sformatf("response for idle tag %0d", t));
         end else begin
-          if (dmem.resp_mask != tags[t].mask) fail($sformatf("tag %0d mask %h, expected %h", t, dmem.resp_mask, tags[t].mask));
-          if (dmem.resp_err != tags[t].expect_err) fail($sformatf("tag %0d err %0d, expected %0d", t, dmem.resp_err, tags[t].expect_err));
-          if (dmem.resp_err) bus_errors++;
+          if (tbd.resp_mask != tags[t].mask) fail($sformatf("tag %0d mask %h, expected %h", t, tbd.resp_mask, tags[t].mask));
+          if (tbd.resp_err != tags[t].expect_err) fail($sformatf("tag %0d err %0d, expected %0d", t, tbd.resp_err, tags[t].expect_err));
+          if (tbd.resp_err) bus_errors++;
           if (!tags[t].expect_err) begin
             for (int l = 0; l < n_threads; l++) begin
-              if (tags[t].mask[l] && dmem.resp_data[l] !== tags[t].want[l]) begin
-                fail($sformatf("tag %0d lane %0d data %h, expected %h", t, l, dmem.resp_data[l], tags[t].want[l]));
+              if (tags[t].mask[l] && tbd.resp_data[l] !== tags[t].want[l]) begin
+                fail($sformatf("tag %0d lane %0d data %h, expected %h", t, l, tbd.resp_data[l], tags[t].want[l]));
               end
             end
           end
@@ -532,7 +599,7 @@ module tb_l1d;
           outstanding--;
         end
       end
-      dmem.resp_ready <= ($urandom_range(99) < resp_ready_pct);
+      tbd.resp_ready <= ($urandom_range(99) < resp_ready_pct);
       hits += count.l1_hits;
       if (fault.valid) begin
         store_faults++;
@@ -688,12 +755,78 @@ module tb_l1d;
 
   task automatic do_reset();
     rst_n <= 1'b0;
-    dmem.req_valid = 1'b0;
+    tbd.req_valid = 1'b0;
     repeat (4) @(posedge clk);
     foreach (tags[i]) tags[i].busy = 1'b0;
     outstanding = 0;
     ref_mem = l2_mem;
     rst_n <= 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Load-store unit in front of the L1, for the kill test
+  // ---------------------------------------------------------------------
+  localparam int unsigned KILL_WARP = 3;
+  localparam int unsigned LIVE_WARP = 5;
+  int unsigned lsu_requests;
+  int unsigned lsu_responses;
+  int unsigned killed_writes;
+  int unsigned live_completions;
+  warp_data_t live_data;
+  mask_t live_mask;
+  seq_t lsu_seq;
+
+  always @(posedge clk) begin
+    if (rst_n && lsu_mode) begin
+      if (dmem.req_valid && dmem.req_ready) lsu_requests++;
+      if (dmem.resp_valid && dmem.resp_ready) lsu_responses++;
+      if (mrfwr.valid && mrfwr.ready) begin
+        if (mrfwr.warp == warp_t'(KILL_WARP)) begin
+          killed_writes++;
+        end else begin
+          for (int l = 0; l < LANES; l++) begin
+            if (mrfwr.mask[l]) begin
+              live_data[int'(mrfwr.beat)*LANES+l] = mrfwr.data[l];
+              live_mask[int'(mrfwr.beat)*LANES+l] = 1'b1;
+            end
+          end
+        end
+      end
+      if (wb.valid && wb.ready && wb.last && wb.warp == warp_t'(LIVE_WARP)) live_completions++;
+      if (lsu_fault.valid) fail("address fault in the kill test");
+    end
+    wb.ready <= ($urandom_range(3) != 0);
+    mrfwr.ready <= ($urandom_range(3) != 0);
+  end
+
+  // Issue one warp instruction to the load-store unit, every lane on one line
+  task automatic lsu_issue(int unsigned warp, lsu_op_e op, logic [LINE_ADDR_W-1:0] line, mask_t mask,
+                           warp_data_t operand);
+    issue_t inst;
+    inst = '0;
+    inst.uop.unit = UNIT_LSU;
+    inst.uop.op = 6'(op);
+    inst.uop.rd = 6'd9;
+    inst.uop.rd_en = 1'b1;
+    inst.uop.pc = 32'h0000_2000 + 32'(lsu_seq) * 4;
+    inst.uop.is_mem = 1'b1;
+    inst.warp = warp_t'(warp);
+    inst.seq = lsu_seq;
+    inst.mask = mask;
+    lsu_seq++;
+    for (int b = 0; b < BEATS; b++) begin
+      exec.valid <= 1'b1;
+      exec.inst <= inst;
+      exec.beat <= beat_t'(b);
+      for (int l = 0; l < LANES; l++) begin
+        exec.a[l] <= {line, LINE_OFF_W'(((b * LANES + l) % LINE_WORDS) * 4)};
+        exec.b[l] <= operand[b*LANES+l];
+        exec.c[l] <= operand[b*LANES+l];
+      end
+      @(posedge clk);
+      while (!exec.ready) @(posedge clk);
+    end
+    exec.valid <= 1'b0;
   endtask
 
   // ---------------------------------------------------------------------
@@ -708,11 +841,16 @@ module tb_l1d;
     cycle = 0;
     errors = 0;
     rst_n = 1'b0;
-    dmem.req_valid = 1'b0;
+    tbd.req_valid = 1'b0;
     ifill.req_valid = 1'b0;
     ctx.kernel_start = 1'b0;
     ctx.warp_killed = '0;
     ctx.kparam = '0;
+    ctx.warp_cta = '0;
+    ctx.cta_smem_base = '0;
+    lsu_mode = 1'b0;
+    exec.valid = 1'b0;
+    lsu_seq = '0;
     set_slave(5, 40, 80, 80);
     exfail_pct = 0;
     interleave_pct = 100;
@@ -843,6 +981,68 @@ module tb_l1d;
     end
     drain(50000);
     compare_memory("random same-line traffic");
+
+    // R7: a CTA is killed while its warp has two loads of one line and an
+    // atomic in flight. The L1 still answers each of them, and the load-store
+    // unit must drop the data, while a load of another CTA lands normally.
+    lsu_mode = 1'b1;
+    set_slave(300, 300, 100, 100);
+    ctx.kparam.glob_base = 32'h1000_0000;
+    ctx.kparam.glob_limit = 32'h2000_0000;
+    ctx.kparam.smem_bytes = 17'd1024;
+    ctx.warp_cta[KILL_WARP] = cta_t'(1);
+    ctx.warp_cta[LIVE_WARP] = cta_t'(2);
+    lsu_requests = 0;
+    lsu_responses = 0;
+    killed_writes = 0;
+    live_completions = 0;
+    live_mask = '0;
+    begin
+      logic [LINE_ADDR_W-1:0] load_line_killed;
+      logic [LINE_ADDR_W-1:0] atomic_line_killed;
+      logic [LINE_ADDR_W-1:0] live_line;
+      warp_data_t ones;
+      load_line_killed = BASE_LINE + LINE_ADDR_W'(49152);
+      atomic_line_killed = load_line_killed + 1'b1;
+      live_line = load_line_killed + 2'd2;
+      for (int l = 0; l < n_threads; l++) ones[l] = 32'd1;
+      lsu_issue(KILL_WARP, LSU_LW, load_line_killed, '1, ones);
+      lsu_issue(KILL_WARP, LSU_LW, load_line_killed, '1, ones);
+      lsu_issue(KILL_WARP, LSU_AMOADD, atomic_line_killed, '1, ones);
+      lsu_issue(LIVE_WARP, LSU_LW, live_line, '1, ones);
+      start = cycle;
+      while (lsu_requests != 4) begin
+        @(posedge clk);
+        if (cycle - start > 2000) $fatal(1, "kill test: the load-store unit sent %0d requests", lsu_requests);
+      end
+      // The atomic lands in memory even though its results are dropped
+      for (int l = 0; l < n_threads; l++) begin
+        int unsigned a;
+        a = {atomic_line_killed, LINE_OFF_W'((l % LINE_WORDS) * 4)};
+        ref_mem[a] = ref_read(a) + 32'd1;
+      end
+      repeat (20) @(posedge clk);
+      if (lsu_responses != 0) fail("kill test: a response came back before the kill");
+      $display("kill test: %0d reads outstanding when the CTA is killed", reads_outstanding);
+      ctx.warp_killed[KILL_WARP] = 1'b1;
+      start = cycle;
+      while (lsu_responses != 4 || live_completions != 1) begin
+        @(posedge clk);
+        if (cycle - start > 5000) $fatal(1, "kill test: %0d responses, %0d live completions", lsu_responses, live_completions);
+      end
+      repeat (50) @(posedge clk);
+      if (killed_writes != 0) fail($sformatf("kill test: %0d MRF writes for the killed warp", killed_writes));
+      if (live_mask != '1) fail($sformatf("kill test: live warp lanes written %h", live_mask));
+      for (int l = 0; l < n_threads; l++) begin
+        word_t want;
+        want = ref_read({live_line, LINE_OFF_W'((l % LINE_WORDS) * 4)});
+        if (live_data[l] !== want) fail($sformatf("kill test: live lane %0d got %h, expected %h", l, live_data[l], want));
+      end
+    end
+    drain(20000);
+    compare_memory("killed CTA");
+    ctx.warp_killed = '0;
+    lsu_mode = 1'b0;
 
     // Reset with every MSHR reading, then traffic in the first cycle after
     set_slave(300, 400, 100, 100);

@@ -250,6 +250,11 @@ module aby_l1d
   logic r_error;
   logic r_load;
   logic r_direct;
+  logic direct_write;
+  logic direct_last;
+  logic [MSHR_W-1:0] direct_mshr;
+  logic [1:0] direct_index;
+  logic [AXI_DATA_W-1:0] direct_data;
   logic r_fb_new;
   logic [FB_W-1:0] r_fb_free;
   logic install_write;
@@ -308,6 +313,9 @@ module aby_l1d
       .r_error          (r_error),
       .r_load           (r_load),
       .r_direct         (r_direct),
+      .direct_write     (direct_write),
+      .direct_last      (direct_last),
+      .direct_mshr      (direct_mshr),
       .r_fb_new         (r_fb_new),
       .r_fb_free        (r_fb_free),
       .install_skip     (install_skip),
@@ -368,6 +376,7 @@ module aby_l1d
       .rready             (m_axi_rready),
       .rid                (m_axi_rid),
       .rdata              (m_axi_rdata),
+      .rlast              (m_axi_rlast),
       .r_beat             (r_beat),
       .r_mshr             (r_mshr),
       .r_index            (r_index),
@@ -384,8 +393,14 @@ module aby_l1d
       .mshr_has_fb        (mshr_has_fb),
       .mshr_fb            (mshr_fb),
       .mshr_free_now      (mshr_free_now),
+      .store_wants_array  (store_hit_write),
       .store_hit_write_now(store_hit_write_now),
       .reader_wants_array (reader_wants_array),
+      .direct_write       (direct_write),
+      .direct_last        (direct_last),
+      .direct_mshr        (direct_mshr),
+      .direct_index       (direct_index),
+      .direct_data        (direct_data),
       .install_write      (install_write),
       .install_skip       (install_skip),
       .install_fb         (install_fb),
@@ -447,7 +462,7 @@ module aby_l1d
       .serve_claim        (serve_claim),
       .served_valid       (served_valid),
       .served_mshr        (served_mshr),
-      .r_direct           (r_direct),
+      .direct_write       (direct_write),
       .store_hit_write_now(store_hit_write_now),
       .install_write      (install_write),
       .wants_array        (reader_wants_array),
@@ -471,7 +486,7 @@ module aby_l1d
       .resp_err           (dmem.resp_err)
   );
 
-  // Data array port: direct beats first, then store hits, installs and reads
+  // Data array port: queued direct beats first, then store hits, installs and reads
   logic [COLUMNS-1:0] array_en;
   logic array_we;
   logic [ROW_W-1:0] array_row;
@@ -486,7 +501,7 @@ module aby_l1d
     end
   endfunction
 
-  assign array_store_free = !r_direct;
+  assign array_store_free = !direct_write;
   assign store_hit_write_now = running && dmem.req_valid && (dmem.req_kind == DMEM_STORE) && store_hit_write
       && array_store_free && !wq_full && !req_completing && !reader_busy;
 
@@ -495,17 +510,17 @@ module aby_l1d
     array_we = 1'b0;
     array_row = '0;
     array_wdata = '0;
-    if (r_direct) begin
+    if (direct_write) begin
       array_we = 1'b1;
       array_row = row_of(
-        mshr_line[r_mshr][SET_W-1:0],
-        mshr_way[r_mshr],
-        SEG_W'((int'(r_index) * BEAT_WORDS) / COLUMNS)
+        mshr_line[direct_mshr][SET_W-1:0],
+        mshr_way[direct_mshr],
+        SEG_W'((int'(direct_index) * BEAT_WORDS) / COLUMNS)
       );
       for (int c = 0; c < COLUMNS; c++) begin
-        if (c / BEAT_WORDS == (int'(r_index) * BEAT_WORDS % COLUMNS) / BEAT_WORDS) begin
+        if (c / BEAT_WORDS == (int'(direct_index) * BEAT_WORDS % COLUMNS) / BEAT_WORDS) begin
           array_en[c] = 1'b1;
-          array_wdata[c] = m_axi_rdata[(c%BEAT_WORDS)*32+:32];
+          array_wdata[c] = direct_data[(c%BEAT_WORDS)*32+:32];
         end
       end
     end else if (store_hit_write_now) begin

@@ -2,8 +2,9 @@
 // The first beat of a load line claims a free fill buffer, and the rest of
 // its beats land there in any interleaving across IDs. A complete buffer is
 // written to the reserved way a segment at a time when the array port is
-// free. A line that found no free buffer goes straight into its way, beat by
-// beat, and such beats yield the array port on alternate cycles.
+// free. A line that found no free buffer goes to its way beat by beat through
+// a short queue, which writes the array only in cycles nobody else wants it,
+// so installs and reads go first and R stalls only when the queue is full.
 module aby_l1d_fill
   import aby_pkg::*;
 #(
@@ -22,6 +23,7 @@ module aby_l1d_fill
     output logic                  rready,
     input  logic [  AXI_ID_W-1:0] rid,
     input  logic [AXI_DATA_W-1:0] rdata,
+    input  logic                  rlast,
 
     // Beat decode
     output logic              r_beat,
@@ -44,8 +46,16 @@ module aby_l1d_fill
     input logic [L1_MSHRS-1:0]           mshr_free_now,
 
     // Array port users
+    input logic store_wants_array,
     input logic store_hit_write_now,
     input logic reader_wants_array,
+
+    // Deferred direct beat written to the array
+    output logic                  direct_write,
+    output logic                  direct_last,
+    output logic [    MSHR_W-1:0] direct_mshr,
+    output logic [           1:0] direct_index,
+    output logic [AXI_DATA_W-1:0] direct_data,
 
     // Install
     output logic              install_write,
@@ -59,6 +69,8 @@ module aby_l1d_fill
 );
 
   localparam int unsigned BEAT_WORDS = AXI_DATA_W / 32;
+  localparam int unsigned DIRECT_DEPTH = 4;
+  localparam int unsigned DIRECT_PTR_W = $clog2(DIRECT_DEPTH);
 
   logic [FILL_BUFFERS-1:0] fb_busy;
   logic [FILL_BUFFERS-1:0][MSHR_W-1:0] fb_owner;
@@ -122,7 +134,7 @@ module aby_l1d_fill
   assign install_mshr = fb_owner[install_fb];
   assign install_last_seg = (SEGMENTS == 1) || (install_seg == SEG_W'(SEGMENTS - 1));
   assign install_skip = install_found && (mshr_no_install[install_mshr] || mshr_err[install_mshr]);
-  assign install_write = install_found && !install_skip && !r_direct && !store_hit_write_now;
+  assign install_write = install_found && !install_skip && !direct_write && !store_hit_write_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -134,23 +146,54 @@ module aby_l1d_fill
     end
   end
 
-  // A beat that would go straight into a way takes the array port, so it is
-  // held off every other cycle while fills or reads wait for the array.
-  // Fill buffer beats and other IDs are never held off.
+  // Direct beat queue
+  logic [DIRECT_DEPTH-1:0] direct_valid;
+  logic [DIRECT_DEPTH-1:0][MSHR_W-1:0] direct_entry_mshr;
+  logic [DIRECT_DEPTH-1:0][1:0] direct_entry_index;
+  logic [DIRECT_DEPTH-1:0] direct_entry_last;
+  logic [DIRECT_DEPTH-1:0][AXI_DATA_W-1:0] direct_entry_data;
+  logic [DIRECT_PTR_W-1:0] direct_head;
+  logic [DIRECT_PTR_W-1:0] direct_tail;
+  logic direct_full;
   logic r_would_direct;
-  logic array_wanted;
-  logic yield_turn;
+  logic others_want_array;
 
+  assign direct_full = direct_valid[direct_tail];
   assign r_would_direct = rvalid && mshr_load[r_mshr] && !mshr_has_fb[r_mshr]
       && !((r_index == 2'd0) && r_fb_found);
-  assign array_wanted = (install_found && !install_skip) || reader_wants_array;
-  assign rready = running && !(r_would_direct && array_wanted && yield_turn);
+  assign rready = running && !(r_would_direct && direct_full);
+
+  // A full queue takes the port, since R is stalled behind it
+  assign others_want_array = (install_found && !install_skip) || reader_wants_array || store_wants_array;
+  assign direct_write = direct_valid[direct_head] && (direct_full || !others_want_array);
+  assign direct_mshr = direct_entry_mshr[direct_head];
+  assign direct_index = direct_entry_index[direct_head];
+  assign direct_last = direct_entry_last[direct_head];
+  assign direct_data = direct_entry_data[direct_head];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      yield_turn <= 1'b0;
-    end else if (r_would_direct && array_wanted) begin
-      yield_turn <= !yield_turn;
+      direct_valid <= '0;
+      direct_head  <= '0;
+      direct_tail  <= '0;
+    end else begin
+      if (r_direct) begin
+        direct_valid[direct_tail] <= 1'b1;
+        direct_tail <= direct_tail + 1'b1;
+      end
+      if (direct_write) begin
+        direct_valid[direct_head] <= 1'b0;
+        direct_head <= direct_head + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_direct) begin
+      direct_entry_mshr[direct_tail]  <= r_mshr;
+      direct_entry_index[direct_tail] <= r_index;
+      direct_entry_last[direct_tail]  <= rlast;
+      direct_entry_data[direct_tail]  <= rdata;
     end
   end
 

@@ -12,6 +12,8 @@ module aby_l1d_fill_checker
     input logic                                rst_n,
     input logic                                r_beat,
     input logic                                r_direct,
+    input logic                                direct_write,
+    input logic                                direct_full,
     input logic                                r_fb_new,
     input logic [        FB_W-1:0]             r_fb_free,
     input logic                                install_write,
@@ -35,11 +37,15 @@ module aby_l1d_fill_checker
   end
 
   // The array port has one writer a cycle
-  assert property (@(posedge clk) disable iff (!rst_n) !(install_write && r_direct))
+  assert property (@(posedge clk) disable iff (!rst_n) !(install_write && direct_write))
   else $error("install and direct beat in one cycle");
 
   assert property (@(posedge clk) disable iff (!rst_n) r_direct |-> r_beat)
   else $error("direct write without a beat");
+
+  // A direct beat always finds room in the queue
+  assert property (@(posedge clk) disable iff (!rst_n) r_direct |-> !direct_full)
+  else $error("direct beat taken into a full queue");
 
   // A multi-segment install runs to its end
   assert property (@(posedge clk) disable iff (!rst_n) install_seg != '0 |-> install_found)

@@ -50,6 +50,11 @@ module aby_l1d_mshr
     input logic              r_error,
     input logic              r_load,
     input logic              r_direct,
+
+    // Deferred direct beats
+    input logic              direct_write,
+    input logic              direct_last,
+    input logic [MSHR_W-1:0] direct_mshr,
     input logic              r_fb_new,
     input logic [  FB_W-1:0] r_fb_free,
 
@@ -132,13 +137,13 @@ module aby_l1d_mshr
   logic [L1_MSHRS-1:0] req_load_match;
   logic [L1_MSHRS-1:0] req_merge_match;
   logic closing_line;
-  logic [SET_W-1:0] r_set;
+  logic [SET_W-1:0] direct_set;
   logic [WAY_W-1:0] victim_way;
 
   assign req_set = req_line[SET_W-1:0];
   assign req_tag_bits = req_line[LINE_ADDR_W-1:SET_W];
   assign closing_line = accept_store || accept_atomic;
-  assign r_set = mshr_line[r_mshr][SET_W-1:0];
+  assign direct_set = mshr_line[direct_mshr][SET_W-1:0];
 
   always_comb begin
     for (int m = 0; m < L1_MSHRS; m++) begin
@@ -322,9 +327,9 @@ module aby_l1d_mshr
       end
 
       // Direct fills become valid with their last beat
-      if (r_direct && r_last && !mshr_no_install[r_mshr] && !mshr_err[r_mshr] && !r_error
-          && !(closing_line && req_line == mshr_line[r_mshr])) begin
-        tag_valid[r_set][mshr_way[r_mshr]] <= 1'b1;
+      if (direct_write && direct_last && !mshr_no_install[direct_mshr] && !mshr_err[direct_mshr]
+          && !(closing_line && req_line == mshr_line[direct_mshr])) begin
+        tag_valid[direct_set][mshr_way[direct_mshr]] <= 1'b1;
       end
       if (install_write && install_last_seg && !mshr_no_install[install_mshr]
           && !(closing_line && req_line == mshr_line[install_mshr])) begin
@@ -420,11 +425,15 @@ module aby_l1d_mshr
         if (r_last) begin
           mshr_beats[r_mshr] <= '0;
           mshr_open[r_mshr]  <= 1'b0;
-          if (r_load) begin
+          if (r_load && !r_direct) begin
             mshr_complete[r_mshr]  <= 1'b1;
-            mshr_installed[r_mshr] <= r_direct;
+            mshr_installed[r_mshr] <= 1'b0;
           end
         end
+      end
+      if (direct_write && direct_last) begin
+        mshr_complete[direct_mshr]  <= 1'b1;
+        mshr_installed[direct_mshr] <= 1'b1;
       end
       if (r_fb_new) begin
         mshr_has_fb[r_mshr] <= 1'b1;

@@ -56,7 +56,7 @@ module aby_l1d_reader
     output logic [MSHR_W-1:0] served_mshr,
 
     // Array and fill buffers
-    input  logic                                          r_direct,
+    input  logic                                          direct_write,
     input  logic                                          store_hit_write_now,
     input  logic                                          install_write,
     output logic                                          wants_array,
@@ -286,7 +286,7 @@ module aby_l1d_reader
 
   // A new job starts only when its line will have a place to land
   assign reader_free_next = !held_valid && !(capture_valid && capture_last && !resp_take_reader);
-  assign issue_read = issue_valid && !issue_job.from_fb && !r_direct && !store_hit_write_now
+  assign issue_read = issue_valid && !issue_job.from_fb && !direct_write && !store_hit_write_now
       && !install_write && (issue_seg != '0 || reader_free_next);
   assign issue_done = issue_valid && (issue_job.from_fb ? reader_free_next : (issue_read && issue_last_seg));
   assign serve_job_taken = issue_from_serve && issue_done;

@@ -10,7 +10,7 @@ module aby_l1d_reader_checker
     input logic                        hit_full,
     input logic                        serve_read,
     input logic                        issue_read,
-    input logic                        r_direct,
+    input logic                        direct_write,
     input logic                        store_hit_write_now,
     input logic                        install_write,
     input logic                        fence_resp_take,
@@ -32,7 +32,7 @@ module aby_l1d_reader_checker
   else $error("target write while serving");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    issue_read |-> !r_direct && !store_hit_write_now && !install_write)
+    issue_read |-> !direct_write && !store_hit_write_now && !install_write)
   else $error("array read while the port is written");
 
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

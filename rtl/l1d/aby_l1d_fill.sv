@@ -69,7 +69,7 @@ module aby_l1d_fill
 );
 
   localparam int unsigned BEAT_WORDS = AXI_DATA_W / 32;
-  localparam int unsigned DIRECT_DEPTH = 4;
+  localparam int unsigned DIRECT_DEPTH = 8;
   localparam int unsigned DIRECT_PTR_W = $clog2(DIRECT_DEPTH);
 
   logic [FILL_BUFFERS-1:0] fb_busy;

@@ -282,7 +282,7 @@ module aby_l1d_reader
   assign issue_last_seg = (SEGMENTS == 1) || (issue_seg == SEG_W'(SEGMENTS - 1)) || issue_job.from_fb;
   assign issue_set = issue_job.set;
   assign issue_way = issue_job.way;
-  assign wants_array = issue_valid && !issue_job.from_fb;
+  assign wants_array = issue_valid && !issue_job.from_fb && (issue_seg != '0 || reader_free_next);
 
   // A new job starts only when its line will have a place to land
   assign reader_free_next = !held_valid && !(capture_valid && capture_last && !resp_take_reader);

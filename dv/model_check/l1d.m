@@ -4,7 +4,8 @@
 -- order to the L1, which takes them one at a time from the head and stalls
 -- the head when a rule says it must wait. Two lines share one set of one way,
 -- there are two MSHRs and one fill buffer, and a line is two words carried by
--- two R beats. The L2 answers reads beat by beat from its memory at the time
+-- two R beats. An atomic keeps its line in a buffer of its own, so two atomics
+-- of different lines can be in flight. The L2 answers reads beat by beat from its memory at the time
 -- of each beat, in any order across IDs, applies writes in order, and keeps an
 -- exclusive monitor that can fail or be absent.
 --
@@ -59,6 +60,7 @@ type
     exclusive_ok: boolean;
     count: 0..TARGETS;
     targets: array [0..TARGETS-1] of target_t;
+    abuf: array [word_t] of val_t;
   end;
 
   wq_rec_t: record
@@ -328,10 +330,11 @@ rule "store accept"
   undefine head_word;
 end;
 
--- Atomic: needs an MSHR and the fill buffer before its exclusive read
+-- Atomic: needs an MSHR, and reads its line into a buffer of its own, so
+-- atomics of different lines overlap
 ruleset m: mshr_t do
   rule "atomic accept"
-    head_valid & head_kind = K_ATOMIC & mshr[m].state = M_FREE & !fb_busy
+    head_valid & head_kind = K_ATOMIC & mshr[m].state = M_FREE
     & !write_pending(head_line)
   ==>
     if way_valid & way_line = head_line then
@@ -340,14 +343,13 @@ ruleset m: mshr_t do
       undefine way_data;
     endif;
     close_line(head_line);
-    fb_busy := true;
     mshr[m].state := M_READ;
     mshr[m].atomic := true;
     mshr[m].line := head_line;
     mshr[m].beats := 0;
     mshr[m].no_install := true;
     mshr[m].closed := true;
-    mshr[m].has_fb := true;
+    mshr[m].has_fb := false;
     mshr[m].exclusive_ok := true;
     mshr[m].count := 1;
     mshr[m].targets[0].word := head_word;
@@ -391,11 +393,13 @@ ruleset m: mshr_t do
     var b: word_t;
   begin
     b := mshr[m].beats;
-    if !mshr[m].has_fb & b = 0 & !fb_busy then
+    if !mshr[m].atomic & !mshr[m].has_fb & b = 0 & !fb_busy then
       fb_busy := true;
       mshr[m].has_fb := true;
     endif;
-    if mshr[m].has_fb then
+    if mshr[m].atomic then
+      mshr[m].abuf[b] := mem[mshr[m].line][b];
+    elsif mshr[m].has_fb then
       fb_data[b] := mem[mshr[m].line][b];
     else
       assert way_reserved & way_owner = m "R beat without storage for it";
@@ -440,8 +444,6 @@ ruleset m: mshr_t do
   rule "atomic bus error"
     mshr[m].state = M_WRITE & !mshr[m].exclusive_ok
   ==>
-    fb_busy := false;
-    undefine fb_data;
     -- the warp faults and its CTA is killed, so its later values are not checked
     bus_error := true;
     free_mshr(m);
@@ -455,10 +457,8 @@ ruleset m: mshr_t; fail: boolean do
     & (!WRITE_WAITS_READS | !read_busy(mshr[m].line, m, true))
   ==>
     if monitor_valid[m] & !fail then
-      assert bus_error | fb_data[mshr[m].targets[0].word] = mshr[m].targets[0].expect "atomic reads a stale value";
-      mem[mshr[m].line][mshr[m].targets[0].word] := inc(fb_data[mshr[m].targets[0].word]);
-      fb_busy := false;
-      undefine fb_data;
+      assert bus_error | mshr[m].abuf[mshr[m].targets[0].word] = mshr[m].targets[0].expect "atomic reads a stale value";
+      mem[mshr[m].line][mshr[m].targets[0].word] := inc(mshr[m].abuf[mshr[m].targets[0].word]);
       free_mshr(m);
     else
       -- OKAY: retry the whole sequence with a new exclusive read

@@ -214,3 +214,105 @@ Debug (``aby_debug_if``)
   selects a warp, register and lane, and reads the PC, masks and register
   value. ``rd_req`` is a one-cycle pulse answered by one ``rd_valid``
   pulse.
+
+L1 data cache
+-------------
+
+The L1 (``aby_l1d``) takes one line request a cycle from the load-store unit
+in order. A request that must wait for a same-line rule, a free MSHR, a free
+way or a free atomic slot holds the head, so younger requests never pass it.
+The top module makes that accept decision, builds the line image of a store
+and arbitrates the one port of the data array. The rest of the work sits in
+five modules below it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``aby_l1d_mshr``
+     - tags and valid and reserved bits in flops, the MSHR file, hit and merge lookup, victim choice, AR issue, same-line searches for the write queue and the atomic slots
+   * - ``aby_l1d_fill``
+     - R channel, four line fill buffers, installs of whole lines, the queue of direct beats
+   * - ``aby_l1d_reader``
+     - target RAM of merged loads, hit queue, array and fill buffer reads, the response register
+   * - ``aby_l1d_wq``
+     - store data queue, AW and W issue, in-order B tracking of stores
+   * - ``aby_l1d_atomic``
+     - global atomic slots, the apply engine, exclusive writes
+
+Each module has a checker bound to it (``aby_l1d_*_checker``), and
+``aby_l1d_checker`` watches the AXI4 master as a whole.
+
+Fills
+~~~~~
+
+A load miss takes an MSHR and reserves a way, and its line is read on
+ARID = MSHR number. The first beat of the line claims a free fill buffer if
+there is one, and the remaining beats of that ID follow it there. A complete
+buffer is written to the reserved way in one array access in the large build
+(four in the small build) and serves its merged loads without touching the
+array.
+
+A line whose first beat found no free buffer goes to its way beat by beat.
+Those beats wait in an eight-entry queue and are written only in cycles when no
+install, store hit or read wants the array. An install frees a fill buffer,
+so giving it the port first keeps the next line off the port altogether. When the queue is full it
+takes the port, and a further direct beat holds R until it has room. A direct
+line counts as complete, and may be served, only once its last beat is in the
+array.
+
+Global atomics
+~~~~~~~~~~~~~~
+
+An atomic request takes one of four slots and an MSHR other than MSHR 0,
+because AWID 0 belongs to the stores. The slot reads the line with ARLOCK on
+the MSHR's ID into its own line buffer and then waits for one engine that is
+shared by all slots. The engine applies every word of the line in parallel.
+Lanes that hit the same word are chained in lane order, one per cycle, and
+each lane returns the word as it was before its own update. For example, if
+lanes 2, 9 and 17 add to word 5 and the other lanes hit distinct words, the
+first cycle applies every lane except 9 and 17, the second applies lane 9 to
+lane 2's result, and the third applies lane 17.
+
+When the engine is done and no older load of the line is in flight, the slot
+writes the line back with AWLOCK, the read's ID, address, size and length, and
+strobes on the words it changed. EXOKAY ends the sequence. OKAY sends the
+slot back to the exclusive read, and the lanes are applied again to the new
+line. An OKAY on the exclusive read, or an error on either half, ends the
+sequence with a bus error and no write.
+
+Slots never share a line. An atomic waits at the head while its line has a
+slot or an unacknowledged store. A load MSHR of the line is closed to merges
+and will not install, and the exclusive write waits until that load's data is
+in. A younger load of the line misses and waits until the slot has answered,
+and a younger store waits in the store queue for the same point. Atomics of
+different lines, from any warps, run their round trips at the same time.
+
+Measured throughput
+~~~~~~~~~~~~~~~~~~~
+
+``make unit TEST=l1d`` prints both figures. The streaming case sends 256
+full-line loads against an L2 with a fixed 200-cycle latency and R beats that
+switch ID on a quarter of the beats. The histogram case sends 64 AMOADD
+requests of 32 lanes each, adding one to random words of eight lines, against
+the same L2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - large build
+     - small build
+   * - streaming loads, bytes per cycle
+     - 26.3
+     - 8.5
+   * - histogram atomics, lanes per cycle
+     - 0.45
+     - 0.44
+
+The large build's MSHRs are sized for 32 bytes a cycle at this latency, so the
+streaming figure falls short of it. In the small build the 16 MSHRs bound
+streaming at 10.2 bytes a cycle. Atomics of one line still take one exclusive
+round trip each, so a kernel whose bins fit in two lines, as in the suite's
+histogram, keeps at most two sequences in flight.

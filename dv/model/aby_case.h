@@ -4,7 +4,7 @@
 
 #include "aby_model.h"
 
-#define ABY_CASE_MAX_LAUNCHES 16
+#define ABY_CASE_MAX_LAUNCHES 32
 #define ABY_CASE_MAX_ARGS 32
 
 typedef struct {

@@ -99,6 +99,14 @@ static void check_histogram(const aby_case_t *cs, const aby_mem_t *in, const aby
   }
 }
 
+/* Final bins only, for kernels that do not keep the values their atomics return */
+static void check_histogram_bins(const aby_case_t *cs, const aby_mem_t *in, const aby_mem_t *out) {
+  uint32_t n = arg(cs, 0);
+  uint32_t count[64] = {0};
+  for (uint32_t i = 0; i < n; i++) count[aby_mem_read32(in, arg(cs, 1) + 4 * i) & 63]++;
+  for (uint32_t b = 0; b < 64; b++) expect_word(out, arg(cs, 2) + 4 * b, count[b], "histogram bin");
+}
+
 static int compare_int(const void *a, const void *b) {
   int32_t x = *(const int32_t *)a;
   int32_t y = *(const int32_t *)b;
@@ -129,6 +137,24 @@ static void check_sgemm(const aby_case_t *cs, const aby_mem_t *in, const aby_mem
         acc = fmaf(a, b, acc);
       }
       expect_word(out, arg(cs, 2) + 4 * (i * n + j), as_bits(acc), "sgemm");
+    }
+  }
+}
+
+/* A is stored column-major (K x M, element (i, k) at k * M + i) */
+static void check_sgemm_cm(const aby_case_t *cs, const aby_mem_t *in, const aby_mem_t *out) {
+  uint32_t k_size = arg(cs, 3);
+  uint32_t n = arg(cs, 4);
+  uint32_t m = arg(cs, 5);
+  for (uint32_t i = 0; i < m; i++) {
+    for (uint32_t j = 0; j < n; j++) {
+      float acc = 0.0f;
+      for (uint32_t k = 0; k < k_size; k++) {
+        float a = as_float(aby_mem_read32(in, arg(cs, 0) + 4 * (k * m + i)));
+        float b = as_float(aby_mem_read32(in, arg(cs, 1) + 4 * (k * n + j)));
+        acc = fmaf(a, b, acc);
+      }
+      expect_word(out, arg(cs, 2) + 4 * (i * n + j), as_bits(acc), "sgemm_cm");
     }
   }
 }
@@ -229,6 +255,7 @@ int aby_golden_check(const aby_case_t *cs, const aby_mem_t *initial, const aby_m
       {"saxpy", check_saxpy},         {"stencil", check_stencil},
       {"reduction", check_reduction}, {"histogram", check_histogram},
       {"bitonic", check_bitonic},     {"sgemm", check_sgemm},
+      {"sgemm_cm", check_sgemm_cm},   {"histogram_bins", check_histogram_bins},
       {"loop_trips", check_loop_trips}, {"spin_wait", check_spin_wait},
       {"same_line", check_same_line}, {"fault_barrier", check_fault_barrier},
       {"stack_overflow", check_stack_overflow}, {"regs_max", check_regs_max},

@@ -4,9 +4,9 @@
    a 32 x 32 block of C from double-buffered 8-step tiles of column-major A and of B. */
 #include "simt.inc"
 
-/* Registers: R = NX + NF = 8 + 7 = 15.
+/* Registers: R = NX + NF = 8 + 8 = 16.
    x1 pa, x2 pb, x3 pst, x4 ga, x5 gb, x6 x7 staged words,
-   f0-f3 accumulators (row i, column j in f(2i + j)), f4 f5 the two A values, f6 one B value.
+   f0-f3 accumulators (row i, column j in f(2i + j)), f4 f5 the two A values, f6 f7 the B values.
    Shared layout of each buffer (buffer 1 at +4096): As[k][r] at 128 + k * 128 + 4r,
    Bs[k][c] at 1152 + k * 128 + 4c, and the loop bound in the word at 0. */
 .set BUFFER_STRIDE, 4096
@@ -16,11 +16,11 @@
   flw f4, \k*128(x1)
   flw f5, \k*128+4(x1)
   flw f6, \k*128(x2)
+  flw f7, \k*128+4(x2)
   fmadd.s f0, f4, f6, f0
   fmadd.s f2, f5, f6, f2
-  flw f6, \k*128+4(x2)
-  fmadd.s f1, f4, f6, f1
-  fmadd.s f3, f5, f6, f3
+  fmadd.s f1, f4, f7, f1
+  fmadd.s f3, f5, f7, f3
 .endm
 
   .section .text.start
@@ -106,6 +106,7 @@ tile:
   kstep 6
   kstep 7
   dead f4, f5, f6, 7
+  dead f7, x0, x0, 1
 
   sw x6, 0(x3)
   sw x7, 1024(x3)

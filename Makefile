@@ -15,7 +15,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
                        --x-assign unique --x-initial unique -j $(JOBS) -O2 -Iinclude \
                        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-.PHONY: all lint elab test test-unit test-top unit model mutants lane-timing clean
+.PHONY: all lint elab test test-unit test-top measure unit model mutants lane-timing clean
 
 all: lint elab test
 
@@ -33,8 +33,8 @@ elab-%:
 	@mkdir -p $(BUILD_DIR)/$*
 	TMPDIR=/tmp BUILD=$* $(YOSYS) -q -l $(BUILD_DIR)/$*/elab.log -c syn/elab.tcl
 
-# Tests: unit testbenches on both builds, then the top level
-test: test-unit test-top
+# Tests: unit testbenches on both builds, the top level, then the measured targets
+test: test-unit test-top measure
 
 test-unit:
 	@$(MAKE) --no-print-directory -k -j$(UNIT_JOBS) $(UNIT_RUNS)
@@ -59,6 +59,11 @@ unit:
 test-top:
 	@if [ -f dv/top.mk ]; then $(MAKE) --no-print-directory -f dv/top.mk BUILDS="$(BUILDS)" SEED=$(SEED); \
 	else echo "FAIL top-level tests: dv/top.mk missing"; exit 1; fi
+
+# Targets 1 to 3 on the measurement cases. A missed target prints a MISS line and does not
+# fail; a failed run, a wrong result or an unparsed figure does.
+measure:
+	@$(MAKE) --no-print-directory -f dv/measure.mk BUILDS="$(BUILDS)" BUILD_DIR=$(BUILD_DIR) SEED=$(SEED)
 
 # Deliberate one-line faults from dv/mutants/table.tsv, each run on a copy.
 # M18 is waived: its loop bound adds an iteration whose indices are out of

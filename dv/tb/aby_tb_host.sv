@@ -107,6 +107,15 @@ module aby_tb_host
     if (resp != 2'b00) $fatal(1, "host: read of 0x%03x answered %0d", addr, resp);
   endtask
 
+  // A counter is read low word first, which captures the high word of the same cycle
+  task automatic read_counter(input int index, output logic [63:0] value);
+    logic [31:0] word;
+    read_ok(REG_CNT_BASE + 12'(8 * index), word);
+    value[31:0] = word;
+    read_ok(REG_CNT_BASE + 12'(8 * index + 4), word);
+    value[63:32] = word;
+  endtask
+
   // An accepted transfer while reset is asserted breaks the reset rule
   assert property (@(posedge clk) !rst_n |-> !(awvalid && awready) && !(arvalid && arready) &&
                                               !(wvalid && wready))

@@ -305,6 +305,7 @@ module tb_aby_sm;
     logic [31:0] fault_pc;
     logic [31:0] fault_where;
     logic [63:0] counter[COUNTERS];
+    longint sm_count[COUNTERS];
 
     rst_n = 0;
     max_cycles = 0;
@@ -321,6 +322,10 @@ module tb_aby_sm;
     if (launches < 0) $fatal(1, "case %s does not load", cfg);
     tb_case_config(active_limit, rfc_bypass, max_cycles, expect_fault, expect_fault_lane);
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    // measurement runs set these per run on top of the case file
+    void'($value$plusargs("active_limit=%d", active_limit));
+    void'($value$plusargs("rfc_bypass=%d", rfc_bypass));
+    if (active_limit == 0) active_limit = int'(aby_cfg_pkg::ACTIVE_DEFAULT);
 
     apply_reset();
 
@@ -336,7 +341,7 @@ module tb_aby_sm;
     end
 
     check_identity();
-    if (active_limit > 0) u_host.write_ok(REG_ACTIVE_LIMIT, active_limit);
+    u_host.write_ok(REG_ACTIVE_LIMIT, active_limit);
     if (rfc_bypass > 0) u_host.write_ok(REG_CONFIG, 1);
     u_host.write_ok(REG_IRQ_ENABLE, 32'hF);
     launch_all(launches, accepted);
@@ -358,13 +363,8 @@ module tb_aby_sm;
     if (value != 0 || expect_fault != 0)
       void'(tb_check_fault(int'(value), int'(fault_pc), int'(fault_where)));
 
-    // Counters
-    for (int n = 0; n < COUNTERS; n++) begin
-      u_host.read_ok(REG_CNT_BASE + 12'(8 * n), value);
-      counter[n][31:0] = value;
-      u_host.read_ok(REG_CNT_BASE + 12'(8 * n + 4), value);
-      counter[n][63:32] = value;
-    end
+    // Counters, checked against the testbench's own counts
+    for (int n = 0; n < COUNTERS; n++) u_host.read_counter(n, counter[n]);
     $display(
         "counters: mrf reads %0d writes %0d, rfc hits %0d misses %0d, elided %0d, conflicts %0d",
         counter[CNT_MRF_READS], counter[CNT_MRF_WRITES], counter[CNT_RFC_HITS],
@@ -372,6 +372,12 @@ module tb_aby_sm;
     $display("counters: issue used %0d idle %0d, demotions %0d, l1 hits %0d misses %0d, cycles %0d",
              counter[CNT_ISSUE_USED], counter[CNT_ISSUE_IDLE], counter[CNT_DEMOTIONS],
              counter[CNT_L1_HITS], counter[CNT_L1_MISSES], counter[CNT_CYCLES]);
+    for (int n = 0; n < COUNTERS; n++) sm_count[n] = longint'(counter[n]);
+    u_dut.u_tb_counts.compare(sm_count, rfc_bypass);
+    $display("measure: %s %s limit %0d bypass %0d mrf_reads %0d mrf_writes %0d cycles %0d issue_used %0d issue_idle %0d fma %0d",
+             case_name, build_name, active_limit, rfc_bypass, counter[CNT_MRF_READS],
+             counter[CNT_MRF_WRITES], counter[CNT_CYCLES], counter[CNT_ISSUE_USED],
+             counter[CNT_ISSUE_IDLE], u_dut.u_tb_counts.fma_issued);
     $display("l2: most reads outstanding %0d", u_l2.max_outstanding);
 
     void'(tb_final_check());

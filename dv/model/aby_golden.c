@@ -107,6 +107,14 @@ static void check_histogram_bins(const aby_case_t *cs, const aby_mem_t *in, cons
   for (uint32_t b = 0; b < 64; b++) expect_word(out, arg(cs, 2) + 4 * b, count[b], "histogram bin");
 }
 
+static void check_amo_x0(const aby_case_t *cs, const aby_mem_t *in, const aby_mem_t *out) {
+  (void)in;
+  const aby_kdesc_t *d = &cs->launch[0].desc;
+  uint32_t threads = d->grid[0] * d->cta[0];
+  for (uint32_t b = 0; b < 64; b++) expect_word(out, arg(cs, 0) + 4 * b, threads / 64, "amo_x0 bin");
+  for (uint32_t t = 0; t < threads; t++) expect_word(out, arg(cs, 1) + 4 * t, t, "amo_x0 index");
+}
+
 static int compare_int(const void *a, const void *b) {
   int32_t x = *(const int32_t *)a;
   int32_t y = *(const int32_t *)b;
@@ -256,6 +264,7 @@ int aby_golden_check(const aby_case_t *cs, const aby_mem_t *initial, const aby_m
       {"reduction", check_reduction}, {"histogram", check_histogram},
       {"bitonic", check_bitonic},     {"sgemm", check_sgemm},
       {"sgemm_cm", check_sgemm_cm},   {"histogram_bins", check_histogram_bins},
+      {"amo_x0", check_amo_x0},
       {"loop_trips", check_loop_trips}, {"spin_wait", check_spin_wait},
       {"same_line", check_same_line}, {"fault_barrier", check_fault_barrier},
       {"stack_overflow", check_stack_overflow}, {"regs_max", check_regs_max},

@@ -61,8 +61,10 @@ second_done:
   lw x7, 0(x5)
   lw x8, 8(x1)
   add x8, x8, x5
-  amoadd.w x0, x7, (x8)
-  dead x7, x8, x0, 0
+  # The old count goes to x9 rather than x0, to keep this run clear of the x0 destination
+  # fault that amo_x0 covers.
+  amoadd.w x9, x7, (x8)
+  dead x7, x8, x9, 0
   dead x1, x2, x5, 0
   dead x6, x0, x0, 0
   j done

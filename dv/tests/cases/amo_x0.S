@@ -1,0 +1,34 @@
+/* Global and shared AMOADD without a destination, then thread indices read again */
+#include "simt.inc"
+  .section .text.start
+  .globl _start
+_start:
+  getid x5, ID_ARG
+  getid x6, ID_TID_X
+  getid x7, ID_CTA_X
+  getid x8, ID_NTID_X
+  mul x7, x7, x8
+  add x7, x7, x6
+  andi x9, x7, 63
+  slli x9, x9, 2
+  lw x10, 0(x5)
+  add x10, x10, x9
+  li x11, 1
+  amoadd.w x0, x11, (x10)
+  sw x0, 0(x9)
+  amoadd.w x0, x11, (x9)
+  dead x9, x10, x11, 0
+
+  # the hidden index register must be unchanged by the atomics
+  getid x6, ID_TID_X
+  getid x8, ID_CTA_X
+  getid x12, ID_NTID_X
+  mul x8, x8, x12
+  add x8, x8, x6
+  slli x8, x8, 2
+  lw x13, 4(x5)
+  add x13, x13, x8
+  sw x7, 0(x13)
+  dead x5, x6, x7, 0
+  dead x8, x12, x13, 0
+  exit

@@ -559,6 +559,24 @@ low word and captures the high word of the same counter, which a later read
 of CNT_HI(n) returns, so reading low then high gives a consistent 64-bit
 value. Each counter has its own captured high word.
 
+.. list-table::
+   :header-rows: 1
+
+   * - counter
+     - counts
+   * - MRF reads, MRF writes
+     - warp registers read from or written to the banks, one per operand or result (both beats of a small-build register count once); a read of an unwritten register is not an MRF read
+   * - RFC read hits, misses
+     - enabled source operands of instructions leaving R, by whether they hit the RFC
+   * - elided writes
+     - RFC victims dropped because every lane is dead
+   * - bank conflicts
+     - losing bank requests, once per request per cycle
+   * - issue slots used, idle
+     - instructions issued, and the issue width less those, every cycle
+   * - L1 hits, misses
+     - load, atomic and store line requests, by whether the line is present in the L1
+
 Launching a kernel
 ------------------
 

@@ -47,18 +47,22 @@ def known_failures():
     return known
 
 
-def run(top, case, variant, plusargs, seed, timeout):
+def run(top, case, variant, plusargs, seed, timeout, rerun):
     log = top.parent / "measure" / f"{case}.{variant}.log"
     command = ["./obj/Vtb_aby_sm", f"+case=../measure/{case}.cfg", f"+elf=../measure/{case}.elf",
                f"+name={case}", f"+seed={seed}"] + L2_OPTS + plusargs
     start = time.time()
-    with open(log, "w") as out:
-        try:
-            status = subprocess.run(command, cwd=top, stdout=out, stderr=subprocess.STDOUT,
-                                    timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            out.write(f"FAIL: wall-clock limit of {timeout} s reached\n")
-            status = -1
+    status = 0
+    if not rerun and not log.exists():
+        return case, variant, False, None, log, 0
+    if rerun:
+        with open(log, "w") as out:
+            try:
+                status = subprocess.run(command, cwd=top, stdout=out, stderr=subprocess.STDOUT,
+                                        timeout=timeout).returncode
+            except subprocess.TimeoutExpired:
+                out.write(f"FAIL: wall-clock limit of {timeout} s reached\n")
+                status = -1
     text = log.read_text()
     figures = None
     for line in text.splitlines():
@@ -81,6 +85,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--cases", default="")
+    parser.add_argument("--table-only", action="store_true",
+                        help="print the table from the logs of an earlier run")
     args = parser.parse_args()
 
     known = known_failures()
@@ -100,15 +106,18 @@ def main():
                 only = case_builds(cfg)
                 if only and build not in only:
                     continue
-                (top.parent / "measure" / cfg.name).write_text(cfg.read_text())
                 elf = top.parent / "measure" / f"{case}.elf"
-                if subprocess.run(RV_CC + ["-o", str(elf), str(CASE_DIR / f"{case}.S")]).returncode:
-                    errors.append(f"FAIL measure {case} ({build}): does not assemble")
-                    continue
+                if not args.table_only:
+                    (top.parent / "measure" / cfg.name).write_text(cfg.read_text())
+                    if subprocess.run(RV_CC + ["-o", str(elf), str(CASE_DIR / f"{case}.S")]).returncode:
+                        errors.append(f"FAIL measure {case} ({build}): does not assemble")
+                        continue
+                    if subprocess.run([sys.executable, "dv/gen/aby_liveness.py", str(elf)]).returncode:
+                        errors.append(f"FAIL measure {case} ({build}): DEAD hints missing or wrong")
                 for variant, plusargs in (("base", []), ("bypass", ["+rfc_bypass=1"]),
                                           ("all", [f"+active_limit={warps}"])):
                     jobs.append((build, pool.submit(run, top, case, variant, plusargs, args.seed,
-                                                    args.timeout)))
+                                                    args.timeout, not args.table_only)))
         for build, job in jobs:
             case, variant, passed, figures, log, took = job.result()
             reason = known.get((case, build))
@@ -137,31 +146,35 @@ def main():
             base = results.get((case, build, "base"))
             bypass = results.get((case, build, "bypass"))
             everyone = results.get((case, build, "all"))
-            if not (base and bypass and everyone):
-                if any((case, build, v) in results for v in ("base", "bypass", "all")) or \
-                        (case, build) in known:
-                    complete = False
-                    print(f"{case:<16}{build:<7}  not measured, a run failed")
+            ran = any((case, build, v) in results for v in ("base", "bypass", "all"))
+            if not ran and (case, build) not in known:
                 continue
-            limits = (base[0], everyone[0])
-            reads = fall(bypass[2], base[2])
-            writes = fall(bypass[3], base[3])
-            slower = 100.0 * (base[4] - everyone[4]) / everyone[4]
-            fma = ""
-            if case.startswith("msgemm"):
-                fma = f"{100.0 * base[9] / base[4]:.1f}%"
-            print(f"{case:<16}{build:<7}{base[2]:>11}{bypass[2]:>11}{reads:>7.1f}%"
-                  f"{base[3]:>12}{bypass[3]:>11}{writes:>7.1f}%{base[4]:>10}{everyone[4]:>12}"
-                  f"{slower:>7.1f}%{fma:>11}")
-            for i, value in enumerate((base[2], bypass[2], base[3], bypass[3])):
-                total[i] += value
-            if reads < READ_FALL:
-                misses.append(f"MISS target 1 {case} ({build}): MRF reads fall {reads:.1f}%, below {READ_FALL:.0f}%")
-            if writes < WRITE_FALL:
-                misses.append(f"MISS target 1 {case} ({build}): MRF writes fall {writes:.1f}%, below {WRITE_FALL:.0f}%")
-            if slower > CYCLE_SLACK:
-                misses.append(f"MISS target 2 {case} ({build}): {base[4]} cycles at {limits[0]} active, "
-                              f"{slower:.1f}% over {everyone[4]} at {limits[1]}")
+            row = f"{case:<16}{build:<7}"
+            if base and bypass:
+                reads = fall(bypass[2], base[2])
+                writes = fall(bypass[3], base[3])
+                row += (f"{base[2]:>11}{bypass[2]:>11}{reads:>7.1f}%"
+                        f"{base[3]:>12}{bypass[3]:>11}{writes:>7.1f}%")
+                for i, value in enumerate((base[2], bypass[2], base[3], bypass[3])):
+                    total[i] += value
+                if reads < READ_FALL:
+                    misses.append(f"MISS target 1 {case} ({build}): MRF reads fall {reads:.1f}%, below {READ_FALL:.0f}%")
+                if writes < WRITE_FALL:
+                    misses.append(f"MISS target 1 {case} ({build}): MRF writes fall {writes:.1f}%, below {WRITE_FALL:.0f}%")
+            else:
+                complete = False
+                row += f"{'failed':>11}{'':>11}{'':>8}{'':>12}{'':>11}{'':>8}"
+            if base and everyone:
+                slower = 100.0 * (base[4] - everyone[4]) / everyone[4]
+                row += f"{base[4]:>10}{everyone[4]:>12}{slower:>7.1f}%"
+                if slower > CYCLE_SLACK:
+                    misses.append(f"MISS target 2 {case} ({build}): {base[4]} cycles at {base[0]} active, "
+                                  f"{slower:.1f}% over {everyone[4]} at {everyone[0]}")
+            else:
+                row += f"{(base[4] if base else ''):>10}{'failed':>12}{'':>8}"
+            if case.startswith("msgemm") and base:
+                row += f"{100.0 * base[9] / base[4]:>10.1f}%"
+            print(row)
         if total[1] and total[3]:
             reads = fall(total[1], total[0])
             writes = fall(total[3], total[2])

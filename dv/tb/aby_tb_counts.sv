@@ -4,6 +4,11 @@ package aby_tb_count_pkg;
   longint mrf_macro_reads;
   longint mrf_macro_writes;
 
+  function automatic void clear();
+    mrf_macro_reads  = 0;
+    mrf_macro_writes = 0;
+  endfunction
+
   function automatic void add_mrf(input bit read, input bit write);
     if (read) mrf_macro_reads++;
     if (write) mrf_macro_writes++;
@@ -66,6 +71,7 @@ module aby_tb_counts
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      aby_tb_count_pkg::clear();
       for (int n = 0; n < COUNTERS; n++) count[n] <= 0;
       fma_issued <= 0;
       fp_issued <= 0;

@@ -173,14 +173,14 @@ def main():
             else:
                 row += f"{(base[4] if base else ''):>10}{'failed':>12}{'':>8}"
             if case.startswith("msgemm") and base:
-                row += f"{100.0 * base[9] / base[4]:>10.1f}%"
+                row += f"{100.0 * base[7] / base[4]:>10.1f}%"
             print(row)
         if total[1] and total[3]:
             reads = fall(total[1], total[0])
             writes = fall(total[3], total[2])
-            note = "" if complete else " (incomplete)"
-            print(f"{'suite' + note:<16}{build:<7}{total[0]:>11}{total[1]:>11}{reads:>7.1f}%"
-                  f"{total[2]:>12}{total[3]:>11}{writes:>7.1f}%")
+            note = "" if complete else "  (kernels with both runs only)"
+            print(f"{'suite':<16}{build:<7}{total[0]:>11}{total[1]:>11}{reads:>7.1f}%"
+                  f"{total[2]:>12}{total[3]:>11}{writes:>7.1f}%{note}")
             if reads < READ_FALL:
                 misses.append(f"MISS target 1 suite ({build}): MRF reads fall {reads:.1f}%, below {READ_FALL:.0f}%")
             if writes < WRITE_FALL:

@@ -5,6 +5,7 @@ SEED        ?= 1
 JOBS        ?= $(shell nproc)
 PYTHON      ?= python3
 MEASURE_TIMEOUT ?= 1800
+MEASURE_CASES ?=
 
 # The top-level simulator is rebuilt only when a source is newer, so that a measurement after
 # make test-top does not elaborate the SM again
@@ -17,4 +18,4 @@ measure:
 	  fi; \
 	done
 	@$(PYTHON) scripts/aby_measure.py --dir $(BUILD_DIR) --builds "$(BUILDS)" --jobs $(JOBS) \
-	  --seed $(SEED) --timeout $(MEASURE_TIMEOUT)
+	  --seed $(SEED) --timeout $(MEASURE_TIMEOUT) --cases "$(MEASURE_CASES)"

@@ -15,7 +15,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
                        --x-assign unique --x-initial unique -j $(JOBS) -O2 -Iinclude \
                        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-.PHONY: all lint elab test test-unit test-top unit model mutants lane-timing clean
+.PHONY: all lint elab test test-unit test-top isa-check random unit model mutants lane-timing clean
 
 all: lint elab test
 
@@ -34,7 +34,7 @@ elab-%:
 	TMPDIR=/tmp BUILD=$* $(YOSYS) -q -l $(BUILD_DIR)/$*/elab.log -c syn/elab.tcl
 
 # Tests: unit testbenches on both builds, then the top level
-test: test-unit test-top
+test: test-unit test-top isa-check
 
 test-unit:
 	@$(MAKE) --no-print-directory -k -j$(UNIT_JOBS) $(UNIT_RUNS)
@@ -59,6 +59,14 @@ unit:
 test-top:
 	@if [ -f dv/top.mk ]; then $(MAKE) --no-print-directory -f dv/top.mk BUILDS="$(BUILDS)" SEED=$(SEED); \
 	else echo "FAIL top-level tests: dv/top.mk missing"; exit 1; fi
+
+# Single-thread kernels on the reference model and on qemu-riscv32, register by register
+isa-check:
+	@$(MAKE) --no-print-directory -f dv/top.mk isa-check SEED=$(SEED)
+
+# Random programs of a seed range on both builds (outside CI): make random SEEDS=100-199
+random:
+	@$(MAKE) --no-print-directory -f dv/top.mk random BUILDS="$(BUILDS)" SEEDS="$(SEEDS)"
 
 # Deliberate one-line faults from dv/mutants/table.tsv, each run on a copy.
 # M18 is waived: its loop bound adds an iteration whose indices are out of

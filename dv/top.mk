@@ -7,11 +7,18 @@ CC          ?= gcc
 RV_CC       ?= riscv64-unknown-elf-gcc
 PYTHON      ?= python3
 JOBS        ?= $(shell nproc)
-RANDOM_PROGRAMS ?= 4
+RANDOM_PROGRAMS ?= 8
+# A range of random programs outside CI: make -f dv/top.mk random SEEDS=100-199
+SEEDS       ?=
+QEMU        ?= qemu-riscv32
 
 CASE_DIR    := dv/tests/cases
 CASES       := $(basename $(notdir $(wildcard $(CASE_DIR)/*.cfg)))
+ifeq ($(SEEDS),)
 RANDOMS     := $(addprefix random_,$(shell seq 1 $(RANDOM_PROGRAMS)))
+else
+RANDOMS     := $(addprefix random_,$(shell seq $(subst -, ,$(SEEDS))))
+endif
 MODEL_TESTS ?= fp decode rules $(CASES) $(RANDOMS)
 TOP_TESTS   ?= $(CASES) $(RANDOMS)
 
@@ -60,6 +67,46 @@ runs: $(foreach b,$(BUILDS),$(addprefix $(BUILD_DIR)/$(b)/top/results/model_,$(M
 ifneq ($(strip $(TOP_TESTS)),)
 runs: $(foreach b,$(BUILDS),$(addprefix $(BUILD_DIR)/$(b)/top/results/top_,$(TOP_TESTS)))
 endif
+
+# Random programs of a seed range, on the model alone and on both builds
+.PHONY: random
+random:
+	@test -n "$(RANDOMS)" && test -n "$(SEEDS)" || { echo "FAIL random: give SEEDS=FIRST-LAST"; exit 1; }
+	@$(MAKE) --no-print-directory -f dv/top.mk all SEEDS="$(SEEDS)" TOP_TESTS="$(RANDOMS)" MODEL_TESTS="$(RANDOMS)"
+
+# Instruction-set cross-check: single-thread kernels on the model and on qemu-riscv32, which
+# stands in for Spike because no package here serves Spike
+ISA_DIR      := $(CASE_DIR)/isa
+ISA_PROGRAMS := $(basename $(notdir $(wildcard $(ISA_DIR)/*.S)))
+ISA_RANDOM   ?= 4
+ISA_RANDOMS  := $(addprefix single_,$(shell seq 1 $(ISA_RANDOM)))
+ISA_BUILD    := $(BUILD_DIR)/isa
+
+.PHONY: isa-check
+isa-check: $(ISA_BUILD)/aby_trace $(addprefix $(ISA_BUILD)/,$(addsuffix .elf,$(ISA_PROGRAMS) $(ISA_RANDOMS)))
+	@command -v $(QEMU) > /dev/null || { echo "FAIL isa: $(QEMU) not found"; exit 1; }
+	@status=0; for p in $(ISA_PROGRAMS) $(ISA_RANDOMS); do \
+	  $(PYTHON) dv/model/aby_isa_check.py --tool $(ISA_BUILD)/aby_trace --cfg $(ISA_DIR)/single.cfg \
+	    --elf $(ISA_BUILD)/$$p.elf --log $(ISA_BUILD)/$$p.qemu.log --qemu $(QEMU) || status=1; \
+	done; \
+	[ $$status -eq 0 ] && echo "isa-check: all programs agree with qemu" || { echo "FAIL isa-check"; exit 1; }
+
+$(ISA_BUILD)/aby_trace: dv/model/aby_trace.c $(MODEL_SRC) dv/model/aby_model.h dv/model/aby_case.h
+	@mkdir -p $(ISA_BUILD)
+	$(CC) $(MODEL_CFLAGS) -o $@ dv/model/aby_trace.c $(MODEL_SRC) -lm
+
+ISA_RV_FLAGS := -march=rv32imaf_zicsr -mabi=ilp32f -nostdlib -I$(ISA_DIR) -T $(CASE_DIR)/kernel.ld \
+                -Wl,--no-warn-rwx-segments
+
+$(ISA_BUILD)/%.elf: $(ISA_DIR)/%.S $(ISA_DIR)/single.inc
+	@mkdir -p $(ISA_BUILD)
+	$(RV_CC) $(ISA_RV_FLAGS) -o $@ $<
+
+$(ISA_BUILD)/single_%.elf: dv/gen/aby_randgen.py $(ISA_DIR)/single.inc
+	@mkdir -p $(ISA_BUILD)
+	$(PYTHON) dv/gen/aby_randgen.py --single-thread --seed $$(( $* + 5000 + 1000 * $(SEED) )) \
+	  --name single_$* --out $(ISA_BUILD)
+	$(RV_CC) $(ISA_RV_FLAGS) -o $@ $(ISA_BUILD)/single_$*.S
 
 define build_rules
 .PHONY: prepare-$(1) sim-$(1)

@@ -280,6 +280,14 @@ that address returns an undefined value. The load-store
 unit checks every active lane of a memory instruction before any of them
 accesses memory, so a faulting instruction changes no memory.
 
+A bus error is the exception to this, because it arrives from the L2 after the
+access has left the load-store unit. A load or atomic whose line is answered
+with a bus error writes an undefined value to its destination in the lanes
+that read that line (the design writes zero), the lane order of atomic return
+values does not hold for those lanes, and an atomic's update may or may not be
+in memory afterwards. The fault kills the warp's CTA, so none of its threads
+goes on to use these values.
+
 .. list-table::
    :header-rows: 1
 

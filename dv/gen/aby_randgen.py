@@ -56,6 +56,7 @@ PROGRAM_FEATURES = {
     "fault": 40,
     "bus_error": 12,
     "early_exit": 50,
+    "debug_halt": 25,
 }
 FAULT_KINDS = ["misaligned", "global_window", "shared_window", "illegal"]
 ILLEGAL_FORMS = [
@@ -600,6 +601,12 @@ def generate(seed, name, out_dir, weights):
     if sim_line:
         # the failing burst's data and the killed CTA's later stores are not predictable
         cfg += [sim_line, "memory_check off"]
+    if rng.randrange(100) < weights["debug_halt"]:
+        halts = f"sim +halts={rng.randint(1, 3)} +halt_at={rng.randint(100, 3000)}"
+        halts += f" +halt_every={rng.randint(200, 2000)}"
+        if fault_at is not None and rng.random() < 0.5:
+            halts += " +halt_on_kill"
+        cfg.append(halts)
     cfg += [f"launch grid {ctas} 1 1 cta {threads} 1 1 regs 16 8 smem {smem} arg {ARGS_BASE:#x}",
             "check none"]
     with open(f"{out_dir}/{name}.cfg", "w") as f:

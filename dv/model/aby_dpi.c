@@ -44,6 +44,22 @@ static uint64_t fma_issued;
 static uint64_t first_start_cycle;
 static uint64_t last_done_cycle;
 
+/* Faults the model met at issue, and the model as it stood at the first CTA kill. A fault
+   found before issue (decode, SIMT control) is checked by stepping the copy, because the
+   warp slot may hold a warp of a later kernel by the time the host reads the record. */
+#define MODEL_FAULTS 16
+typedef struct {
+  int cause;
+  int lane;
+  int warp;
+  uint32_t pc;
+} fault_t;
+static fault_t model_fault[MODEL_FAULTS];
+static int model_faults;
+static aby_model_t kill_view;
+static aby_mem_t *kill_view_mem;
+static int kill_view_valid;
+
 static void error(const char *format, ...) __attribute__((format(printf, 1, 2)));
 
 #include <stdarg.h>
@@ -59,6 +75,62 @@ static void error(const char *format, ...) {
   va_end(args);
 }
 
+static void drop_kill_view(void) {
+  if (!kill_view_valid) return;
+  for (int i = 0; i < ABY_MAX_CTAS; i++) {
+    free(kill_view.cta[i].smem);
+    free(kill_view.cta[i].smem_written);
+  }
+  aby_mem_free(kill_view_mem);
+  kill_view_mem = NULL;
+  kill_view_valid = 0;
+}
+
+static void take_kill_view(void) {
+  memcpy(&kill_view, &model, sizeof(model));
+  size_t bytes = model.kernel.smem ? model.kernel.smem : 4;
+  for (int i = 0; i < ABY_MAX_CTAS; i++) {
+    aby_cta_t *cta = &kill_view.cta[i];
+    if (!cta->smem) continue;
+    cta->smem = malloc(bytes);
+    cta->smem_written = malloc(bytes);
+    memcpy(cta->smem, model.cta[i].smem, bytes);
+    memcpy(cta->smem_written, model.cta[i].smem_written, bytes);
+  }
+  kill_view_mem = aby_mem_new();
+  aby_mem_copy(kill_view_mem, model_mem);
+  kill_view.mem = kill_view_mem;
+  kill_view_valid = 1;
+}
+
+/* Lines that the L2 answered with a bus error, and when */
+#define BUS_ERRORS 64
+static uint32_t bus_error_line[BUS_ERRORS];
+static uint64_t bus_error_cycle[BUS_ERRORS];
+static int bus_errors;
+
+void tb_l2_bus_error(int addr) {
+  bus_error_line[bus_errors % BUS_ERRORS] = (uint32_t)addr & ~127u;
+  bus_error_cycle[bus_errors % BUS_ERRORS] = cycle;
+  bus_errors++;
+}
+
+/* Lanes whose global line got a bus error while the instruction was outstanding. Their
+   values are undefined, and the CTA is killed, so they are taken from the DUT. */
+static uint32_t bus_error_lanes(const entry_t *e) {
+  const aby_result_t *x = &e->expect;
+  uint32_t lanes = 0;
+  int first = bus_errors > BUS_ERRORS ? bus_errors - BUS_ERRORS : 0;
+  for (int i = first; i < bus_errors; i++) {
+    if (bus_error_cycle[i % BUS_ERRORS] < e->issue_cycle) continue;
+    for (int lane = 0; lane < ABY_THREADS; lane++)
+      if ((x->global_lanes >> lane & 1) &&
+          (x->mem_addr[lane] & ~127u) == bus_error_line[i % BUS_ERRORS])
+        lanes |= 1u << lane;
+  }
+  return lanes;
+}
+
 /* Case and memories */
 int tb_case_load(const char *cfg, const char *elf) {
   /* a second load follows a reset of the SM, so every record starts again */
@@ -71,6 +143,11 @@ int tb_case_load(const char *cfg, const char *elf) {
   accepted_count = kernels_started = 0;
   kernel_index = -1;
   fault_checked = 0;
+  model_faults = 0;
+  bus_errors = 0;
+  kills = 0;
+  debug_reads = 0;
+  drop_kill_view();
   fma_issued = first_start_cycle = last_done_cycle = 0;
   l2_mem = aby_mem_new();
   model_mem = aby_mem_new();
@@ -243,6 +320,9 @@ void tb_issue(int warp, int seq, int pc, int mask) {
       break;
     case ABY_STEP_FAULT:
       e->killed = 1;
+      if (model_faults < MODEL_FAULTS)
+        model_fault[model_faults++] = (fault_t){e->expect.fault_cause, e->expect.fault_lane, warp,
+                                                (uint32_t)pc};
       break;
     default: break;
   }
@@ -291,12 +371,12 @@ void tb_mrfwr(int warp, int seq, int rd, int beat, int lane_mask, int lanes,
 }
 
 /* Lanes of one AMO on one address must see each other's updates in lane order */
-static void check_amo_order(entry_t *e, int warp, int seq) {
+static void check_amo_order(entry_t *e, int warp, int seq, uint32_t lanes) {
   const aby_result_t *x = &e->expect;
   for (int lane = 0; lane < ABY_THREADS; lane++) {
-    if (!(x->wr_mask >> lane & 1)) continue;
+    if (!(lanes >> lane & 1)) continue;
     for (int next = lane + 1; next < ABY_THREADS; next++) {
-      if (!(x->wr_mask >> next & 1)) continue;
+      if (!(lanes >> next & 1)) continue;
       if (x->amo_addr[next] != x->amo_addr[lane] ||
           ((x->amo_shared >> next) & 1) != ((x->amo_shared >> lane) & 1))
         continue;
@@ -322,10 +402,11 @@ static void finish(entry_t *e, int warp, int seq) {
     if (extra)
       error("warp %d seq %d pc 0x%08x: result for lanes 0x%08x that the model leaves unwritten",
             warp, seq, e->pc, extra);
+    uint32_t bus_lanes = bus_error_lanes(e);
     int mismatches = 0;
     for (int lane = 0; lane < ABY_THREADS; lane++) {
       if (!((x->wr_mask & e->seen_mask) >> lane & 1)) continue;
-      if (x->undefined >> lane & 1) continue;
+      if ((x->undefined | bus_lanes) >> lane & 1) continue;
       compared_lanes++;
       int ok;
       if (x->is_amo) ok = 1;
@@ -337,8 +418,8 @@ static void finish(entry_t *e, int warp, int seq) {
     }
     /* order-free results (AMO return values, special functions, shared memory the CTA has
        not written) are taken from the DUT */
-    if (x->is_amo) check_amo_order(e, warp, seq);
-    uint32_t free_lanes = x->is_amo || x->approx ? x->wr_mask : x->undefined;
+    if (x->is_amo) check_amo_order(e, warp, seq, x->wr_mask & ~bus_lanes);
+    uint32_t free_lanes = (x->is_amo || x->approx ? x->wr_mask : x->undefined) | bus_lanes;
     if (free_lanes)
       aby_model_set_reg(&model, warp, x->rd, free_lanes & e->seen_mask, e->seen);
   } else if (e->seen_mask) {
@@ -378,8 +459,54 @@ void tb_wb(int port, int warp, int seq, int pc, int mask, int rd, int rd_en, int
   finish(e, warp, seq);
 }
 
+static int kills;
+
 void tb_cta_kill(int cta) {
-  if (cta >= 0 && cta < ABY_MAX_CTAS) model.cta[cta].killed = 1;
+  if (cta < 0 || cta >= ABY_MAX_CTAS) return;
+  if (!kill_view_valid) take_kill_view();
+  model.cta[cta].killed = 1;
+  kills++;
+}
+
+int tb_kills(void) { return kills; }
+
+/* Debug reads while halted. Every issued instruction has written back by then, so the model's
+   state is the architectural state of each warp that is still running. */
+static uint64_t debug_reads;
+
+int tb_debug_warp(int warp) {
+  if (warp < 0 || warp >= ABY_MAX_WARPS) return 0;
+  const aby_warp_t *w = &model.warp[warp];
+  return w->valid && !w->ended && !model.cta[w->cta].killed;
+}
+
+int tb_debug_regs(void) { return (int)(model.kernel.nx + model.kernel.nf); }
+
+void tb_debug_check_warp(int warp, int pc, int active, int live) {
+  const aby_warp_t *w = &model.warp[warp];
+  if ((uint32_t)pc != w->pc || (uint32_t)active != w->active || (uint32_t)live != w->live)
+    error("debug: warp %d reads pc 0x%08x active 0x%08x live 0x%08x, model pc 0x%08x active "
+          "0x%08x live 0x%08x", warp, pc, active, live, w->pc, w->active, w->live);
+}
+
+void tb_debug_check_reg(int warp, int reg, int lane, int value) {
+  const aby_warp_t *w = &model.warp[warp];
+  const aby_kdesc_t *d = &model.kernel;
+  uint32_t expect;
+  if (reg == 0) {
+    /* the hidden register holds the thread's packed index */
+    uint32_t t = 32u * (uint32_t)w->index + (uint32_t)lane;
+    if (t >= d->cta[0] * d->cta[1] * d->cta[2]) return;
+    expect = t % d->cta[0] | (t / d->cta[0]) % d->cta[1] << 10 | t / (d->cta[0] * d->cta[1]) << 20;
+  } else if (w->dead[reg] >> lane & 1) {
+    return;
+  } else {
+    expect = (uint32_t)reg < d->nx ? w->xreg[reg][lane] : w->freg[reg - d->nx][lane];
+  }
+  debug_reads++;
+  if ((uint32_t)value != expect)
+    error("debug: warp %d register %d lane %d reads 0x%08x, model 0x%08x", warp, reg, lane, value,
+          expect);
 }
 
 void tb_warp_done(int warp, int killed) {
@@ -414,27 +541,26 @@ int tb_check_fault(int cause, int pc, int where) {
     error("fault pc 0x%08x, the case expects 0x%08x", pc, cs.expect_fault_pc);
   /* bus errors come from the L2 model's injection, which the reference model does not see */
   if (!cause || !warp_valid || cause == ABY_F_BUS) return errors - before;
-  if (model.first_fault_cause != ABY_F_NONE) {
-    if (model.first_fault_cause != cause || model.first_fault_pc != (uint32_t)pc ||
-        model.first_fault_lane != lane || model.first_fault_warp != warp)
-      error("fault record cause %d pc 0x%08x lane %d warp %d, model cause %d pc 0x%08x lane %d warp %d",
-            cause, pc, lane, warp, model.first_fault_cause, model.first_fault_pc,
-            model.first_fault_lane, model.first_fault_warp);
+  for (int i = 0; i < model_faults; i++) {
+    const fault_t *f = &model_fault[i];
+    if (f->cause == cause && f->pc == (uint32_t)pc && f->lane == lane && f->warp == warp)
+      return errors - before;
+  }
+
+  /* not met at issue, so the warp must stand at the faulting instruction in the copy */
+  if (!kill_view_valid) {
+    error("fault record cause %d pc 0x%08x warp %d, but no CTA was killed", cause, pc, warp);
     return errors - before;
   }
-  /* the faulting instruction was never issued, so step the model's warp there now */
-  aby_warp_t *w = &model.warp[warp];
+  aby_warp_t *w = &kill_view.warp[warp];
   if (!w->valid || w->pc != (uint32_t)pc) {
-    error("fault record pc 0x%08x warp %d, model warp at pc 0x%08x", pc, warp, w->pc);
+    error("fault record pc 0x%08x warp %d, model warp at pc 0x%08x when the first CTA was killed",
+          pc, warp, w->pc);
     return errors - before;
   }
-  aby_cta_t *cta = &model.cta[w->cta];
-  int was_killed = cta->killed;
-  cta->killed = 0;
+  kill_view.cta[w->cta].killed = 0;
   aby_result_t r;
-  aby_model_step(&model, warp, &r);
-  cta->killed = 1;
-  (void)was_killed;
+  aby_model_step(&kill_view, warp, &r);
   if (r.status != ABY_STEP_FAULT || r.fault_cause != cause || r.fault_lane != lane)
     error("fault record cause %d lane %d at pc 0x%08x, model gives status %d cause %d lane %d",
           cause, lane, pc, r.status, r.fault_cause, r.fault_lane);
@@ -487,6 +613,7 @@ int tb_final_check(void) {
     printf("monitor: FMA issued in %.1f%% of %llu kernel cycles\n",
            100.0 * (double)fma_issued / (double)(last_done_cycle - first_start_cycle),
            (unsigned long long)(last_done_cycle - first_start_cycle));
+  if (debug_reads) printf("monitor: %llu debug register reads compared\n", (unsigned long long)debug_reads);
   printf("monitor: %llu issued, %llu retired, %llu lanes compared, %d errors\n",
          (unsigned long long)issued, (unsigned long long)retired,
          (unsigned long long)compared_lanes, errors);

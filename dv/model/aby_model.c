@@ -449,6 +449,8 @@ static void exec_load_store(ctx_t *c, int is_store, int is_fp) {
       mem_store(c, a[lane], size, v);
     } else {
       uint32_t v = mem_load(c, a[lane], size, lane);
+      c->r->mem_addr[lane] = a[lane].addr;
+      if (!a[lane].shared) c->r->global_lanes |= 1u << lane;
       if (f3 == 0) v = (uint32_t)sext(v, 8);
       if (f3 == 1) v = (uint32_t)sext(v, 16);
       put(c, lane, v);
@@ -506,6 +508,8 @@ static void exec_amo(ctx_t *c) {
     if (!a[lane].shared) c->r->is_global_amo = 1;
     else c->r->amo_shared |= 1u << lane;
     c->r->amo_addr[lane] = a[lane].addr;
+    c->r->mem_addr[lane] = a[lane].addr;
+    if (!a[lane].shared) c->r->global_lanes |= 1u << lane;
     c->r->amo_operand[lane] = b;
     c->r->amo_compare[lane] = compare;
     /* the rd value is also the compare value of later lanes' AMOCAS, so keep it aside */

@@ -75,6 +75,8 @@ typedef struct {
   int approx;  /* special-function result, compared within 2 ulp */
   uint32_t undefined; /* lanes that loaded shared memory the CTA has not written */
   int is_mem;
+  uint32_t global_lanes; /* lanes of a load or AMO that read global memory */
+  uint32_t mem_addr[ABY_THREADS];
   int fault_cause;
   int fault_lane;
   char message[160];

@@ -60,6 +60,7 @@ module aby_tb_l2
 
   typedef struct {
     logic [AXI_ID_W-1:0] id;
+    logic [31:0] addr;
     longint due;
     logic [1:0] resp;
   } bresp_t;
@@ -250,6 +251,9 @@ module aby_tb_l2
           rdata <= read_beat(beat_addr(reads[holding]));
           rresp <= reads[holding].resp;
           rlast <= reads[holding].beat == reads[holding].len;
+          // the SM treats OKAY to an exclusive read as a bus error too
+          if (reads[holding].beat == 0 && (reads[holding].resp[1] || reads[holding].lock && no_monitor))
+            tb_l2_bus_error(int'(reads[holding].addr));
         end else begin
           rvalid <= 0;
         end
@@ -282,6 +286,7 @@ module aby_tb_l2
             bresp_t r;
             write_count++;
             r.id   = writes[0].id;
+            r.addr = writes[0].addr;
             r.due  = due_time();
             r.resp = perform_write(writes[0]);
             write_data.delete();
@@ -313,6 +318,7 @@ module aby_tb_l2
           bvalid <= 1;
           bid <= responses[pick].id;
           bresp <= responses[pick].resp;
+          if (responses[pick].resp[1]) tb_l2_bus_error(int'(responses[pick].addr));
           responses.delete(pick);
         end else begin
           bvalid <= 0;

@@ -36,6 +36,7 @@ package aby_tb_pkg;
     input int addr,
     input int data
   );
+  import "DPI-C" function void tb_l2_bus_error(input int addr);
 
   // Model stepping and retirement
   import "DPI-C" function void tb_set_cycle(input longint now);
@@ -91,6 +92,21 @@ package aby_tb_pkg;
     input bit [1023:0] data
   );
   import "DPI-C" function void tb_cta_kill(input int cta);
+  import "DPI-C" function int tb_kills();
+  import "DPI-C" function int tb_debug_warp(input int warp);
+  import "DPI-C" function int tb_debug_regs();
+  import "DPI-C" function void tb_debug_check_warp(
+    input int warp,
+    input int pc,
+    input int active,
+    input int live
+  );
+  import "DPI-C" function void tb_debug_check_reg(
+    input int warp,
+    input int reg_number,
+    input int lane,
+    input int value
+  );
   import "DPI-C" function void tb_warp_done(
     input int warp,
     input int killed

@@ -290,6 +290,47 @@ module tb_aby_sm;
     end
   endtask
 
+  // Debug halt: stop the SM, compare each running warp's PC, masks and registers, resume
+  task automatic debug_session();
+    logic [31:0] value;
+    logic [31:0] pc;
+    logic [31:0] active;
+    logic [ 1:0] resp;
+    int lanes[3];
+    u_host.write_ok(REG_CTRL, 1);
+    do u_host.read_ok(REG_STATUS, value); while (!value[0]);
+    for (int w = 0; w < WARPS; w++) begin
+      if (tb_debug_warp(w) == 0) continue;
+      u_host.write_ok(REG_DBG_SEL, w);
+      u_host.read_ok(REG_DBG_PC, pc);
+      u_host.read_ok(REG_DBG_ACTIVE, active);
+      u_host.read_ok(REG_DBG_LIVE, value);
+      tb_debug_check_warp(w, int'(pc), int'(active), int'(value));
+      lanes = '{0, $urandom_range(1, 30), 31};
+      for (int r = 0; r < tb_debug_regs(); r++) begin
+        foreach (lanes[i]) begin
+          u_host.write_ok(REG_DBG_SEL, 32'(w) | 32'(r) << 8 | 32'(lanes[i]) << 16);
+          u_host.read_ok(REG_DBG_DATA, value);
+          tb_debug_check_reg(w, r, lanes[i], int'(value));
+        end
+      end
+    end
+    u_host.write_ok(REG_CTRL, 0);
+    u_host.read(REG_DBG_PC, value, resp);
+    if (resp != 2'b10) tb_error("DBG_PC read after resuming did not answer SLVERR");
+  endtask
+
+  // The first halt comes halt_at cycles after the launches, or at the first CTA kill
+  task automatic debug_halts(input int halts, input int halt_at, input int halt_every,
+                             input bit on_kill);
+    for (int h = 0; h < halts; h++) begin
+      if (h == 0 && on_kill) while (tb_kills() == 0) @(posedge clk);
+      else repeat (h == 0 ? halt_at : halt_every) @(posedge clk);
+      debug_session();
+    end
+    $display("debug: %0d halts done", halts);
+  endtask
+
   initial begin
     string cfg;
     string elf;
@@ -301,6 +342,9 @@ module tb_aby_sm;
     int expect_fault;
     int expect_fault_lane;
     int reset_at;
+    int halts;
+    int halt_at;
+    int halt_every;
     logic [31:0] value;
     logic [31:0] fault_pc;
     logic [31:0] fault_where;
@@ -312,6 +356,12 @@ module tb_aby_sm;
     reset_at = 0;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("reset_at=%d", reset_at));
+    halts = 0;
+    halt_at = 500;
+    halt_every = 2000;
+    void'($value$plusargs("halts=%d", halts));
+    void'($value$plusargs("halt_at=%d", halt_at));
+    void'($value$plusargs("halt_every=%d", halt_every));
     void'($urandom(seed));
     if (!$value$plusargs("case=%s", cfg) || !$value$plusargs("elf=%s", elf))
       $fatal(1, "usage: +case=<cfg> +elf=<program>");
@@ -340,6 +390,7 @@ module tb_aby_sm;
     if (rfc_bypass > 0) u_host.write_ok(REG_CONFIG, 1);
     u_host.write_ok(REG_IRQ_ENABLE, 32'hF);
     launch_all(launches, accepted);
+    if (halts > 0) debug_halts(halts, halt_at, halt_every, $test$plusargs("halt_on_kill"));
     wait_idle(0);
 
     // Completion, interrupt and fault record

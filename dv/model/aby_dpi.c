@@ -59,6 +59,8 @@ static int model_faults;
 static aby_model_t kill_view;
 static aby_mem_t *kill_view_mem;
 static int kill_view_valid;
+static int kills;
+static uint64_t debug_reads;
 
 static void error(const char *format, ...) __attribute__((format(printf, 1, 2)));
 
@@ -459,8 +461,6 @@ void tb_wb(int port, int warp, int seq, int pc, int mask, int rd, int rd_en, int
   finish(e, warp, seq);
 }
 
-static int kills;
-
 void tb_cta_kill(int cta) {
   if (cta < 0 || cta >= ABY_MAX_CTAS) return;
   if (!kill_view_valid) take_kill_view();
@@ -472,8 +472,6 @@ int tb_kills(void) { return kills; }
 
 /* Debug reads while halted. Every issued instruction has written back by then, so the model's
    state is the architectural state of each warp that is still running. */
-static uint64_t debug_reads;
-
 int tb_debug_warp(int warp) {
   if (warp < 0 || warp >= ABY_MAX_WARPS) return 0;
   const aby_warp_t *w = &model.warp[warp];

@@ -607,7 +607,10 @@ def generate(seed, name, out_dir, weights):
         if fault_at is not None and rng.random() < 0.5:
             halts += " +halt_on_kill"
         cfg.append(halts)
-    cfg += [f"launch grid {ctas} 1 1 cta {threads} 1 1 regs 16 8 smem {smem} arg {ARGS_BASE:#x}",
+    # The L1 applies one global atomic at a time and the output stores touch a line per lane,
+    # so a program can need several hundred thousand cycles while still making progress
+    cfg += ["max_cycles 1000000",
+            f"launch grid {ctas} 1 1 cta {threads} 1 1 regs 16 8 smem {smem} arg {ARGS_BASE:#x}",
             "check none"]
     with open(f"{out_dir}/{name}.cfg", "w") as f:
         f.write("\n".join(cfg) + "\n")

@@ -66,7 +66,8 @@ isa-check:
 
 # Random programs of a seed range on both builds (outside CI): make random SEEDS=100-199
 random:
-	@$(MAKE) --no-print-directory -f dv/top.mk random BUILDS="$(BUILDS)" SEEDS="$(SEEDS)"
+	@$(MAKE) --no-print-directory -f dv/top.mk random BUILDS="$(BUILDS)" SEEDS="$(SEEDS)" \
+	  RANDGEN_FLAGS="$(RANDGEN_FLAGS)"
 
 # Deliberate one-line faults from dv/mutants/table.tsv, each run on a copy.
 # M18 is waived: its loop bound adds an iteration whose indices are out of

@@ -10,6 +10,8 @@ JOBS        ?= $(shell nproc)
 RANDOM_PROGRAMS ?= 8
 # A range of random programs outside CI: make -f dv/top.mk random SEEDS=100-199
 SEEDS       ?=
+# Generator options, for example RANDGEN_FLAGS="--weight fault=0 --weight loop=20"
+RANDGEN_FLAGS ?=
 QEMU        ?= qemu-riscv32
 
 CASE_DIR    := dv/tests/cases
@@ -170,10 +172,19 @@ $(D)/cases/%.elf: $(CASE_DIR)/%.cfg $(wildcard $(CASE_DIR)/*.S) $(CASE_DIR)/simt
 	prog=$$(sed -n 's/^program[[:space:]]*//p' $<); prog=$${prog:-$*}; \
 	$(RV_CC) $(RV_FLAGS) -o $@ $(CASE_DIR)/$$prog.S
 
-$(D)/cases/random_%.elf: dv/gen/aby_randgen.py $(CASE_DIR)/simt.inc $(CASE_DIR)/kernel.ld
+# The generator options are kept in a file, so that changing them rebuilds the programs
+$(D)/cases/randgen.flags: FORCE
+	@mkdir -p $(D)/cases
+	@echo '$(RANDGEN_FLAGS)' | cmp -s - $@ || echo '$(RANDGEN_FLAGS)' > $@
+
+.PHONY: FORCE
+FORCE:
+
+$(D)/cases/random_%.elf: dv/gen/aby_randgen.py $(CASE_DIR)/simt.inc $(CASE_DIR)/kernel.ld \
+                         $(D)/cases/randgen.flags
 	@mkdir -p $(D)/cases
 	$(PYTHON) dv/gen/aby_randgen.py --seed $$(( $* + 1000 * $(SEED) )) --name random_$* \
-	  --out $(D)/cases
+	  --out $(D)/cases $(RANDGEN_FLAGS)
 	$(RV_CC) $(RV_FLAGS) -o $@ $(D)/cases/random_$*.S
 
 sim: $(D)/libabymodel.a

@@ -15,7 +15,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
                        --x-assign unique --x-initial unique -j $(JOBS) -O2 -Iinclude \
                        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-.PHONY: all lint elab test test-unit test-top measure unit model mutants lane-timing clean
+.PHONY: all lint elab test test-unit test-top isa-check random measure unit model mutants lane-timing clean
 
 all: lint elab test
 
@@ -33,8 +33,9 @@ elab-%:
 	@mkdir -p $(BUILD_DIR)/$*
 	TMPDIR=/tmp BUILD=$* $(YOSYS) -q -l $(BUILD_DIR)/$*/elab.log -c syn/elab.tcl
 
-# Tests: unit testbenches on both builds, the top level, then the measured targets
-test: test-unit test-top measure
+# Tests: unit testbenches on both builds, the top level, the instruction-set cross-check, then
+# the measured targets
+test: test-unit test-top isa-check measure
 
 test-unit:
 	@$(MAKE) --no-print-directory -k -j$(UNIT_JOBS) $(UNIT_RUNS)
@@ -64,6 +65,15 @@ test-top:
 # fail; a failed run, a wrong result or an unparsed figure does.
 measure:
 	@$(MAKE) --no-print-directory -f dv/measure.mk BUILDS="$(BUILDS)" BUILD_DIR=$(BUILD_DIR) SEED=$(SEED)
+
+# Single-thread kernels on the reference model and on qemu-riscv32, register by register
+isa-check:
+	@$(MAKE) --no-print-directory -f dv/top.mk isa-check SEED=$(SEED)
+
+# Random programs of a seed range on both builds (outside CI): make random SEEDS=100-199
+random:
+	@$(MAKE) --no-print-directory -f dv/top.mk random BUILDS="$(BUILDS)" SEEDS="$(SEEDS)" \
+	  RANDGEN_FLAGS="$(RANDGEN_FLAGS)"
 
 # Deliberate one-line faults from dv/mutants/table.tsv, each run on a copy.
 # M18 is waived: its loop bound adds an iteration whose indices are out of

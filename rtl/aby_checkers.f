@@ -4,6 +4,10 @@ rtl/div/aby_div_checker.sv
 rtl/fetch/aby_fetch_checker.sv
 rtl/fpu/aby_fpu_checker.sv
 rtl/l1d/aby_l1d_checker.sv
+rtl/lsu/aby_lsu_agen_checker.sv
+rtl/lsu/aby_lsu_coalesce_checker.sv
+rtl/lsu/aby_lsu_smem_checker.sv
+rtl/lsu/aby_lsu_return_checker.sv
 rtl/lsu/aby_lsu_checker.sv
 rtl/mrf/aby_mrf_checker.sv
 rtl/rfc/aby_rfc_checker.sv

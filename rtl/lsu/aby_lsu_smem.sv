@@ -5,6 +5,7 @@
 // and atomics serve one lane per bank per pass so lanes apply in lane order.
 module aby_lsu_smem
   import aby_pkg::*;
+  import aby_lsu_pkg::*;
 #(
     localparam int unsigned BANK_W = $clog2(SMEM_BANKS),
     localparam int unsigned ROWS = SMEM_BYTES / 4 / SMEM_BANKS,
@@ -49,9 +50,9 @@ module aby_lsu_smem
   logic is_atomic;
   logic is_rmw;
 
-  assign is_load = (op == LSU_LB) || (op == LSU_LH) || (op == LSU_LW) || (op == LSU_LBU) || (op == LSU_LHU);
+  assign is_load = is_load_op(op);
   assign is_word_store = (op == LSU_SW);
-  assign is_atomic = !is_load && (op != LSU_SW) && (op != LSU_SB) && (op != LSU_SH);
+  assign is_atomic = !is_load && !is_store_op(op);
   assign is_rmw = !is_load && !is_word_store;
 
   // Leaders and broadcast groups of this pass
@@ -181,24 +182,10 @@ module aby_lsu_smem
   // Load results one cycle after their pass
   logic [THREADS-1:0] read_served;
 
-  function automatic word_t extract(lsu_op_e code, word_t value, logic [1:0] offset);
-    logic [ 7:0] byte_value;
-    logic [15:0] half_value;
-    byte_value = value[offset*8+:8];
-    half_value = value[offset[1]*16+:16];
-    unique case (code)
-      LSU_LB:  return {{24{byte_value[7]}}, byte_value};
-      LSU_LBU: return {24'd0, byte_value};
-      LSU_LH:  return {{16{half_value[15]}}, half_value};
-      LSU_LHU: return {16'd0, half_value};
-      default: return value;
-    endcase
-  endfunction
-
   always_ff @(posedge clk) begin
     for (int i = 0; i < THREADS; i++) begin
       if (read_served[i]) begin
-        result[i] <= extract(op, bank_rdata[lane_bank[i]], lane_byte[i]);
+        result[i] <= extract_load(op, bank_rdata[lane_bank[i]], lane_byte[i]);
       end
       if (state == SMEM_MODIFY && modify_served[i] && is_atomic) begin
         result[i] <= bank_rdata[lane_bank[i]];

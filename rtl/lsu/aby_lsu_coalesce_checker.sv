@@ -1,0 +1,54 @@
+// Request assertions of aby_lsu_coalesce, bound into it
+module aby_lsu_coalesce_checker
+  import aby_pkg::*;
+(
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         start_valid,
+    input logic                         idle,
+    input logic                         req_valid,
+    input logic                         req_ready,
+    input dmem_kind_e                   req_kind,
+    input logic       [ DMEM_TAG_W-1:0] req_tag,
+    input logic       [LINE_ADDR_W-1:0] req_line,
+    input mask_t                        req_mask
+);
+
+  // Request payload held while the L1 is not ready
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(
+      req_line
+  ) && $stable(
+      req_mask
+  ) && $stable(
+      req_tag
+  ) && $stable(
+      req_kind
+  ))
+  else $error("dmem request changed before ready");
+
+  // Only a fence goes out without threads
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> req_mask != '0 || req_kind == DMEM_FENCE)
+  else $error("empty dmem request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> idle)
+  else $error("coalescer started while busy");
+
+  assert property (@(posedge clk) !rst_n |-> !req_valid)
+  else $error("dmem request in reset");
+
+endmodule
+
+bind aby_lsu_coalesce aby_lsu_coalesce_checker u_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start_valid(start_valid),
+    .idle       (idle),
+    .req_valid  (req_valid),
+    .req_ready  (req_ready),
+    .req_kind   (req_kind),
+    .req_tag    (req_tag),
+    .req_line   (req_line),
+    .req_mask   (req_mask)
+);

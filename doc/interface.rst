@@ -391,7 +391,7 @@ Register map
      - CNT_LO(n)
      - RO
      - 0
-     - low word of counter n, n = 0 to 11
+     - low word of counter n, n = 0 to 13
    * - 0x104 + 8n
      - CNT_HI(n)
      - RO
@@ -552,12 +552,28 @@ wrapping at 16.
 
 The counters are numbered as follows: 0 MRF reads, 1 MRF writes, 2 RFC read
 hits, 3 RFC read misses, 4 elided writes, 5 bank conflicts, 6 issue slots
-used, 7 issue slots idle, 8 demotions, 9 L1 hits, 10 L1 misses and 11 cycles.
+used, 7 issue slots idle, 8 demotions, 9 L1 hits, 10 L1 misses, 11 cycles,
+12 shared-memory replays and 13 FMA issues.
 Every counter is 64 bits, counts from reset and cannot be written. The cycle
 counter counts every clock cycle after reset. A read of CNT_LO(n) returns the
 low word and captures the high word of the same counter, which a later read
 of CNT_HI(n) returns, so reading low then high gives a consistent 64-bit
 value. Each counter has its own captured high word.
+
+Counter 12 counts shared-memory passes beyond the first. A warp access whose
+shared threads take k passes through the banks adds k - 1, so an access with
+no bank conflict adds nothing in the large build. Bank conflicts of the
+register file are counted separately by counter 5. In the small build 32
+threads meet 16 banks, so a shared access that touches more than 16 distinct
+words takes at least two passes and adds at least one.
+
+Counter 13 counts the warp instructions FMADD.S, FMSUB.S, FNMSUB.S and
+FNMADD.S that the scheduler issues, one for each in the cycle the register
+path accepts it from the scheduler. FADD.S, FMUL.S and the other FP
+instructions are not counted, although they use the same lanes, and an FMA
+is counted even when its CTA is killed before it completes. At most one FP instruction issues
+a cycle, so counter 13 is also the number of cycles in which an FMA issued,
+and counter 13 divided by counter 11 over a kernel gives its FMA issue rate.
 
 Launching a kernel
 ------------------

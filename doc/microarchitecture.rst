@@ -207,7 +207,10 @@ Faults (``aby_fault_if``)
   records the first fault, counts the rest and kills the CTA.
 
 Counters (``aby_count_if``)
-  Event counts of the current cycle, summed into 64-bit counters.
+  Event counts of the current cycle, summed into 64-bit counters. The
+  scheduler reports FMA-family instructions accepted at its issue port, and
+  the load-store unit reports each shared-memory pass that leaves threads for
+  a later pass.
 
 Debug (``aby_debug_if``)
   ``halted`` is high once a requested halt has drained. The control unit

@@ -56,7 +56,9 @@
 #define ABY_CNT_L1_HITS          9u
 #define ABY_CNT_L1_MISSES        10u
 #define ABY_CNT_CYCLES           11u
-#define ABY_COUNTERS             12u
+#define ABY_CNT_SMEM_REPLAYS     12u
+#define ABY_CNT_FMA_ISSUE        13u
+#define ABY_COUNTERS             14u
 #define ABY_REG_CNT_LO(n)        (ABY_REG_CNT_BASE + 8u * (n))
 #define ABY_REG_CNT_HI(n)        (ABY_REG_CNT_BASE + 8u * (n) + 4u)
 

@@ -378,8 +378,10 @@ package aby_pkg;
     CNT_DEMOTIONS    = 4'd8,
     CNT_L1_HITS      = 4'd9,
     CNT_L1_MISSES    = 4'd10,
-    CNT_CYCLES       = 4'd11
+    CNT_CYCLES       = 4'd11,
+    CNT_SMEM_REPLAYS = 4'd12,
+    CNT_FMA_ISSUE    = 4'd13
   } counter_e;
-  localparam int unsigned COUNTERS = 12;
+  localparam int unsigned COUNTERS = 14;
 
 endpackage

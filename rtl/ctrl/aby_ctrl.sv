@@ -531,6 +531,8 @@ module aby_ctrl
     counter_add[CNT_L1_HITS] = 8'(count.l1_hits);
     counter_add[CNT_L1_MISSES] = 8'(count.l1_misses);
     counter_add[CNT_CYCLES] = 8'd1;
+    counter_add[CNT_SMEM_REPLAYS] = 8'(count.smem_replay);
+    counter_add[CNT_FMA_ISSUE] = 8'(count.fma_issue);
   end
 
   // Read channel

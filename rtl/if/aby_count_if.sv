@@ -10,9 +10,11 @@ interface aby_count_if;
   logic [2:0] elided;
   logic [1:0] issue_used;
   logic [1:0] issue_idle;
+  logic [1:0] fma_issue;
   logic demotion;
   logic [2:0] l1_hits;
   logic [2:0] l1_misses;
+  logic smem_replay;
 
   modport ctrl (
     input mrf_reads,
@@ -23,9 +25,11 @@ interface aby_count_if;
     input elided,
     input issue_used,
     input issue_idle,
+    input fma_issue,
     input demotion,
     input l1_hits,
-    input l1_misses
+    input l1_misses,
+    input smem_replay
   );
 
   modport mrf (
@@ -43,6 +47,7 @@ interface aby_count_if;
   modport sched (
     output issue_used,
     output issue_idle,
+    output fma_issue,
     output demotion
   );
 
@@ -50,4 +55,6 @@ interface aby_count_if;
     output l1_hits,
     output l1_misses
   );
+
+  modport lsu (output smem_replay);
 endinterface

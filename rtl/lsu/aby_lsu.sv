@@ -15,7 +15,8 @@ module aby_lsu
     aby_mrfwr_if.src mrfwr,
     aby_dmem_if.lsu dmem,
     aby_lsu_sched_if.lsu sched,
-    aby_fault_if.src fault
+    aby_fault_if.src fault,
+    aby_count_if.lsu count
 );
 
   localparam int unsigned WORD_ADDR_W = $clog2(SMEM_BYTES / 4);
@@ -225,16 +226,7 @@ module aby_lsu
       .req_data2(dmem.req_data2)
   );
 
-  // Replays of shared passes, read by the testbench
-  logic [31:0] smem_replays;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      smem_replays <= '0;
-    end else if (smem_replay) begin
-      smem_replays <= smem_replays + 1'b1;
-    end
-  end
+  assign count.smem_replay = smem_replay;
 
   // Global return path
   done_t alloc_done;

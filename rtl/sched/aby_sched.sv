@@ -710,4 +710,19 @@ module aby_sched
   assign count.issue_idle = 2'(ISSUE_W) - used;
   assign count.demotion   = demote_valid;
 
+  // FMA-family instructions accepted at the issue port
+  logic [1:0] fma_issued;
+
+  always_comb begin
+    fma_issued = '0;
+    for (int s = 0; s < ISSUE_W; s++) begin
+      if (issue.valid[s] && issue.ready[s] && issue.inst[s].uop.unit == UNIT_FPU
+          && fpu_op_e'(issue.inst[s].uop.op) inside {FPU_FMADD, FPU_FMSUB, FPU_FNMSUB, FPU_FNMADD}) begin
+        fma_issued = fma_issued + 1'b1;
+      end
+    end
+  end
+
+  assign count.fma_issue = fma_issued;
+
 endmodule

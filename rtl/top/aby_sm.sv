@@ -253,7 +253,8 @@ module aby_sm
     .mrfwr (mrfwr_lsu.src),
     .dmem  (dmem.lsu),
     .sched (lsu_sched.lsu),
-    .fault (fault_lsu.src)
+    .fault (fault_lsu.src),
+    .count (count.lsu)
   );
 
   aby_l1d u_l1d (

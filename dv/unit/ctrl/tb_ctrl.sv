@@ -883,6 +883,8 @@ module tb_ctrl;
       count.demotion <= '0;
       count.l1_hits <= '0;
       count.l1_misses <= '0;
+      count.smem_replay <= '0;
+      count.fma_issue <= '0;
     end else begin
       count.mrf_reads <= 8'($urandom);
       count.mrf_writes <= 8'($urandom);
@@ -895,6 +897,8 @@ module tb_ctrl;
       count.demotion <= 1'($urandom);
       count.l1_hits <= 3'($urandom);
       count.l1_misses <= 3'($urandom);
+      count.smem_replay <= 1'($urandom);
+      count.fma_issue <= 2'($urandom);
     end
     if (rst_n) begin
       counter_sum[CNT_MRF_READS] += count.mrf_reads;
@@ -908,6 +912,8 @@ module tb_ctrl;
       counter_sum[CNT_DEMOTIONS] += count.demotion;
       counter_sum[CNT_L1_HITS] += count.l1_hits;
       counter_sum[CNT_L1_MISSES] += count.l1_misses;
+      counter_sum[CNT_SMEM_REPLAYS] += count.smem_replay;
+      counter_sum[CNT_FMA_ISSUE] += count.fma_issue;
     end else begin
       for (int i = 0; i < COUNTERS; i++) counter_sum[i] = 0;
     end

@@ -7,6 +7,7 @@ rtl/if/aby_wb_if.sv
 rtl/if/aby_mrfwr_if.sv
 rtl/if/aby_lsu_sched_if.sv
 rtl/if/aby_fault_if.sv
+rtl/if/aby_count_if.sv
 rtl/lsu/aby_lsu_pkg.sv
 rtl/lsu/aby_lsu_agen.sv
 rtl/lsu/aby_lsu_smem.sv

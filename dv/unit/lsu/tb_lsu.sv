@@ -25,6 +25,7 @@ module tb_lsu;
   aby_dmem_if dmem ();
   aby_lsu_sched_if sched ();
   aby_fault_if fault ();
+  aby_count_if count ();
 
   aby_lsu dut (
     .clk   (clk),
@@ -35,7 +36,8 @@ module tb_lsu;
     .mrfwr (mrfwr.src),
     .dmem  (dmem.lsu),
     .sched (sched.lsu),
-    .fault (fault.src)
+    .fault (fault.src),
+    .count (count.lsu)
   );
 
   int unsigned errors;
@@ -397,10 +399,17 @@ module tb_lsu;
     end
   endtask
 
+  // Replays as the host counter sees them
+  int unsigned replay_count;
   int unsigned replays_before;
 
+  always @(posedge clk) begin
+    if (!rst_n) replay_count <= 0;
+    else if (count.smem_replay) replay_count <= replay_count + 1;
+  end
+
   function automatic int unsigned replays();
-    return dut.smem_replays;
+    return replay_count;
   endfunction
 
   // ---------------------------------------------------------------------

@@ -6,7 +6,10 @@
 // the MRF).
 module aby_ctrl
   import aby_pkg::*;
-(
+#(
+  // Counter values after reset, set only by the unit testbench
+  parameter logic [COUNTERS-1:0][63:0] COUNTER_RESET = '0
+) (
   input  logic                                clk,
   input  logic                                rst_n,
   input  logic                                s_axil_awvalid,
@@ -570,7 +573,9 @@ module aby_ctrl
   assign rd_counter = rd_addr_q[3+:$clog2(COUNTERS)];
   assign rd_counter_high = rd_addr_q[2];
 
-  aby_ctrl_counters u_counters (
+  aby_ctrl_counters #(
+    .RESET_VALUE(COUNTER_RESET)
+  ) u_counters (
     .clk       (clk),
     .rst_n     (rst_n),
     .add       (counter_add),

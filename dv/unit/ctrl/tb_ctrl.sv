@@ -55,7 +55,24 @@ module tb_ctrl;
   aby_count_if count ();
   aby_debug_if dbg ();
 
-  aby_ctrl u_dut (
+  // Two counters start close to 2^32, so that their carry into the high word
+  // happens within the run
+  localparam logic [63:0] MRF_READS_START = 64'h0000_0000_FFFF_0000;
+  localparam logic [63:0] CYCLES_START = 64'h0000_0000_FFFF_FF00;
+
+  function automatic logic [COUNTERS-1:0][63:0] counter_start_values();
+    logic [COUNTERS-1:0][63:0] values;
+    values = '0;
+    values[CNT_MRF_READS] = MRF_READS_START;
+    values[CNT_CYCLES] = CYCLES_START;
+    return values;
+  endfunction
+
+  localparam logic [COUNTERS-1:0][63:0] COUNTER_START = counter_start_values();
+
+  aby_ctrl #(
+    .COUNTER_RESET(COUNTER_START)
+  ) u_dut (
     .clk           (clk),
     .rst_n         (rst_n),
     .s_axil_awvalid(s_axil_awvalid),
@@ -1088,7 +1105,7 @@ module tb_ctrl;
     table_out.push_back('{REG_DBG_LIVE, ACC_DBG, 0, 0});
     for (int i = 0; i < COUNTERS; i++) begin
       if (i != CNT_CYCLES) begin
-        table_out.push_back('{REG_CNT_BASE + 12'(8 * i), ACC_RO, 0, 0});
+        table_out.push_back('{REG_CNT_BASE + 12'(8 * i), ACC_RO, COUNTER_START[i][31:0], 0});
         table_out.push_back('{REG_CNT_BASE + 12'(8 * i + 4), ACC_RO, 0, 0});
       end
     end
@@ -1646,16 +1663,80 @@ module tb_ctrl;
       if (i == CNT_CYCLES) continue;
       read_reg(REG_CNT_BASE + 12'(8 * i), low);
       read_reg(REG_CNT_BASE + 12'(8 * i + 4), high);
-      check_eq($sformatf("counter %0d", i), {high, low}, counter_sum[i]);
+      check_eq($sformatf("counter %0d", i), {high, low}, COUNTER_START[i] + counter_sum[i]);
     end
-    cycles_before = run_cycles;
+    if (COUNTER_START[CNT_MRF_READS] + counter_sum[CNT_MRF_READS] < 64'h1_0000_0000) begin
+      fail("MRF read counter did not cross 2^32");
+    end
+    cycles_before = COUNTER_START[CNT_CYCLES] + run_cycles;
     read_reg(REG_CNT_BASE + 12'(8 * CNT_CYCLES), low);
-    cycles_after = run_cycles;
+    cycles_after = COUNTER_START[CNT_CYCLES] + run_cycles;
     read_reg(REG_CNT_BASE + 12'(8 * CNT_CYCLES + 4), high);
     if ({high, low} < cycles_before || {high, low} > cycles_after) begin
       fail($sformatf(
            "cycle counter %0d outside [%0d, %0d]", {high, low}, cycles_before, cycles_after));
     end
+  endtask
+
+  // A CNT_LO read captures the high word, so a carry between the CNT_LO and
+  // CNT_HI reads must not show. The cycle counter crosses 2^32 a fixed time
+  // after reset, and the pair of reads is moved across that moment one cycle
+  // at a time.
+  localparam longint unsigned CROSSING = 64'h1_0000_0000 - CYCLES_START;
+
+  task automatic test_counter_snapshot();
+    logic [31:0] low;
+    logic [31:0] high;
+    logic [31:0] other_high;
+    longint unsigned lower;
+    longint unsigned upper;
+    int unsigned straddled;
+    $display("[%0d] counter high-word capture across 2^32", cycle);
+    straddled = 0;
+    for (int offset = 1; offset <= 32; offset++) begin
+      do_reset(2);
+      wait_cycles(1);
+      while (run_cycles + offset < CROSSING) @(posedge clk);
+      lower = CYCLES_START + run_cycles;
+      read_reg(REG_CNT_BASE + 12'(8 * CNT_CYCLES), low);
+      upper = CYCLES_START + run_cycles;
+      read_reg(REG_CNT_BASE + 12'(8 * CNT_CYCLES + 4), high);
+      if ({high, low} < lower || {high, low} > upper) begin
+        fail($sformatf("cycle counter read as 0x%0h, outside [0x%0h, 0x%0h]", {high, low}, lower,
+                       upper));
+      end
+      // The live high word was already 1 when CNT_HI was requested
+      if (high == 0 && upper >= 64'h1_0000_0000) straddled++;
+    end
+    if (straddled == 0) fail("no CNT_LO, CNT_HI pair straddled the carry");
+
+    // Event counter counting while it is read, past its carry
+    counting = 1;
+    for (int n = 0; n < 1000; n++) begin
+      if (MRF_READS_START + counter_sum[CNT_MRF_READS] >= 64'h1_0001_0000) break;
+      lower = MRF_READS_START + counter_sum[CNT_MRF_READS];
+      read_reg(REG_CNT_BASE + 12'(8 * CNT_MRF_READS), low);
+      upper = MRF_READS_START + counter_sum[CNT_MRF_READS];
+      read_reg(REG_CNT_BASE + 12'(8 * CNT_MRF_READS + 4), high);
+      if ({high, low} < lower || {high, low} > upper) begin
+        fail($sformatf("MRF read counter read as 0x%0h, outside [0x%0h, 0x%0h]", {high, low},
+                       lower, upper));
+      end
+    end
+    counting = 0;
+    wait_cycles(4);
+    if (MRF_READS_START + counter_sum[CNT_MRF_READS] < 64'h1_0000_0000) begin
+      fail("MRF read counter did not cross 2^32 while read");
+    end
+
+    // Each counter keeps its own captured high word
+    read_reg(REG_CNT_BASE + 12'(8 * CNT_MRF_READS), low);
+    read_reg(REG_CNT_BASE + 12'(8 * CNT_DEMOTIONS), low);
+    read_reg(REG_CNT_BASE + 12'(8 * CNT_MRF_READS + 4), high);
+    read_reg(REG_CNT_BASE + 12'(8 * CNT_DEMOTIONS + 4), other_high);
+    check_eq("captured high word of the MRF read counter", high, 1);
+    check_eq("captured high word of the demotion counter", other_high, 0);
+    $display("[%0d] %0d of 32 read pairs straddled the carry", cycle, straddled);
   endtask
 
   task automatic test_reset_mid_traffic();
@@ -1749,6 +1830,7 @@ module tb_ctrl;
     test_same_cycle();
     test_debug();
     test_counters();
+    test_counter_snapshot();
     test_reset_mid_traffic();
 
     wait_cycles(20);

@@ -145,6 +145,7 @@ module tb_lsu;
   mask_t seen_masks[$];
   int unsigned requests;
   int unsigned resp_delay;
+  int unsigned resp_min_delay;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -161,7 +162,7 @@ module tb_lsu;
         seen_masks.push_back(dmem.req_mask);
         r.tag = dmem.req_tag;
         r.mask = dmem.req_mask;
-        r.due = cycle + $urandom_range(resp_delay);
+        r.due = cycle + resp_min_delay + $urandom_range(resp_delay);
         for (int l = 0; l < n_threads; l++) begin
           int unsigned a;
           a = {dmem.req_line, dmem.req_offset[l][LINE_OFF_W-1:2], 2'b00};
@@ -232,9 +233,16 @@ module tb_lsu;
   mask_t got_mask;
   int unsigned wb_data_beats;
   int unsigned mrf_writes;
+  int unsigned kills;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (wb.valid && wb.ready && wb.wr_en && ctx.warp_killed[wb.warp]) begin
+        fail("write-back of a killed warp");
+      end
+      if (mrfwr.valid && mrfwr.ready && ctx.warp_killed[mrfwr.warp]) begin
+        fail("MRF write of a killed warp");
+      end
       if (sched.check_valid) begin
         checks++;
         last_check_fault = sched.check_fault;
@@ -283,33 +291,10 @@ module tb_lsu;
   warp_data_t i_c;
   seq_t seq;
 
-  // Run one instruction to completion and check it against the model
-  task automatic run(bit expect_fault, fault_e cause, int unsigned lane);
-    issue_t inst;
-    warp_data_t want;
-    mask_t want_mask;
-    int unsigned completions_before;
-    int unsigned checks_before;
-    int unsigned faults_before;
-    int unsigned requests_before;
-    longint unsigned start;
+  // Reference results and memory, in lane order
+  task automatic model(bit expect_fault, output warp_data_t want, output mask_t want_mask);
     bit is_fence;
-
     is_fence = (i_op == LSU_FENCE);
-    inst = '0;
-    inst.uop.unit = UNIT_LSU;
-    inst.uop.op = 6'(i_op);
-    inst.uop.imm = i_imm;
-    inst.uop.rd = 6'd9;
-    inst.uop.rd_en = !op_is_store(i_op) && !is_fence;
-    inst.uop.pc = 32'h0000_1000 + 32'(seq) * 4;
-    inst.uop.is_mem = 1'b1;
-    inst.warp = warp_t'(3);
-    inst.seq = seq;
-    inst.mask = i_mask;
-    seq++;
-
-    // Model, in lane order
     want_mask = '0;
     if (!expect_fault && !is_fence) begin
       for (int l = 0; l < n_threads; l++) begin
@@ -345,14 +330,25 @@ module tb_lsu;
         end
       end
     end
+  endtask
 
-    completions_before = completions;
-    checks_before = checks;
-    faults_before = faults;
-    requests_before = requests;
-    got_mask = '0;
-    start = cycle;
+  function automatic issue_t make_inst();
+    issue_t inst;
+    inst = '0;
+    inst.uop.unit = UNIT_LSU;
+    inst.uop.op = 6'(i_op);
+    inst.uop.imm = i_imm;
+    inst.uop.rd = 6'd9;
+    inst.uop.rd_en = !op_is_store(i_op) && (i_op != LSU_FENCE);
+    inst.uop.pc = 32'h0000_1000 + 32'(seq) * 4;
+    inst.uop.is_mem = 1'b1;
+    inst.warp = warp_t'(3);
+    inst.seq = seq;
+    inst.mask = i_mask;
+    return inst;
+  endfunction
 
+  task automatic send(issue_t inst);
     for (int b = 0; b < BEATS; b++) begin
       exec.valid <= 1'b1;
       exec.inst <= inst;
@@ -364,6 +360,34 @@ module tb_lsu;
       while (!exec.ready) @(posedge clk);
     end
     exec.valid <= 1'b0;
+  endtask
+
+  // Run one instruction to completion and check it against the model
+  task automatic run(bit expect_fault, fault_e cause, int unsigned lane);
+    issue_t inst;
+    warp_data_t want;
+    mask_t want_mask;
+    int unsigned completions_before;
+    int unsigned checks_before;
+    int unsigned faults_before;
+    int unsigned requests_before;
+    longint unsigned start;
+    bit is_fence;
+
+    is_fence = (i_op == LSU_FENCE);
+    inst = make_inst();
+    seq++;
+
+    model(expect_fault, want, want_mask);
+
+    completions_before = completions;
+    checks_before = checks;
+    faults_before = faults;
+    requests_before = requests;
+    got_mask = '0;
+    start = cycle;
+
+    send(inst);
 
     while (completions == completions_before) begin
       @(posedge clk);
@@ -387,6 +411,73 @@ module tb_lsu;
         if (want_mask[l] && got_data[l] !== want[l]) fail($sformatf("%s lane %0d got %h, expected %h", i_op.name(), l, got_data[l], want[l]));
       end
     end
+  endtask
+
+  // Kill of warp 3's CTA, armed by run_killed and fired after the given number
+  // of shared replays or at the first dmem request
+  bit kill_armed;
+  bit kill_at_request;
+  int unsigned kill_after_replays;
+  int unsigned kill_requests_start;
+  int unsigned kill_replays_start;
+  int unsigned kill_completions_start;
+  bit killed_in_flight;
+
+  always @(posedge clk) begin
+    if (kill_armed && (kill_at_request ? requests != kill_requests_start
+                                       : replay_count >= kill_replays_start + kill_after_replays)) begin
+      killed_in_flight = (completions == kill_completions_start);
+      ctx.warp_killed[3] <= 1'b1;
+      kill_armed = 0;
+    end
+  end
+
+  // Run one instruction whose CTA is killed while it is in flight. It must
+  // complete exactly once and write nothing after the kill.
+  task automatic run_killed(int unsigned after_replays, bit at_request);
+    issue_t inst;
+    warp_data_t want;
+    mask_t want_mask;
+    int unsigned wb_beats_before;
+    int unsigned mrf_writes_before;
+    longint unsigned start;
+
+    inst = make_inst();
+    seq++;
+    model(0, want, want_mask);
+    wb_beats_before = wb_data_beats;
+    mrf_writes_before = mrf_writes;
+    kill_completions_start = completions;
+    kill_requests_start = requests;
+    kill_replays_start = replay_count;
+    kill_after_replays = after_replays;
+    kill_at_request = at_request;
+    killed_in_flight = 0;
+    kill_armed = 1;
+    start = cycle;
+
+    send(inst);
+    while (completions == kill_completions_start) begin
+      @(posedge clk);
+      if (cycle - start > 5000) begin
+        fail($sformatf("killed %s never completed", i_op.name()));
+        break;
+      end
+    end
+    kill_armed = 0;
+    repeat (40) @(posedge clk);
+
+    if (!killed_in_flight) fail($sformatf("kill missed the %s in flight", i_op.name()));
+    if (completions != kill_completions_start + 1) fail("killed instruction did not complete exactly once");
+    if (wb_data_beats != wb_beats_before || mrf_writes != mrf_writes_before) begin
+      fail($sformatf("killed %s wrote %0d result beats and %0d MRF beats", i_op.name(),
+                     wb_data_beats - wb_beats_before, mrf_writes - mrf_writes_before));
+    end
+    kills++;
+
+    // The CTA's slots are freed once the instruction has completed
+    ctx.warp_killed[3] <= 1'b0;
+    @(posedge clk);
   endtask
 
   // Lane helpers
@@ -423,10 +514,13 @@ module tb_lsu;
     trace = $test$plusargs("trace");
     void'($urandom(seed));
     errors = 0;
+    kills = 0;
+    kill_armed = 0;
     seq = 0;
     rst_n = 1'b0;
     exec.valid = 1'b0;
     resp_delay = 20;
+    resp_min_delay = 0;
     ctx.kparam = '0;
     ctx.kparam.smem_bytes = 17'(SMEM_SIZE);
     ctx.kparam.glob_base = GLOBAL_BASE;
@@ -576,12 +670,54 @@ module tb_lsu;
     for (int l = 0; l < n_threads; l++) i_base[l] = (l % 2) ? GLOBAL_BASE + 4 * l : 2048 + 4 * l;
     run(0, FAULT_NONE, 0);
 
+    // CTA killed with shared loads and atomics replaying and global
+    // responses still to come. Shared memory of a killed CTA is undefined, so
+    // the words it touched are stored again before any later check.
+    lanes_all();
+    i_op = LSU_LW;
+    for (int l = 0; l < n_threads; l++) i_base[l] = l * SMEM_BANKS * 4;
+    run_killed(5, 0);
+    lanes_all();
+    i_op = LSU_AMOADD;
+    for (int l = 0; l < n_threads; l++) i_base[l] = 3072;
+    run_killed(10, 0);
+    lanes_all();
+    i_op = LSU_AMOSWAP;
+    for (int l = 0; l < n_threads; l++) i_base[l] = 3072 + 4 * (l % 4) * SMEM_BANKS;
+    run_killed(1, 0);
+    resp_min_delay = 30;
+    lanes_all();
+    i_op = LSU_LW;
+    for (int l = 0; l < n_threads; l++) begin
+      i_base[l] = (l % 2) ? GLOBAL_BASE + 256 + 4 * l : l * SMEM_BANKS * 4;
+    end
+    run_killed(0, 1);
+    lanes_all();
+    i_op = LSU_AMOADD;
+    for (int l = 0; l < n_threads; l++) i_base[l] = GLOBAL_BASE + 512 + 4 * (l % 5);
+    run_killed(0, 1);
+    resp_min_delay = 0;
+
+    // The warp slot is reused: stores and loads of the same words are intact
+    lanes_all();
+    i_op = LSU_SW;
+    for (int l = 0; l < n_threads; l++) i_base[l] = l * SMEM_BANKS * 4;
+    run(0, FAULT_NONE, 0);
+    for (int l = 0; l < n_threads; l++) i_base[l] = 3072 + 4 * (l % 4) * SMEM_BANKS;
+    run(0, FAULT_NONE, 0);
+    i_op = LSU_LW;
+    for (int l = 0; l < n_threads; l++) begin
+      i_base[l] = (l % 2) ? GLOBAL_BASE + 512 + 4 * (l % 5) : l * SMEM_BANKS * 4;
+    end
+    run(0, FAULT_NONE, 0);
+
     // Final memory of the global side
     foreach (ref_glob[a]) begin
       if (glob_read(l1_glob, a) !== ref_glob[a]) fail($sformatf("global word %h is %h, expected %h", a, glob_read(l1_glob, a), ref_glob[a]));
     end
 
-    $display("requests %0d, replays %0d, MRF writes %0d", requests, replays(), mrf_writes);
+    $display("requests %0d, replays %0d, MRF writes %0d, killed in flight %0d", requests, replays(),
+             mrf_writes, kills);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_lsu");
     $finish;

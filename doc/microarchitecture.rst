@@ -117,8 +117,11 @@ Execute (``aby_exec_if``)
   selector from ``imm[3:0]``. FP lane instructions take exactly four cycles
   from acceptance to write-back. The divider holds one instruction at a time
   and reads the per-thread rounding mode of the accepted warp in the cycle it
-  accepts a beat. An SFU beat holds ``ready`` low until its result is written
-  back.
+  accepts a beat. The FP port takes SFU beats back to back while the
+  special-function unit has room for them (four beats), but refuses a lane
+  beat until every SFU beat before it has been written back, so FP results
+  leave in the order their beats came in. Its ``ready`` therefore depends on
+  whether the offered beat is an SFU beat.
 
 Write-back (``aby_wb_if``)
   One beat of a result, or the completion of an instruction without a result

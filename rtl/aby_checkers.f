@@ -2,6 +2,7 @@ rtl/alu/aby_alu_checker.sv
 rtl/ctrl/aby_ctrl_checker.sv
 rtl/div/aby_div_checker.sv
 rtl/fetch/aby_fetch_checker.sv
+rtl/fpu/aby_fpu_sfu_checker.sv
 rtl/fpu/aby_fpu_checker.sv
 rtl/l1d/aby_l1d_checker.sv
 rtl/lsu/aby_lsu_agen_checker.sv

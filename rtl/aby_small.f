@@ -47,6 +47,7 @@ rtl/mrf/aby_mrf_wq.sv
 rtl/mrf/aby_mrf.sv
 rtl/alu/aby_alu_lane.sv
 rtl/alu/aby_alu.sv
+rtl/fpu/aby_fpu_pkg.sv
 rtl/fpu/aby_fpu_fcsr.sv
 rtl/fpu/aby_fpu_fma.sv
 rtl/fpu/aby_fpu_lane.sv

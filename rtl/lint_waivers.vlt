@@ -15,3 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/*.sv"
 // issue lanes as one vector; make elab checks the same logic bit by bit and
 // finds no combinational loop
 lint_off -rule UNOPTFLAT -file "*rtl/if/aby_operand_if.sv"
+
+// The FP lanes' ready depends on whether the offered beat is an SFU beat. The
+// register path picks the beat and reads the ready in one block, which looks
+// circular to the linter; make elab checks it bit by bit and finds no loop
+lint_off -rule UNOPTFLAT -file "*rtl/if/aby_exec_if.sv" -match "*exec_fpu.ready*"

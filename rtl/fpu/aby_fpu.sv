@@ -1,8 +1,9 @@
 // The FP lanes run every FMA-lane, misc and fcsr op in four stages, so their
-// results leave in issue order and never collide. SFU results leave through
-// the same output stage. While the SFU holds a beat no new beat is accepted,
-// and its result takes stage 4 once stage 3 is empty. The whole pipeline
-// holds while write-back is not ready.
+// results leave in issue order and never collide. The SFU takes further SFU
+// beats while it works, but no lane beat is accepted until every SFU beat has
+// been written back. An SFU result moves to stage 4 once the lane stages ahead
+// of it are empty and is released by the SFU when it is written back, so
+// results leave in the order their beats came in.
 module aby_fpu
   import aby_pkg::*;
 (
@@ -15,6 +16,9 @@ module aby_fpu
 );
 
   localparam int unsigned STAGES = 4;
+  localparam int unsigned SFU_BEATS = 4;
+  localparam int unsigned SFU_COUNT_W = $clog2(SFU_BEATS + 1);
+  localparam int unsigned SFU_PTR_W = $clog2(SFU_BEATS);
 
   typedef struct packed {
     warp_t       warp;
@@ -77,9 +81,11 @@ module aby_fpu
   logic accept;
   logic lane_load;
   logic sfu_start;
-  logic sfu_busy;
+  logic sfu_ready;
+  logic [SFU_COUNT_W-1:0] sfu_beats;
   logic sfu_done;
   logic sfu_take;
+  logic sfu_release;
   logic [STAGES-1:0] stage_valid;
   header_t [STAGES-1:0] stage;
   logic out_is_sfu;
@@ -87,46 +93,59 @@ module aby_fpu
   header_t out;
 
   assign advance = !stage_valid[STAGES-1] || wb.ready;
-  assign exec.ready = rst_n && advance && !sfu_busy;
+  assign exec.ready = rst_n && (is_sfu ? sfu_ready : advance && (sfu_beats == '0));
   assign accept = exec.valid && exec.ready;
   assign lane_load = accept && !is_sfu;
   assign sfu_start = accept && is_sfu;
-  assign sfu_take = advance && !stage_valid[STAGES-2] && sfu_done && sfu_busy && !out_is_sfu;
+  assign sfu_take = advance && (stage_valid[STAGES-2:0] == '0) && sfu_done && !out_is_sfu;
+  assign sfu_release = wb_fire && out_is_sfu;
   assign wb_fire = wb.valid && wb.ready;
   assign out = stage[STAGES-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= '0;
-      out_is_sfu <= 1'b0;
-      sfu_busy <= 1'b0;
+      out_is_sfu  <= 1'b0;
+      sfu_beats   <= '0;
     end else begin
       if (advance) begin
         stage_valid <= {stage_valid[STAGES-2] || sfu_take, stage_valid[STAGES-3:0], lane_load};
         out_is_sfu  <= sfu_take;
       end
+      sfu_beats <= sfu_beats + SFU_COUNT_W'(sfu_start) - SFU_COUNT_W'(sfu_release);
+    end
+  end
+
+  // Stage headers. SFU beats keep their headers in a queue until their
+  // results take the output stage.
+  header_t [SFU_BEATS-1:0] sfu_header;
+  logic [SFU_PTR_W-1:0] sfu_header_write;
+  logic [SFU_PTR_W-1:0] sfu_header_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sfu_header_write <= '0;
+      sfu_header_read  <= '0;
+    end else begin
       if (sfu_start) begin
-        sfu_busy <= 1'b1;
-      end else if (wb_fire && out_is_sfu) begin
-        sfu_busy <= 1'b0;
+        sfu_header_write <= sfu_header_write + 1'b1;
+      end
+      if (sfu_take) begin
+        sfu_header_read <= sfu_header_read + 1'b1;
       end
     end
   end
 
-  // Stage headers. The SFU beat keeps its header in sfu_header until it
-  // takes the output stage.
-  header_t sfu_header;
-
   always_ff @(posedge clk) begin
     if (sfu_start) begin
-      sfu_header <= incoming;
+      sfu_header[sfu_header_write] <= incoming;
     end
     if (advance) begin
       stage[0] <= incoming;
       for (int i = 1; i < STAGES - 1; i++) begin
         stage[i] <= stage[i-1];
       end
-      stage[STAGES-1] <= sfu_take ? sfu_header : stage[STAGES-2];
+      stage[STAGES-1] <= sfu_take ? sfu_header[sfu_header_read] : stage[STAGES-2];
     end
   end
 
@@ -239,14 +258,17 @@ module aby_fpu
   lane_data_t  sfu_result;
   lane_flags_t sfu_flags;
 
-  aby_fpu_sfu u_sfu (
+  aby_fpu_sfu #(
+      .MAX_BEATS(SFU_BEATS)
+  ) u_sfu (
       .clk     (clk),
       .rst_n   (rst_n),
       .start   (sfu_start),
+      .ready   (sfu_ready),
       .func    (2'(op - FPU_FRCP)),
       .lanes   (incoming.lanes),
       .operands(exec.a),
-      .take    (sfu_take),
+      .take    (sfu_release),
       .done    (sfu_done),
       .results (sfu_result),
       .flags   (sfu_flags)

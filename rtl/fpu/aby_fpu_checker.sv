@@ -20,14 +20,16 @@ module aby_fpu_checker
     input logic                      lane_load,
     input logic                      sfu_start,
     input logic                      sfu_take,
-    input logic                      sfu_busy,
+    input logic                      sfu_pending,
     input logic                      sfu_done,
+    input logic                      lanes_ahead,
     input logic                      stage3_valid,
     input logic                      out_is_sfu
 );
 
   localparam int unsigned COUNT_W = 4;
   localparam int unsigned LANE_DEPTH = 4;
+  localparam int unsigned SFU_DEPTH = 5;
 
   logic exec_fire;
   logic wb_fire;
@@ -79,8 +81,9 @@ module aby_fpu_checker
   assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> beats_in_flight != '0)
   else $error("wb beat without an accepted beat");
 
-  assert property (@(posedge clk) disable iff (!rst_n) beats_in_flight <= COUNT_W'(LANE_DEPTH + 1))
-  else $error("more beats in flight than the pipeline holds");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beats_in_flight <= COUNT_W'(LANE_DEPTH + SFU_DEPTH))
+  else $error("more beats in flight than the pipeline and the SFU hold");
 
   assert property (@(posedge clk) disable iff (!rst_n) exec_fire |-> exec_beat == exec_expected[exec_warp])
   else $error("exec beat out of order");
@@ -89,13 +92,17 @@ module aby_fpu_checker
   assert property (@(posedge clk) disable iff (!rst_n) sfu_take |-> !stage3_valid)
   else $error("SFU result and lane result meet at the output stage");
 
-  assert property (@(posedge clk) disable iff (!rst_n) sfu_busy |-> !exec_ready)
-  else $error("beat accepted while the SFU holds one");
+  // Results leave in the order their beats came in
+  assert property (@(posedge clk) disable iff (!rst_n) sfu_pending |-> !lane_load)
+  else $error("lane beat accepted while an SFU beat is pending");
+
+  assert property (@(posedge clk) disable iff (!rst_n) sfu_take |-> !lanes_ahead)
+  else $error("SFU result overtook a lane beat");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(lane_load && sfu_start))
   else $error("one beat sent to the lanes and the SFU");
 
-  assert property (@(posedge clk) disable iff (!rst_n) sfu_done |-> sfu_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) sfu_done |-> sfu_pending)
   else $error("SFU result without an SFU beat");
 
   assert property (@(posedge clk) disable iff (!rst_n) sfu_take |=> out_is_sfu && wb_valid)
@@ -123,8 +130,9 @@ bind aby_fpu aby_fpu_checker u_checker (
     .lane_load(lane_load),
     .sfu_start(sfu_start),
     .sfu_take(sfu_take),
-    .sfu_busy(sfu_busy),
+    .sfu_pending(sfu_beats != '0),
     .sfu_done(sfu_done),
+    .lanes_ahead(stage_valid[2:0] != '0),
     .stage3_valid(stage_valid[2]),
     .out_is_sfu(out_is_sfu)
 );

@@ -5,6 +5,7 @@
 // unit multiplicand or a zero addend that carries the product's sign.
 module aby_fpu_fma
   import aby_pkg::*;
+  import aby_fpu_pkg::*;
 (
     input  logic    [3:0] stage_clk,
     input  fpu_op_e       op,
@@ -30,17 +31,6 @@ module aby_fpu_fma
   localparam logic [4:0] FLAG_NX = 5'b00001;
 
   typedef logic signed [EXP_W-1:0] exp_t;
-
-  function automatic logic [4:0] lead_zeros_24(logic [SIG_W-1:0] value);
-    logic [4:0] count;
-    count = 5'(SIG_W);
-    for (int i = 0; i < SIG_W; i++) begin
-      if (value[i]) begin
-        count = 5'(SIG_W - 1 - i);
-      end
-    end
-    return count;
-  endfunction
 
   // Two-level count over bytes, so the priority chain is ten groups long
   // rather than one bit per stage
@@ -105,47 +95,26 @@ module aby_fpu_fma
   end
 
   // Stage 1: classify and normalize
-  logic x_zero;
-  logic x_inf;
-  logic x_nan;
-  logic x_snan;
-  logic y_zero;
-  logic y_inf;
-  logic y_nan;
-  logic y_snan;
-  logic z_inf;
-  logic z_nan;
-  logic z_snan;
+  fp_unpacked_t x_op;
+  fp_unpacked_t y_op;
+  // A zero addend goes through the adder like any other, so its zero flag is not read
+  // verilator lint_off UNUSEDSIGNAL
+  fp_unpacked_t z_op;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [FP_LEAD_W-1:0] x_shift;
+  logic [FP_LEAD_W-1:0] y_shift;
   logic product_sign;
   logic special;
   word_t special_value;
   logic special_invalid;
-  logic [SIG_W-1:0] x_sig;
-  logic [SIG_W-1:0] y_sig;
-  logic [7:0] x_exp;
-  logic [7:0] y_exp;
-  logic [4:0] x_shift;
-  logic [4:0] y_shift;
 
   always_comb begin
-    x_zero = x[30:0] == '0;
-    y_zero = y[30:0] == '0;
-    x_inf = x[30:23] == 8'hFF && x[22:0] == '0;
-    y_inf = y[30:23] == 8'hFF && y[22:0] == '0;
-    z_inf = z[30:23] == 8'hFF && z[22:0] == '0;
-    x_nan = x[30:23] == 8'hFF && x[22:0] != '0;
-    y_nan = y[30:23] == 8'hFF && y[22:0] != '0;
-    z_nan = z[30:23] == 8'hFF && z[22:0] != '0;
-    x_snan = x_nan && !x[22];
-    y_snan = y_nan && !y[22];
-    z_snan = z_nan && !z[22];
-    product_sign = x[31] ^ y[31];
-    x_exp = (x[30:23] == '0) ? 8'd1 : x[30:23];
-    y_exp = (y[30:23] == '0) ? 8'd1 : y[30:23];
-    x_sig = {x[30:23] != '0, x[22:0]};
-    y_sig = {y[30:23] != '0, y[22:0]};
-    x_shift = lead_zeros_24(x_sig);
-    y_shift = lead_zeros_24(y_sig);
+    x_op = fp_unpack(x);
+    y_op = fp_unpack(y);
+    z_op = fp_unpack(z);
+    x_shift = fp_lead_zeros(x_op.sig);
+    y_shift = fp_lead_zeros(y_op.sig);
+    product_sign = x_op.sign ^ y_op.sign;
   end
 
   // An infinite times zero product raises NV even when the addend is a quiet
@@ -155,18 +124,18 @@ module aby_fpu_fma
     logic product_inf;
     logic invalid_product;
     logic invalid_sum;
-    nan_in = x_nan || y_nan || z_nan;
-    product_inf = (x_inf || y_inf) && !x_nan && !y_nan;
-    invalid_product = !x_nan && !y_nan && ((x_inf && y_zero) || (x_zero && y_inf));
-    invalid_sum = product_inf && !invalid_product && z_inf && (product_sign != z[31]);
-    special_invalid = x_snan || y_snan || z_snan || invalid_product || invalid_sum;
-    special = nan_in || special_invalid || product_inf || z_inf;
+    nan_in = x_op.nan || y_op.nan || z_op.nan;
+    product_inf = (x_op.infinity || y_op.infinity) && !x_op.nan && !y_op.nan;
+    invalid_product = !x_op.nan && !y_op.nan && ((x_op.infinity && y_op.zero) || (x_op.zero && y_op.infinity));
+    invalid_sum = product_inf && !invalid_product && z_op.infinity && (product_sign != z_op.sign);
+    special_invalid = x_op.snan || y_op.snan || z_op.snan || invalid_product || invalid_sum;
+    special = nan_in || special_invalid || product_inf || z_op.infinity;
     if (nan_in || special_invalid) begin
       special_value = CANONICAL_NAN;
     end else if (product_inf) begin
       special_value = {product_sign, 8'hFF, 23'd0};
     end else begin
-      special_value = {z[31], 8'hFF, 23'd0};
+      special_value = {z_op.sign, 8'hFF, 23'd0};
     end
   end
 
@@ -185,15 +154,15 @@ module aby_fpu_fma
   logic [2:0] s1_rm;
 
   always_ff @(posedge stage_clk[0]) begin
-    s1_x_sig <= x_sig << x_shift;
-    s1_y_sig <= y_sig << y_shift;
-    s1_x_exp <= exp_t'(x_exp) - exp_t'(x_shift);
-    s1_y_exp <= exp_t'(y_exp) - exp_t'(y_shift);
-    s1_z_sig <= {z[30:23] != '0, z[22:0]};
-    s1_z_exp <= (z[30:23] == '0) ? 8'd1 : z[30:23];
-    s1_z_sign <= z[31];
+    s1_x_sig <= x_op.sig << x_shift;
+    s1_y_sig <= y_op.sig << y_shift;
+    s1_x_exp <= exp_t'(x_op.exp) - exp_t'(x_shift);
+    s1_y_exp <= exp_t'(y_op.exp) - exp_t'(y_shift);
+    s1_z_sig <= z_op.sig;
+    s1_z_exp <= z_op.exp;
+    s1_z_sign <= z_op.sign;
     s1_product_sign <= product_sign;
-    s1_product_zero <= x_zero || y_zero;
+    s1_product_zero <= x_op.zero || y_op.zero;
     s1_special <= special;
     s1_special_value <= special_value;
     s1_special_invalid <= special_invalid;

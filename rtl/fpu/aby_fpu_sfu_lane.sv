@@ -5,6 +5,7 @@
 // relative precision. The lane is fully pipelined, SFU_DEPTH stages deep.
 module aby_fpu_sfu_lane
   import aby_pkg::*;
+  import aby_fpu_pkg::*;
 #(
     parameter int unsigned DEPTH = 7
 ) (
@@ -29,17 +30,6 @@ module aby_fpu_sfu_lane
   localparam int unsigned LOG_FRAC = 54;
 
   typedef logic signed [9:0] exp_t;
-
-  function automatic logic [4:0] lead_zeros_24(logic [23:0] value);
-    logic [4:0] count;
-    count = 5'd24;
-    for (int i = 0; i < 24; i++) begin
-      if (value[i]) begin
-        count = 5'(23 - i);
-      end
-    end
-    return count;
-  endfunction
 
   // Two-level count over bytes to keep the priority chain short
   function automatic logic [6:0] lead_zeros_64(logic [63:0] value);
@@ -66,34 +56,24 @@ module aby_fpu_sfu_lane
   endfunction
 
   // Stage 1: classify, normalize, exp2 argument to fixed point
-  logic x_zero;
-  logic x_inf;
-  logic x_nan;
-  logic x_snan;
-  logic [23:0] x_sig;
-  logic [4:0] x_shift;
+  fp_unpacked_t x_op;
+  logic [FP_LEAD_W-1:0] x_shift;
   exp_t x_exp;
-  logic [7:0] x_exp_field;
   logic [FIXED_W-1:0] fixed_magnitude;
   logic special;
   word_t special_value;
   logic [4:0] special_flags;
 
   always_comb begin
-    x_zero = x[30:0] == '0;
-    x_inf = x[30:23] == 8'hFF && x[22:0] == '0;
-    x_nan = x[30:23] == 8'hFF && x[22:0] != '0;
-    x_snan = x_nan && !x[22];
-    x_exp_field = (x[30:23] == '0) ? 8'd1 : x[30:23];
-    x_sig = {x[30:23] != '0, x[22:0]};
-    x_shift = lead_zeros_24(x_sig);
-    x_exp = exp_t'(x_exp_field) - exp_t'(127) - exp_t'(x_shift);
+    x_op = fp_unpack(x);
+    x_shift = fp_lead_zeros(x_op.sig);
+    x_exp = exp_t'(x_op.exp) - exp_t'(127) - exp_t'(x_shift);
 
     // x in units of 2^-30, only needed below 256 in magnitude
-    if (x_exp_field >= 8'd120) begin
-      fixed_magnitude = FIXED_W'(x_sig) << (x_exp_field - 8'd120);
+    if (x_op.exp >= 8'd120) begin
+      fixed_magnitude = FIXED_W'(x_op.sig) << (x_op.exp - 8'd120);
     end else begin
-      fixed_magnitude = FIXED_W'(x_sig) >> (8'd120 - x_exp_field);
+      fixed_magnitude = FIXED_W'(x_op.sig) >> (8'd120 - x_op.exp);
     end
   end
 
@@ -101,43 +81,43 @@ module aby_fpu_sfu_lane
     special = 1'b1;
     special_value = CANONICAL_NAN;
     special_flags = '0;
-    if (x_nan) begin
-      special_flags = x_snan ? FLAG_NV : 5'd0;
+    if (x_op.nan) begin
+      special_flags = x_op.snan ? FLAG_NV : 5'd0;
     end else begin
       case (func)
         FUNC_RCP: begin
-          special = x_zero || x_inf;
-          special_value = {x[31], x_zero ? 8'hFF : 8'h00, 23'd0};
-          special_flags = x_zero ? FLAG_DZ : 5'd0;
+          special = x_op.zero || x_op.infinity;
+          special_value = {x_op.sign, x_op.zero ? 8'hFF : 8'h00, 23'd0};
+          special_flags = x_op.zero ? FLAG_DZ : 5'd0;
         end
         FUNC_RSQRT: begin
-          special = x_zero || x[31] || x_inf;
-          if (x_zero) begin
-            special_value = {x[31], 8'hFF, 23'd0};
+          special = x_op.zero || x_op.sign || x_op.infinity;
+          if (x_op.zero) begin
+            special_value = {x_op.sign, 8'hFF, 23'd0};
             special_flags = FLAG_DZ;
-          end else if (x[31]) begin
+          end else if (x_op.sign) begin
             special_flags = FLAG_NV;
           end else begin
             special_value = '0;
           end
         end
         FUNC_LOG2: begin
-          special = x_zero || x[31] || x_inf;
-          if (x_zero) begin
+          special = x_op.zero || x_op.sign || x_op.infinity;
+          if (x_op.zero) begin
             special_value = NEG_INF;
             special_flags = FLAG_DZ;
-          end else if (x[31]) begin
+          end else if (x_op.sign) begin
             special_flags = FLAG_NV;
           end else begin
             special_value = POS_INF;
           end
         end
         default: begin
-          special = x_zero || x[30:23] >= (x[31] ? 8'd135 : 8'd134);
-          if (x_zero) begin
+          special = x_op.zero || x_op.exp >= (x_op.sign ? 8'd135 : 8'd134);
+          if (x_op.zero) begin
             special_value = ONE;
           end else begin
-            special_value = x[31] ? 32'd0 : POS_INF;
+            special_value = x_op.sign ? 32'd0 : POS_INF;
           end
         end
       endcase
@@ -155,8 +135,8 @@ module aby_fpu_sfu_lane
 
   always_ff @(posedge stage_clk[0]) begin
     s1_func <= func;
-    s1_sign <= x[31];
-    s1_fraction <= 23'(x_sig << x_shift);
+    s1_sign <= x_op.sign;
+    s1_fraction <= 23'(x_op.sig << x_shift);
     s1_exp <= x_exp;
     s1_fixed <= fixed_magnitude;
     s1_special <= special;

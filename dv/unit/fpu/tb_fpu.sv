@@ -8,6 +8,9 @@ module tb_fpu;
   localparam int unsigned MAX_CYCLES = 2_000_000;
   localparam int unsigned CSR_ROUNDS = 400;
   localparam reg_t DEST_REG = 6'd40;
+  localparam int unsigned SFU_STREAM = 16;
+  // Pipeline fill and drain, and the idle cycles wait_idle adds at the end
+  localparam int unsigned SFU_STREAM_SLACK = 30;
 
   logic clk;
   logic rst_n;
@@ -429,6 +432,32 @@ module tb_fpu;
     wait_idle();
     for (int i = 0; i < TEST_WARPS; i++) read_and_clear_flags(warp_t'(i));
     wait_idle();
+
+    // SFU instructions back to back with write-back always ready: the SFU
+    // lanes take one pass a cycle, so every beat costs LANES / SFU_LANES
+    // cycles and the beats of one instruction overlap
+    begin
+      int start_cycle;
+      int cycles;
+      int limit;
+      ready_percent = 100;
+      @(negedge clk);
+      start_cycle = cycle;
+      for (int i = 0; i < SFU_STREAM; i++) begin
+        send_sfu((i % (sfu_count / THREADS)) * THREADS, warp_t'(i % TEST_WARPS), '1);
+      end
+      wait_idle();
+      cycles = cycle - start_cycle;
+      limit = SFU_STREAM * BEATS * (LANES / SFU_LANES) + SFU_STREAM_SLACK;
+      $display("SFU stream: %0d instructions in %0d cycles (at most %0d)", SFU_STREAM, cycles,
+               limit);
+      if (cycles > limit) begin
+        $display("ERROR: SFU stream took %0d cycles, more than %0d", cycles, limit);
+        errors++;
+      end
+      for (int i = 0; i < TEST_WARPS; i++) read_and_clear_flags(warp_t'(i));
+      wait_idle();
+    end
 
     // Launch clears the warp's fcsr
     begin

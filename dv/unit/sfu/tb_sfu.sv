@@ -1,10 +1,14 @@
-// SFU accuracy test: every case against an mpmath reference, error in ulp
+// SFU accuracy test: every case against an mpmath reference, error in ulp,
+// with beats streamed back to back
 module tb_sfu;
   import aby_pkg::*;
 
   localparam int unsigned MAX_CASES = 131072;
   localparam int unsigned FUNCS = 4;
   localparam real ULP_LIMIT = 2.0;
+  localparam int unsigned THROUGHPUT_BEATS = 64;
+  // Pipeline fill and drain of the last beat
+  localparam int unsigned THROUGHPUT_SLACK = 16;
   localparam real TWO_TO_128 = 340282366920938463463374607431768211456.0;
   localparam real SMALLEST_NORMAL = 1.1754943508222875e-38;
 
@@ -15,6 +19,7 @@ module tb_sfu;
   always #5 clk = !clk;
 
   logic start;
+  logic ready;
   logic [1:0] func;
   lane_mask_t lanes;
   lane_data_t operands;
@@ -27,6 +32,7 @@ module tb_sfu;
       .clk     (clk),
       .rst_n   (rst_n),
       .start   (start),
+      .ready   (ready),
       .func    (func),
       .lanes   (lanes),
       .operands(operands),
@@ -135,32 +141,67 @@ module tb_sfu;
     end
   endtask
 
-  // One beat through the SFU
-  task automatic run_beat(logic [1:0] which, int index[LANES], lane_mask_t mask);
-    int wait_cycles;
-    start = 1'b1;
-    func  = which;
-    lanes = mask;
-    for (int lane = 0; lane < LANES; lane++) begin
-      operands[lane] = mask[lane] ? case_input[index[lane]] : $urandom;
-    end
-    @(negedge clk);
+  // Beats waiting to start and beats in the unit, in order
+  typedef struct {
+    logic [1:0] which;
+    int index[LANES];
+    lane_mask_t mask;
+  } sfu_beat_t;
+
+  sfu_beat_t to_send[$];
+  int first_beat[FUNCS][LANES];
+  sfu_beat_t in_unit[$];
+  int take_percent;
+  int beats_taken;
+
+  // Start a beat whenever the unit has room
+  always @(negedge clk) begin
     start = 1'b0;
     operands = 'x;
+    if (rst_n && ready && to_send.size() != 0) begin
+      sfu_beat_t beat;
+      beat  = to_send.pop_front();
+      start = 1'b1;
+      func  = beat.which;
+      lanes = beat.mask;
+      for (int lane = 0; lane < LANES; lane++) begin
+        operands[lane] = beat.mask[lane] ? case_input[beat.index[lane]] : $urandom;
+      end
+      in_unit.push_back(beat);
+    end
+  end
+
+  // Take results, at random under backpressure, checking each against its beat
+  always @(negedge clk) begin
+    take = 1'b0;
+    if (rst_n && done && ($urandom % 100) < take_percent) begin
+      sfu_beat_t beat;
+      if (in_unit.size() == 0) $fatal(1, "SFU result without a beat");
+      beat = in_unit.pop_front();
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (beat.mask[lane]) check(beat.index[lane], results[lane], flags[lane]);
+      end
+      take = 1'b1;
+      beats_taken++;
+    end
+  end
+
+  task automatic queue_beat(logic [1:0] which, int index[LANES], lane_mask_t mask);
+    sfu_beat_t beat;
+    beat.which = which;
+    beat.index = index;
+    beat.mask  = mask;
+    to_send.push_back(beat);
+  endtask
+
+  task automatic drain();
+    int wait_cycles;
     wait_cycles = 0;
-    while (!done) begin
+    while (to_send.size() != 0 || in_unit.size() != 0) begin
       @(negedge clk);
       wait_cycles++;
-      if (wait_cycles > 100) $fatal(1, "SFU never finished");
+      if (wait_cycles > 4000000) $fatal(1, "SFU never finished");
     end
-    // Result must hold until taken
-    repeat ($urandom % 3) @(negedge clk);
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (mask[lane]) check(index[lane], results[lane], flags[lane]);
-    end
-    take = 1'b1;
-    @(negedge clk);
-    take = 1'b0;
   endtask
 
   initial begin
@@ -173,6 +214,9 @@ module tb_sfu;
     end
     start = 1'b0;
     take = 1'b0;
+    take_percent = 0;
+    beats_taken = 0;
+    for (int f = 0; f < FUNCS; f++) first_beat[f][0] = -1;
     func = '0;
     lanes = '0;
     operands = '0;
@@ -184,6 +228,8 @@ module tb_sfu;
     rst_n = 1'b1;
     @(negedge clk);
 
+    // Every case, with results taken at random
+    take_percent = 60;
     for (int f = 0; f < FUNCS; f++) begin
       int index  [LANES];
       int filled;
@@ -194,14 +240,40 @@ module tb_sfu;
           filled++;
           if (filled == LANES) begin
             lane_mask_t mask;
+            if (first_beat[f][0] < 0) first_beat[f] = index;
             mask = ($urandom % 8 == 0) ? lane_mask_t'({$urandom, $urandom}) : '1;
-            run_beat(2'(f), index, mask);
-            if (mask != '1) run_beat(2'(f), index, ~mask);
+            queue_beat(2'(f), index, mask);
+            if (mask != '1) queue_beat(2'(f), index, ~mask);
             filled = 0;
           end
         end
       end
-      if (filled != 0) run_beat(2'(f), index, lane_mask_t'((64'd1 << filled) - 1));
+      if (filled != 0) queue_beat(2'(f), index, lane_mask_t'((64'd1 << filled) - 1));
+    end
+    drain();
+
+    // Throughput: with every result taken at once the lanes take one pass a
+    // cycle, so a beat costs LANES / SFU_LANES cycles
+    take_percent = 100;
+    begin
+      longint start_time;
+      longint cycles;
+      int taken_before;
+      taken_before = beats_taken;
+      @(negedge clk);
+      start_time = $time;
+      for (int n = 0; n < THROUGHPUT_BEATS; n++) begin
+        queue_beat(2'(n % FUNCS), first_beat[n%FUNCS], '1);
+      end
+      drain();
+      cycles = ($time - start_time) / 10;
+      $display("throughput: %0d beats in %0d cycles, %0d passes a beat",
+               beats_taken - taken_before, cycles, LANES / SFU_LANES);
+      if (cycles > THROUGHPUT_BEATS * (LANES / SFU_LANES) + THROUGHPUT_SLACK) begin
+        $display("ERROR: %0d beats took %0d cycles, expected at most %0d", THROUGHPUT_BEATS,
+                 cycles, THROUGHPUT_BEATS * (LANES / SFU_LANES) + THROUGHPUT_SLACK);
+        errors++;
+      end
     end
 
     for (int f = 0; f < FUNCS; f++) begin

@@ -117,8 +117,11 @@ Execute (``aby_exec_if``)
   selector from ``imm[3:0]``. FP lane instructions take exactly four cycles
   from acceptance to write-back. The divider holds one instruction at a time
   and reads the per-thread rounding mode of the accepted warp in the cycle it
-  accepts a beat. An SFU beat holds ``ready`` low until its result is written
-  back.
+  accepts a beat. The FP port takes SFU beats back to back while the
+  special-function unit has room for them (four beats), but refuses a lane
+  beat until every SFU beat before it has been written back, so FP results
+  leave in the order their beats came in. Its ``ready`` therefore depends on
+  whether the offered beat is an SFU beat.
 
 Write-back (``aby_wb_if``)
   One beat of a result, or the completion of an instruction without a result
@@ -207,7 +210,10 @@ Faults (``aby_fault_if``)
   records the first fault, counts the rest and kills the CTA.
 
 Counters (``aby_count_if``)
-  Event counts of the current cycle, summed into 64-bit counters.
+  Event counts of the current cycle, summed into 64-bit counters. The
+  scheduler reports FMA-family instructions accepted at its issue port, and
+  the load-store unit reports each shared-memory pass that leaves threads for
+  a later pass.
 
 Debug (``aby_debug_if``)
   ``halted`` is high once a requested halt has drained. The control unit

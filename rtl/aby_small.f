@@ -47,6 +47,7 @@ rtl/mrf/aby_mrf_wq.sv
 rtl/mrf/aby_mrf.sv
 rtl/alu/aby_alu_lane.sv
 rtl/alu/aby_alu.sv
+rtl/fpu/aby_fpu_pkg.sv
 rtl/fpu/aby_fpu_fcsr.sv
 rtl/fpu/aby_fpu_fma.sv
 rtl/fpu/aby_fpu_lane.sv
@@ -58,8 +59,11 @@ rtl/fpu/aby_fpu.sv
 rtl/div/aby_div_lane.sv
 rtl/div/aby_div_round.sv
 rtl/div/aby_div.sv
+rtl/lsu/aby_lsu_pkg.sv
+rtl/lsu/aby_lsu_agen.sv
 rtl/lsu/aby_lsu_coalesce.sv
 rtl/lsu/aby_lsu_smem.sv
+rtl/lsu/aby_lsu_return.sv
 rtl/lsu/aby_lsu.sv
 rtl/l1d/aby_l1d_atomic.sv
 rtl/l1d/aby_l1d_data.sv

@@ -3,14 +3,17 @@
 package aby_tb_count_pkg;
   longint mrf_macro_reads;
   longint mrf_macro_writes;
+  bit     debug_halted;
 
   function automatic void clear();
     mrf_macro_reads  = 0;
     mrf_macro_writes = 0;
+    debug_halted     = 0;
   endfunction
 
+  // Reads while the SM is halted are the host's debug reads, which no counter counts
   function automatic void add_mrf(input bit read, input bit write);
-    if (read) mrf_macro_reads++;
+    if (read && !debug_halted) mrf_macro_reads++;
     if (write) mrf_macro_writes++;
   endfunction
 endpackage

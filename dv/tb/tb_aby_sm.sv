@@ -302,6 +302,7 @@ module tb_aby_sm;
     u_host.write_ok(REG_CTRL, 1);
     do u_host.read_ok(REG_STATUS, value); while (!value[0]);
     $display("debug: halt requested at cycle %0d, halted by cycle %0d", requested, cycle);
+    aby_tb_count_pkg::debug_halted = 1;
     for (int w = 0; w < WARPS; w++) begin
       if (tb_debug_warp(w) == 0) continue;
       u_host.write_ok(REG_DBG_SEL, w);
@@ -319,6 +320,7 @@ module tb_aby_sm;
       end
     end
     u_host.write_ok(REG_CTRL, 0);
+    aby_tb_count_pkg::debug_halted = 0;
     $display("debug: resumed at cycle %0d", cycle);
     u_host.read(REG_DBG_PC, value, resp);
     if (resp != 2'b10) tb_error("DBG_PC read after resuming did not answer SLVERR");

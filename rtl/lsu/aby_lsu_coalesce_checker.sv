@@ -35,8 +35,12 @@ module aby_lsu_coalesce_checker
   assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> idle)
   else $error("coalescer started while busy");
 
-  assert property (@(posedge clk) !rst_n |-> !req_valid)
-  else $error("dmem request in reset");
+  // The request flop clears at the first reset edge, so only a transfer is ruled out
+  assert property (@(posedge clk) !rst_n |-> !(req_valid && req_ready))
+  else $error("dmem request taken in reset");
+
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> !req_valid)
+  else $error("dmem request held in reset");
 
 endmodule
 

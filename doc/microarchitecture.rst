@@ -144,9 +144,10 @@ Completion (``aby_done_if``)
   when ``rd_en`` is set and counts the instruction as finished.
 
 MRF write queue (``aby_mrfwr_if``)
-  One beat of a write to warp register ``rd`` with a lane mask. Entries are
-  written to the banks in the order they were accepted, across all ports in
-  the order rfc0, rfc1, lsu, ctrl within a cycle. Reads of a register with a
+  One beat of a write to warp register ``rd`` with a lane mask. Writes of one
+  warp register reach the banks in the order they were accepted, across all
+  ports in the order rfc0, rfc1, lsu, ctrl within a cycle. Writes of
+  different registers may pass each other. Reads of a register with a
   queued write wait for it. Port k is ready when at least k + 1 entries are
   free, so ``ready`` does not depend on ``valid``. A producer enqueues every
   beat of a register write, beat 0 included, and writes from the control
@@ -214,3 +215,123 @@ Debug (``aby_debug_if``)
   selects a warp, register and lane, and reads the PC, masks and register
   value. ``rd_req`` is a one-cycle pulse answered by one ``rd_valid``
   pulse.
+
+Register path
+-------------
+
+The register path is ``aby_rfc`` at R and W and ``aby_mrf`` between them. At
+R the RFC matches the sources of an issued instruction against its warp's
+slot and hands the instruction to the MRF with the data of every hit. An
+instruction that still has to read the MRF takes one of the four
+collectors, and one whose sources are all hits, disabled or unwritten goes
+to the dispatch register of its issue slot. At W the RFC matches each result
+against the current tags and either updates an entry or sends the write to
+the MRF write queue, together with evictions and demotion flushes.
+
+Write queue
+~~~~~~~~~~~
+
+Every MRF write waits in the write queue (``aby_mrf_wq``) until its logical
+bank takes it. The queue is a pool of eight entries rather than a FIFO. A
+write takes the lowest free entry, up to four a cycle (one per port), and an
+age matrix records which of any two held entries came first. Each logical
+bank offers its own oldest entry to the bank arbiter, so up to ``MRF_BANKS``
+writes retire in one cycle (four in the large build, two in the small build).
+A warp register lives in exactly one logical bank, so two writes of the same
+register always retire in the order they arrived, and that is the only order
+the coherence rules need. Writes of different registers may pass each other.
+
+For example, warp 3 writes x5 (bank 0) and then x6 (bank 1) while bank 0 is
+serving a collector read. x6 retires at once and x5 waits for bank 0. If an
+eviction of x5 arrives meanwhile, it is younger than the first write of x5 in
+the age matrix and retires after it.
+
+Reads search every held entry by warp and register. A read of a register
+with a queued write is not requested until that write has retired, so an
+evicted value is never read stale and late load data never lands under an
+older write-back. The queue also keeps the written bit of every register row.
+The first write of a row is stored with all lanes enabled and zeros in the
+lanes its mask leaves off. Port k is ready when at least k + 1 entries are
+free, whatever the other ports do.
+
+The checker ``aby_mrf_wq_checker`` stamps every write as it arrives, apart
+from the age matrix, and asserts that two writes of one register retire in
+stamp order, that every pair of held entries is ordered one way only, that a
+bank with a held write always offers one, and that a write retires only
+through its own bank. ``aby_mrf_checker`` asserts that no read or debug read
+is granted while a write of its register is queued.
+
+Bank arbiter
+~~~~~~~~~~~~
+
+Each logical bank grants one access a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - bank goes to
+   * - more than four entries queued, or any read waits on a queued write
+     - the oldest queued write of the bank, then reads
+   * - otherwise
+     - reads (oldest holder first, lowest source first), then the oldest queued write
+   * - no read and no write for the bank
+     - a pending debug read
+
+Writes also go first while a read waits on the queue, because that read can
+only go ahead once the write has left. A bank conflict is counted once per
+losing read or write per cycle.
+
+Write throughput
+~~~~~~~~~~~~~~~~
+
+``make unit TEST=regpath`` drives three streams with the RFC bypassed and
+every unit always ready, and reports for each the result beats drained from
+the write queue per cycle and the cycles in which a write-back port held a
+result that it could not hand over. The testbench fails if the write-back
+ports stall in more than 5% of the cycles of the first two streams, or if the
+large build's writes-only stream drains no more than one write a cycle. The
+figures of the single-retire queue that this design replaced were taken with
+the same testbench and seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - build
+     - drained per cycle, single-retire queue
+     - drained per cycle, now
+     - stall cycles, single-retire queue
+     - stall cycles, now
+   * - results without sources, destinations over 15 registers
+     - large
+     - 1.00
+     - 1.89
+     - 1,085
+     - 0
+   * - half of the results read one register
+     - large
+     - 1.00
+     - 1.30
+     - 1,061
+     - 0
+   * - results without sources
+     - small
+     - 1.00
+     - 1.00
+     - 0
+     - 0
+   * - half of the results read one register
+     - small
+     - 0.99
+     - 1.13
+     - 1,141
+     - 11
+
+In the small build an instruction without MRF reads holds the single
+dispatch register for both of its beats, so the first stream offers only one
+result beat a cycle there. Two results a cycle come only from instructions
+in two collectors, as in the second stream. The third stream runs two warps
+with the same bank mapping whose instructions read three registers of the
+bank they write, so that writes wait behind reads and a register is queued
+twice. It is there for the ordering checks, not for throughput.

@@ -65,14 +65,14 @@ module aby_mrf
     return mask[beat*LANES+:LANES];
   endfunction
 
-  // Write queue
-  logic wq_head_valid;
-  warp_t wq_head_warp;
-  reg_t wq_head_rd;
-  beat_t wq_head_beat;
-  lane_mask_t wq_head_enable;
-  lane_data_t wq_head_data;
-  logic wq_head_pop;
+  // Write queue, one head per logical bank
+  logic [NB-1:0] wq_head_valid;
+  warp_t [NB-1:0] wq_head_warp;
+  reg_t [NB-1:0] wq_head_rd;
+  beat_t [NB-1:0] wq_head_beat;
+  lane_mask_t [NB-1:0] wq_head_enable;
+  lane_data_t [NB-1:0] wq_head_data;
+  logic [NB-1:0] wq_head_pop;
   logic [WQ_DEPTH-1:0] wq_entry_valid;
   warp_t [WQ_DEPTH-1:0] wq_entry_warp;
   reg_t [WQ_DEPTH-1:0] wq_entry_rd;
@@ -202,10 +202,8 @@ module aby_mrf
   logic [NB-1:0][HOLDER_W-1:0] bank_holder;
   logic [NB-1:0][SOURCE_W-1:0] bank_source;
   logic [NB-1:0] bank_read;
-  bank_t wq_head_bank;
 
-  assign wq_head_bank = bank_of(wq_head_warp[NB_W-1:0], wq_head_rd[NB_W-1:0]);
-  assign write_first  = (wq_count > WQ_COUNT_W'(WQ_DEPTH / 2)) || any_blocked;
+  assign write_first = (wq_count > WQ_COUNT_W'(WQ_DEPTH / 2)) || any_blocked;
 
   always_comb begin
     read_grant = '0;
@@ -214,7 +212,7 @@ module aby_mrf
     bank_source = '0;
     bank_read = '0;
     for (int b = 0; b < NB; b++) begin
-      write_req[b] = wq_head_valid && wq_head_bank == bank_t'(b);
+      write_req[b] = wq_head_valid[b];
     end
 
     // Oldest holder first, lowest source first within a holder
@@ -252,7 +250,7 @@ module aby_mrf
     end
   end
 
-  assign wq_head_pop = wq_head_valid && write_grant[wq_head_bank];
+  assign wq_head_pop = write_grant;
 
   // Bank access per logical bank
   lane_mask_t [NB-1:0] bank_lane_en;
@@ -268,10 +266,10 @@ module aby_mrf
       bank_row[b] = '0;
       bank_beat[b] = '0;
       if (write_grant[b]) begin
-        bank_lane_en[b] = wq_head_enable;
+        bank_lane_en[b] = wq_head_enable[b];
         bank_we[b] = 1'b1;
-        bank_row[b] =
-          row_of(wq_head_warp, wq_head_rd[REG_W-1:NB_W], wq_head_beat, ctx.kparam.rows_per_warp);
+        bank_row[b] = row_of(wq_head_warp[b], wq_head_rd[b][REG_W-1:NB_W], wq_head_beat[b],
+                             ctx.kparam.rows_per_warp);
       end else if (bank_read[b]) begin
         bank_beat[b] = req_beat[bank_holder[b]][bank_source[b]];
         bank_lane_en[b] = beat_lanes(hold_inst[bank_holder[b]].mask, int'(bank_beat[b]));
@@ -292,7 +290,7 @@ module aby_mrf
       .lane_en(bank_lane_en[LOGICAL][FIRST_LANE+:MRF_BANK_LANES]),
       .we     (bank_we[LOGICAL]),
       .row    (bank_row[LOGICAL]),
-      .wdata  (wq_head_data[FIRST_LANE+:MRF_BANK_LANES]),
+      .wdata  (wq_head_data[LOGICAL][FIRST_LANE+:MRF_BANK_LANES]),
       .rdata  (bank_rdata[LOGICAL][FIRST_LANE+:MRF_BANK_LANES])
     );
   end
@@ -638,7 +636,7 @@ module aby_mrf
       end
     end
     for (int b = 0; b < NB; b++) begin
-      if (write_grant[b] && wq_head_beat == '0) begin
+      if (write_grant[b] && wq_head_beat[b] == '0) begin
         count.mrf_writes = count.mrf_writes + 1'b1;
       end
       if (write_req[b] && !write_grant[b]) begin

@@ -21,7 +21,16 @@ module aby_mrf_checker
   input logic  [     MRF_BANKS-1:0]                                 bank_read,
   input logic  [     MRF_BANKS-1:0]                                 dbg_grant,
   input logic  [$clog2(WQ_DEPTH):0]                                 wq_count,
-  input logic  [      WQ_DEPTH-1:0]                                 wq_entry_valid
+  input logic  [      WQ_DEPTH-1:0]                                 wq_entry_valid,
+  input warp_t [      WQ_DEPTH-1:0]                                 wq_entry_warp,
+  input reg_t  [      WQ_DEPTH-1:0]                                 wq_entry_rd,
+  input reg_t  [       HOLDERS-1:0][        SOURCES-1:0]            hold_src,
+  input logic  [       HOLDERS-1:0][        SOURCES-1:0]            read_grant,
+  input logic  [     MRF_BANKS-1:0]                                 write_req,
+  input logic  [     MRF_BANKS-1:0]                                 read_any,
+  input logic                                                       write_first,
+  input warp_t                                                      dbg_warp,
+  input reg_t                                                       dbg_reg
 );
 
   // Write queue occupancy
@@ -38,6 +47,32 @@ module aby_mrf_checker
       {write_grant[b], bank_read[b], dbg_grant[b]}
     ) <= 1)
     else $error("aby_mrf: bank %0d granted twice", b);
+  end
+
+  // Bank arbitration: writes first when the queue is over half full or a
+  // read waits on a queued write, reads first otherwise
+  for (genvar b = 0; b < MRF_BANKS; b++) begin : g_arbiter
+    assert property (@(posedge clk) disable iff (!rst_n)
+      write_req[b] && write_first |-> write_grant[b])
+    else $error("aby_mrf: bank %0d withheld a write that goes first", b);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      read_any[b] && !write_first |-> !write_grant[b] && bank_read[b])
+    else $error("aby_mrf: bank %0d did not serve a read that goes first", b);
+  end
+
+  // A read of a register never passes a queued write of it
+  for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_search
+    for (genvar h = 0; h < HOLDERS; h++) begin : g_holder
+      for (genvar j = 0; j < SOURCES; j++) begin : g_source
+        assert property (@(posedge clk) disable iff (!rst_n)
+          read_grant[h][j] && wq_entry_valid[e] |->
+          wq_entry_warp[e] != hold_warp[h] || wq_entry_rd[e] != hold_src[h][j])
+        else $error("aby_mrf: holder %0d read register %0d past a queued write", h, hold_src[h][j]);
+      end
+    end
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (|dbg_grant) && wq_entry_valid[e] |-> wq_entry_warp[e] != dbg_warp || wq_entry_rd[e] != dbg_reg)
+    else $error("aby_mrf: debug read passed a queued write");
   end
 
   // A holder leaves only after all of its reads
@@ -82,5 +117,14 @@ bind aby_mrf aby_mrf_checker #(
   .bank_read     (bank_read),
   .dbg_grant     (dbg_grant),
   .wq_count      (wq_count),
-  .wq_entry_valid(wq_entry_valid)
+  .wq_entry_valid(wq_entry_valid),
+  .wq_entry_warp (wq_entry_warp),
+  .wq_entry_rd   (wq_entry_rd),
+  .hold_src      (hold_src),
+  .read_grant    (read_grant),
+  .write_req     (write_req),
+  .read_any      (read_any),
+  .write_first   (write_first),
+  .dbg_warp      (dbg_warp),
+  .dbg_reg       (dbg_reg)
 );

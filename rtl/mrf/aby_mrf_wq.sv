@@ -1,6 +1,8 @@
-// MRF write queue: every main-file write passes through here in accept order.
-// It also keeps the written bits, so the first write of a register row can be
-// turned into a full-row write with zeros in the lanes it masks off.
+// MRF write queue. Every main-file write is held here until its logical bank
+// takes it, and each bank retires its own oldest entry, so up to MRF_BANKS
+// writes leave in one cycle. A register always maps to one bank, so two
+// writes of one register leave in the order they came. The queue also keeps
+// the written bits, which turn the first write of a row into a full-row write.
 module aby_mrf_wq
   import aby_pkg::*;
 #(
@@ -15,13 +17,13 @@ module aby_mrf_wq
   aby_mrfwr_if.dst   wr_lsu,
   aby_mrfwr_if.dst   wr_ctrl,
 
-  output logic       head_valid,
-  output warp_t      head_warp,
-  output reg_t       head_rd,
-  output beat_t      head_beat,
-  output lane_mask_t head_enable,
-  output lane_data_t head_data,
-  input  logic       head_pop,
+  output logic       [MRF_BANKS-1:0] head_valid,
+  output warp_t      [MRF_BANKS-1:0] head_warp,
+  output reg_t       [MRF_BANKS-1:0] head_rd,
+  output beat_t      [MRF_BANKS-1:0] head_beat,
+  output lane_mask_t [MRF_BANKS-1:0] head_enable,
+  output lane_data_t [MRF_BANKS-1:0] head_data,
+  input  logic       [MRF_BANKS-1:0] head_pop,
 
   output logic  [      DEPTH-1:0]                      entry_valid,
   output warp_t [      DEPTH-1:0]                      entry_warp,
@@ -32,9 +34,15 @@ module aby_mrf_wq
 );
 
   localparam int unsigned PORTS = 4;
-  localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned COUNT_W = PTR_W + 1;
+  localparam int unsigned NB = MRF_BANKS;
+  localparam int unsigned NB_W = $clog2(NB);
+  localparam int unsigned SLOT_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = SLOT_W + 1;
+  localparam int unsigned POP_W = $clog2(NB + 1);
   localparam int unsigned CTRL_PORT = 3;
+
+  typedef logic [NB_W-1:0] bank_t;
+  typedef logic [SLOT_W-1:0] slot_t;
 
   // Port gather
   logic [PORTS-1:0] port_valid;
@@ -44,6 +52,7 @@ module aby_mrf_wq
   beat_t [PORTS-1:0] port_beat;
   lane_mask_t [PORTS-1:0] port_mask;
   lane_data_t [PORTS-1:0] port_data;
+  bank_t [PORTS-1:0] port_bank;
 
   assign port_valid = {wr_ctrl.valid, wr_lsu.valid, wr_rfc1.valid, wr_rfc0.valid};
   assign port_warp = {wr_ctrl.warp, wr_lsu.warp, wr_rfc1.warp, wr_rfc0.warp};
@@ -51,6 +60,12 @@ module aby_mrf_wq
   assign port_beat = {wr_ctrl.beat, wr_lsu.beat, wr_rfc1.beat, wr_rfc0.beat};
   assign port_mask = {wr_ctrl.mask, wr_lsu.mask, wr_rfc1.mask, wr_rfc0.mask};
   assign port_data = {wr_ctrl.data, wr_lsu.data, wr_rfc1.data, wr_rfc0.data};
+
+  always_comb begin
+    for (int k = 0; k < PORTS; k++) begin
+      port_bank[k] = port_warp[k][NB_W-1:0] + port_rd[k][NB_W-1:0];
+    end
+  end
 
   // Port k is ready when k + 1 entries are free, so ready never depends on
   // the valid of another port.
@@ -65,27 +80,51 @@ module aby_mrf_wq
   assign wr_lsu.ready  = port_ready[2];
   assign wr_ctrl.ready = port_ready[3];
 
-  // Queue storage
-  logic [PTR_W-1:0] head_ptr;
-  logic [PTR_W-1:0] tail_ptr;
+  // Entry state
+  logic [DEPTH-1:0] entry_valid_q;
   warp_t [DEPTH-1:0] entry_warp_q;
   reg_t [DEPTH-1:0] entry_rd_q;
   beat_t [DEPTH-1:0] entry_beat_q;
+  bank_t [DEPTH-1:0] entry_bank_q;
   lane_mask_t [DEPTH-1:0] entry_enable_q;
   lane_data_t [DEPTH-1:0] entry_data_q;
-  logic [DEPTH-1:0] entry_valid_q;
+  logic [DEPTH-1:0][DEPTH-1:0] older_q;
 
-  logic [PORTS-1:0] port_push;
-  logic [PORTS-1:0] port_first;
-  logic [PORTS-1:0][PTR_W-1:0] port_slot;
-  logic [COUNT_W-1:0] push_count;
+  // Free entries, lowest index first, one for each pushing port
+  slot_t [PORTS-1:0] free_slot;
 
-  // First write of a row and queue position per port
+  always_comb begin
+    logic [COUNT_W-1:0] found;
+    found = '0;
+    free_slot = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      if (!entry_valid_q[e]) begin
+        for (int n = 0; n < PORTS; n++) begin
+          if (found == COUNT_W'(n)) begin
+            free_slot[n] = slot_t'(e);
+          end
+        end
+        found = found + 1'b1;
+      end
+    end
+  end
+
+  // Entry and first write of a row per port
+  logic  [  PORTS-1:0] port_push;
+  logic  [  PORTS-1:0] port_first;
+  slot_t [  PORTS-1:0] port_slot;
+  logic  [COUNT_W-1:0] push_count;
+
   always_comb begin
     push_count = '0;
     for (int k = 0; k < PORTS; k++) begin
-      port_push[k]  = port_valid[k] && port_ready[k];
-      port_slot[k]  = tail_ptr + PTR_W'(push_count);
+      port_push[k] = port_valid[k] && port_ready[k];
+      port_slot[k] = free_slot[0];
+      for (int n = 1; n < PORTS; n++) begin
+        if (push_count == COUNT_W'(n)) begin
+          port_slot[k] = free_slot[n];
+        end
+      end
       port_first[k] = !written[port_warp[k]][port_rd[k]][port_beat[k]];
       for (int j = 0; j < k; j++) begin
         if (port_push[j] && port_warp[j] == port_warp[k] && port_rd[j] == port_rd[k] &&
@@ -104,25 +143,89 @@ module aby_mrf_wq
     end
   end
 
+  // Oldest entry of each bank
+  logic [NB-1:0][DEPTH-1:0] head_onehot;
+  logic [DEPTH-1:0] pop_entry;
+  logic [POP_W-1:0] pop_count;
+
+  always_comb begin
+    for (int b = 0; b < NB; b++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        head_onehot[b][e] = entry_valid_q[e] && entry_bank_q[e] == bank_t'(b);
+        for (int i = 0; i < DEPTH; i++) begin
+          if (entry_valid_q[i] && entry_bank_q[i] == bank_t'(b) && older_q[i][e]) begin
+            head_onehot[b][e] = 1'b0;
+          end
+        end
+      end
+    end
+
+    pop_entry = '0;
+    pop_count = '0;
+    for (int b = 0; b < NB; b++) begin
+      if (head_pop[b]) begin
+        pop_entry = pop_entry | head_onehot[b];
+        pop_count = pop_count + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    head_valid  = '0;
+    head_warp   = '0;
+    head_rd     = '0;
+    head_beat   = '0;
+    head_enable = '0;
+    head_data   = '0;
+    for (int b = 0; b < NB; b++) begin
+      for (int e = 0; e < DEPTH; e++) begin
+        if (head_onehot[b][e]) begin
+          head_valid[b]  = 1'b1;
+          head_warp[b]   = head_warp[b] | entry_warp_q[e];
+          head_rd[b]     = head_rd[b] | entry_rd_q[e];
+          head_beat[b]   = head_beat[b] | entry_beat_q[e];
+          head_enable[b] = head_enable[b] | entry_enable_q[e];
+          head_data[b]   = head_data[b] | entry_data_q[e];
+        end
+      end
+    end
+  end
+
   // Control state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_ptr <= '0;
-      tail_ptr <= '0;
       count <= '0;
       entry_valid_q <= '0;
     end else begin
-      if (head_pop) begin
-        entry_valid_q[head_ptr] <= 1'b0;
-        head_ptr <= head_ptr + 1'b1;
-      end
+      entry_valid_q <= entry_valid_q & ~pop_entry;
       for (int k = 0; k < PORTS; k++) begin
         if (port_push[k]) begin
           entry_valid_q[port_slot[k]] <= 1'b1;
         end
       end
-      tail_ptr <= tail_ptr + PTR_W'(push_count);
-      count <= count + push_count - COUNT_W'(head_pop);
+      count <= count + push_count - COUNT_W'(pop_count);
+    end
+  end
+
+  // Age order. A new entry is younger than every entry already held and than
+  // the entries of lower ports pushed with it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else begin
+      for (int k = 0; k < PORTS; k++) begin
+        if (port_push[k]) begin
+          for (int i = 0; i < DEPTH; i++) begin
+            older_q[i][port_slot[k]] <= entry_valid_q[i];
+            older_q[port_slot[k]][i] <= 1'b0;
+          end
+          for (int j = 0; j < k; j++) begin
+            if (port_push[j]) begin
+              older_q[port_slot[j]][port_slot[k]] <= 1'b1;
+            end
+          end
+        end
+      end
     end
   end
 
@@ -143,6 +246,7 @@ module aby_mrf_wq
         entry_warp_q[port_slot[k]] <= port_warp[k];
         entry_rd_q[port_slot[k]] <= port_rd[k];
         entry_beat_q[port_slot[k]] <= port_beat[k];
+        entry_bank_q[port_slot[k]] <= port_bank[k];
         entry_enable_q[port_slot[k]] <= port_mask[k] | {LANES{port_first[k]}};
         entry_data_q[port_slot[k]] <= port_masked[k];
       end
@@ -169,14 +273,7 @@ module aby_mrf_wq
     end
   end
 
-  // Head and search view
-  assign head_valid = entry_valid_q[head_ptr];
-  assign head_warp = entry_warp_q[head_ptr];
-  assign head_rd = entry_rd_q[head_ptr];
-  assign head_beat = entry_beat_q[head_ptr];
-  assign head_enable = entry_enable_q[head_ptr];
-  assign head_data = entry_data_q[head_ptr];
-
+  // Search view
   assign entry_valid = entry_valid_q;
   assign entry_warp = entry_warp_q;
   assign entry_rd = entry_rd_q;

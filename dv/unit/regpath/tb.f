@@ -18,4 +18,5 @@ rtl/mrf/aby_mrf_bank.sv
 rtl/mrf/aby_mrf_wq.sv
 rtl/mrf/aby_mrf.sv
 rtl/mrf/aby_mrf_checker.sv
+rtl/mrf/aby_mrf_wq_checker.sv
 dv/unit/regpath/tb_regpath.sv

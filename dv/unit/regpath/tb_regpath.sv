@@ -150,6 +150,12 @@ module tb_regpath;
   bit gen_random;
   bit allow_kill;
   bit allow_churn;
+  bit gen_burst;
+  int burst_src_pct;
+  int burst_regs;
+  bit burst_same_bank;
+  int issue_pct;
+  int burst_rd[TW];
   int budget[TW];
   int cycle;
   int errors;
@@ -159,6 +165,19 @@ module tb_regpath;
   longint exp_sources;
   longint beat0_writes;
   longint dead_hints;
+
+  // Throughput window
+  bit stat_on;
+  int stat_first;
+  int stat_last;
+  longint stat_results;
+  longint stat_drained;
+  longint stat_stalls;
+  int stat_peak;
+  longint stat_pairs;
+  longint stat_blocked;
+  longint cover_pairs;
+  longint cover_blocked;
 
   function automatic int unsigned mix(int unsigned x);
     x = x ^ (x >> 16);
@@ -260,6 +279,37 @@ module tb_regpath;
     ti.group = 0;
     ti.start_delay = 0;
     ti.beat_gap = -1;
+    return ti;
+  endfunction
+
+  // Throughput stream: integer and FP results with at most one source, and
+  // destinations walking through the registers so that the writes spread
+  // over the banks
+  function automatic tinst_t burst_inst(int w);
+    tinst_t ti;
+    int source;
+    source = -1;
+    burst_rd[w] = (burst_rd[w] % burst_regs) + 1;
+    if (int'($urandom % 100) < burst_src_pct && !burst_same_bank) begin
+      source = 1 + int'($urandom % (NREG - 1));
+    end
+    ti = make_inst(($urandom % 2 == 0) ? K_ALU : K_FPU, burst_rd[w], source, -1, -1, '1);
+
+    // Three reads of the destination's bank, one of them sometimes the
+    // destination itself, so that writes wait behind reads. Half of the
+    // stream is stores, which add reads of that bank but no writes.
+    if (burst_same_bank) begin
+      for (int j = 0; j < n_sources; j++) begin
+        ti.en[j] = 1'b1;
+        ti.rs[j] = burst_rd[w] + NB * (1 + int'($urandom % ((NREG - 1 - burst_rd[w]) / NB)));
+      end
+      if ($urandom % 8 == 0) ti.rs[0] = burst_rd[w];
+      if ($urandom % 2 == 0) begin
+        ti.kind  = K_ST;
+        ti.en[2] = 1'b0;
+        ti.rd_en = 1'b0;
+      end
+    end
     return ti;
   endfunction
 
@@ -647,6 +697,22 @@ module tb_regpath;
     lane_warp[i] = w;
   endtask
 
+  // Two queued writes of one warp register row, looked up inside the write
+  // queue because the ports do not show when an entry leaves it
+  function automatic bit queued_twice();
+    for (int a = 0; a < $size(u_mrf.wq_entry_valid); a++) begin
+      for (int b = a + 1; b < $size(u_mrf.wq_entry_valid); b++) begin
+        if (u_mrf.wq_entry_valid[a] && u_mrf.wq_entry_valid[b] &&
+            u_mrf.wq_entry_warp[a] == u_mrf.wq_entry_warp[b] &&
+            u_mrf.wq_entry_rd[a] == u_mrf.wq_entry_rd[b] &&
+            u_mrf.u_wq.entry_beat_q[a] == u_mrf.u_wq.entry_beat_q[b]) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Per-cycle engine
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -675,6 +741,24 @@ module tb_regpath;
       if (mrfwr_rfc1.valid && mrfwr_rfc1.ready && mrfwr_rfc1.beat == 0) beat0_writes++;
       if (mrfwr_lsu.valid && mrfwr_lsu.ready && mrfwr_lsu.beat == 0) beat0_writes++;
       if (mrfwr_ctrl.valid && mrfwr_ctrl.ready && mrfwr_ctrl.beat == 0) beat0_writes++;
+      if (queued_twice()) cover_pairs++;
+      if (u_mrf.any_blocked) cover_blocked++;
+      if (stat_on) begin
+        int drained;
+        drained = $countones(u_mrf.write_grant);
+        for (int p = 0; p < n_units; p++) begin
+          if (wb_valid(p) && !wb_fire(p)) stat_stalls++;
+          if (wb_fire(p) && port_data_phase[p]) begin
+            if (stat_results == 0) stat_first = cycle;
+            stat_results++;
+          end
+        end
+        if (drained > 0) stat_last = cycle;
+        if (queued_twice()) stat_pairs++;
+        if (u_mrf.any_blocked) stat_blocked++;
+        stat_drained += drained;
+        if (drained > stat_peak) stat_peak = drained;
+      end
       if (mrfwr_rfc0.valid && !mrfwr_rfc0.ready) fail("rfc0 write raised without ready");
       if (mrfwr_rfc1.valid && !mrfwr_rfc1.ready) fail("rfc1 write raised without ready");
 
@@ -823,14 +907,14 @@ module tb_regpath;
         end
       end
       for (int i = 0; i < ISSUE_W; i++) begin
-        if (!lane_busy[i] && ($urandom % 100) < 85) begin
+        if (!lane_busy[i] && int'($urandom % 100) < issue_pct) begin
           int cand[$];
           cand.delete();
           for (int w = 0; w < n_warps; w++) begin
             if (frozen[w] || killed[w]) continue;
             if (ISSUE_W > 1 && lane_busy[1-i] && lane_warp[1-i] == w) continue;
             if (prog[w].size() == 0 && gen_random && budget[w] > 0) begin
-              prog[w].push_back(random_inst(w));
+              prog[w].push_back(gen_burst ? burst_inst(w) : random_inst(w));
               budget[w]--;
             end
             if (prog[w].size() == 0 || is_action(prog[w][0].kind)) continue;
@@ -1091,12 +1175,12 @@ module tb_regpath;
     for (int w = 0; w < n_warps; w++) begin
       prog[w].delete();
       disp_order[w].delete();
-      budget[w] = 0;
+      budget[w]   = 0;
       inflight[w] = 0;
       blocking[w] = 0;
-      frozen[w] = 1'b0;
+      frozen[w]   = 1'b0;
       has_slot[w] = 1'b0;
-      killed[w] = 1'b0;
+      killed[w]   = 1'b0;
       for (int r = 0; r < n_regs; r++) pend_wr[w][r] = 0;
     end
     ctx.warp_killed = '0;
@@ -1206,6 +1290,60 @@ module tb_regpath;
     run_program(w);
   endtask
 
+  // Two results a cycle under bypass, every unit ready. We report the
+  // write-back stalls and the rate at which the write queue drains.
+  task automatic run_burst(string phase, int per_warp, int src_pct, int regs, bit same_bank);
+    int window;
+    burst_src_pct = src_pct;
+    burst_regs = regs;
+    burst_same_bank = same_bank;
+    for (int w = 0; w < n_warps; w++) burst_rd[w] = 0;
+    stat_results = 0;
+    stat_drained = 0;
+    stat_stalls = 0;
+    stat_peak = 0;
+    stat_pairs = 0;
+    stat_blocked = 0;
+    stat_first = cycle;
+    stat_last = cycle;
+    issue_pct = 100;
+    for (int p = 0; p < n_units; p++) exec_ready_pct[p] = 100;
+    stat_on   = 1'b1;
+    gen_burst = 1'b1;
+
+    // The same-bank stream runs two warps with the same bank mapping, so that
+    // their reads and writes meet on one bank and the queue stays at most
+    // half full, where reads go first
+    for (int w = 0; w < n_warps; w++) begin
+      budget[w] = (!same_bank || (w % NB == 0 && w < 2 * NB)) ? per_warp : 0;
+    end
+    gen_random = 1'b1;
+    drain();
+    gen_random = 1'b0;
+    gen_burst = 1'b0;
+    stat_on = 1'b0;
+    issue_pct = 85;
+    for (int p = 0; p < n_units; p++) exec_ready_pct[p] = 80;
+    window = stat_last - stat_first + 1;
+    $display(
+      "%s: %0d result beats in %0d cycles (%0.2f a cycle), %0d beats drained (%0.2f a cycle, %0d at most), %0d write-back stall cycles, %0d cycles with a register queued twice, %0d with a read waiting on the queue",
+      phase, stat_results, window, real'(stat_results) / window, stat_drained,
+      real'(stat_drained) / window, stat_peak, stat_stalls, stat_pairs, stat_blocked);
+    if (stat_drained != stat_results)
+      fail($sformatf("%s: %0d result beats but %0d drained", phase, stat_results, stat_drained));
+
+    // Writes spread over the banks must not hold up the write-back ports for
+    // more than 5% of the cycles, and in the large build writes alone must
+    // leave faster than one a cycle. The same-bank stream must queue a
+    // register twice and make reads wait.
+    if (!same_bank && stat_stalls * 20 > longint'(window))
+      fail($sformatf("%s: write-back ports stalled %0d of %0d cycles", phase, stat_stalls, window));
+    if (src_pct == 0 && ISSUE_W > 1 && stat_drained <= longint'(window))
+      fail($sformatf("%s: the write queue drained no more than one write a cycle", phase));
+    if (same_bank && (stat_pairs == 0 || stat_blocked == 0))
+      fail($sformatf("%s: no register was queued twice or no read waited on the queue", phase));
+  endtask
+
   task automatic report_counters(string phase);
     $display("%s: rfc hits %0d misses %0d elided %0d mrf reads %0d writes %0d conflicts %0d",
              phase, cnt_hits, cnt_misses, cnt_elided, cnt_reads, cnt_writes, cnt_conflicts);
@@ -1248,6 +1386,7 @@ module tb_regpath;
     void'($urandom(seed));
     program_salt = mix(32'(seed));
     per_warp = 400;
+    issue_pct = 85;
     if ($test$plusargs("long")) per_warp = 3000;
 
     ctx.kparam = '0;
@@ -1327,6 +1466,19 @@ module tb_regpath;
              writes_cache, cnt_writes);
     ctx.rfc_bypass = 1'b0;
 
+    // Two results a cycle under bypass: writes only, writes with reads, and
+    // writes to one register per warp under reads of the same banks, some of
+    // them reading the register just written
+    clear_counters();
+    ctx.rfc_bypass = 1'b1;
+    launch_all();
+    run_burst("burst writes", 200, 0, NREG - 1, 1'b0);
+    run_burst("burst mixed", 200, 50, NREG - 1, 1'b0);
+    run_burst("burst order", 800, 100, 1, 1'b1);
+    check_mrf();
+    report_counters("burst");
+    ctx.rfc_bypass = 1'b0;
+
     // Random stream with kills and relaunches
     clear_counters();
     launch_all();
@@ -1348,7 +1500,7 @@ module tb_regpath;
     for (int w = 0; w < n_warps; w++) budget[w] = per_warp;
     gen_random = 1'b1;
     repeat (1500 + $urandom % 500) @(posedge clk);
-    gen_random = 1'b0;
+    gen_random  = 1'b0;
     allow_churn = 1'b0;
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
@@ -1363,6 +1515,8 @@ module tb_regpath;
     check_mrf();
     report_counters("reset");
 
+    $display("cycles with a register queued twice %0d, with a read waiting on the queue %0d",
+             cover_pairs, cover_blocked);
     if (wq.busy != '0) fail("write queue busy at the end");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS regpath (%0d lanes, %0d warps, %0d cycles)", LANES, TW, cycle);

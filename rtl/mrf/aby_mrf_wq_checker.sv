@@ -1,0 +1,143 @@
+// Ordering invariants of the MRF write queue, bound into aby_mrf_wq
+module aby_mrf_wq_checker
+  import aby_pkg::*;
+#(
+  parameter int unsigned DEPTH = 8,
+  parameter int unsigned PORTS = 4
+) (
+  input logic                                     clk,
+  input logic                                     rst_n,
+  input logic  [    PORTS-1:0]                    port_push,
+  input logic  [    PORTS-1:0][$clog2(DEPTH)-1:0] port_slot,
+  input logic  [    DEPTH-1:0]                    entry_valid,
+  input warp_t [    DEPTH-1:0]                    entry_warp,
+  input reg_t  [    DEPTH-1:0]                    entry_rd,
+  input logic  [    DEPTH-1:0][        DEPTH-1:0] older,
+  input logic  [MRF_BANKS-1:0][        DEPTH-1:0] head_onehot,
+  input logic  [MRF_BANKS-1:0]                    head_pop
+);
+
+  localparam int unsigned STAMP_W = $clog2(DEPTH) + 2;
+  localparam int unsigned NB_W = $clog2(MRF_BANKS);
+
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  // Arrival stamps kept apart from the queue's own age matrix. At most DEPTH
+  // entries are live, so a signed difference orders two stamps.
+  stamp_t next_stamp;
+  stamp_t [DEPTH-1:0] stamp;
+  stamp_t [PORTS-1:0] port_stamp;
+
+  always_comb begin
+    stamp_t offset;
+    offset = '0;
+    for (int k = 0; k < PORTS; k++) begin
+      port_stamp[k] = next_stamp + offset;
+      if (port_push[k]) begin
+        offset = offset + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_stamp <= '0;
+    end else begin
+      next_stamp <= next_stamp + stamp_t'($countones(port_push));
+      for (int k = 0; k < PORTS; k++) begin
+        if (port_push[k]) begin
+          stamp[port_slot[k]] <= port_stamp[k];
+        end
+      end
+    end
+  end
+
+  function automatic logic arrived_before(stamp_t a, stamp_t b);
+    stamp_t difference;
+    difference = a - b;
+    return difference[STAMP_W-1];
+  endfunction
+
+  // A push never lands on a held entry, and two ports never share one
+  for (genvar k = 0; k < PORTS; k++) begin : g_push
+    assert property (@(posedge clk) disable iff (!rst_n)
+      port_push[k] |-> !entry_valid[port_slot[k]])
+    else $error("aby_mrf_wq: port %0d pushed onto a held entry", k);
+    for (genvar j = 0; j < k; j++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+        port_push[k] && port_push[j] |-> port_slot[k] != port_slot[j])
+      else $error("aby_mrf_wq: ports %0d and %0d pushed one entry", j, k);
+    end
+  end
+
+  // The age matrix orders every pair of held entries one way only
+  for (genvar a = 0; a < DEPTH; a++) begin : g_age
+    for (genvar b = a + 1; b < DEPTH; b++) begin : g_other
+      assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid[a] && entry_valid[b] |-> older[a][b] != older[b][a])
+      else $error("aby_mrf_wq: entries %0d and %0d have no age order", a, b);
+    end
+  end
+
+  for (genvar n = 0; n < MRF_BANKS; n++) begin : g_bank
+    // One head per bank, holding a register of that bank
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(head_onehot[n]))
+    else $error("aby_mrf_wq: bank %0d has two heads", n);
+
+    // A bank with a queued write always offers one
+    logic [DEPTH-1:0] in_bank;
+
+    for (genvar e = 0; e < DEPTH; e++) begin : g_member
+      if (NB_W > 0) begin : g_map
+        assign in_bank[e] = entry_valid[e] && NB_W'(entry_warp[e] + entry_rd[e]) == NB_W'(n);
+      end else begin : g_one
+        assign in_bank[e] = entry_valid[e];
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) |in_bank |-> |head_onehot[n])
+    else $error("aby_mrf_wq: bank %0d holds writes but offers none", n);
+
+    for (genvar e = 0; e < DEPTH; e++) begin : g_entry
+      if (NB_W > 0) begin : g_map
+        assert property (@(posedge clk) disable iff (!rst_n)
+          head_onehot[n][e] |-> NB_W'(entry_warp[e] + entry_rd[e]) == NB_W'(n))
+        else $error("aby_mrf_wq: entry %0d retires through bank %0d", e, n);
+      end
+
+      // Two writes of one register retire in arrival order
+      for (genvar i = 0; i < DEPTH; i++) begin : g_younger
+        if (i != e) begin : g_pair
+          assert property (@(posedge clk) disable iff (!rst_n)
+            head_pop[n] && head_onehot[n][e] && entry_valid[i] && entry_warp[i] == entry_warp[e] &&
+            entry_rd[i] == entry_rd[e] |-> !arrived_before(
+            stamp[i], stamp[e]
+          ))
+          else
+            $error(
+              "aby_mrf_wq: write of warp %0d register %0d retired before an older one",
+              entry_warp[e],
+              entry_rd[e]
+            );
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind aby_mrf_wq aby_mrf_wq_checker #(
+  .DEPTH(DEPTH),
+  .PORTS(PORTS)
+) u_checker (
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .port_push  (port_push),
+  .port_slot  (port_slot),
+  .entry_valid(entry_valid_q),
+  .entry_warp (entry_warp_q),
+  .entry_rd   (entry_rd_q),
+  .older      (older_q),
+  .head_onehot(head_onehot),
+  .head_pop   (head_pop)
+);

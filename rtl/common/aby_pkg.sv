@@ -71,6 +71,15 @@ package aby_pkg;
   typedef logic [RFC_SLOT_W-1:0] rfc_slot_t;
   typedef logic [7:0] seq_t;
 
+  // Lanes of one beat out of a warp-wide mask or value
+  function automatic lane_mask_t beat_mask_slice(mask_t mask, beat_t beat);
+    return mask[int'(beat)*LANES+:LANES];
+  endfunction
+
+  function automatic lane_data_t beat_data_slice(warp_data_t data, beat_t beat);
+    return data[int'(beat)*LANES+:LANES];
+  endfunction
+
   // Functional units
   typedef enum logic [2:0] {
     UNIT_ALU = 3'd0,

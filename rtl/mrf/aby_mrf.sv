@@ -61,10 +61,6 @@ module aby_mrf
     return warp_low + reg_low;
   endfunction
 
-  function automatic lane_mask_t beat_lanes(mask_t mask, int beat);
-    return mask[beat*LANES+:LANES];
-  endfunction
-
   // Write queue, one head per logical bank
   logic [NB-1:0] wq_head_valid;
   warp_t [NB-1:0] wq_head_warp;
@@ -272,7 +268,7 @@ module aby_mrf
                              ctx.kparam.rows_per_warp);
       end else if (bank_read[b]) begin
         bank_beat[b] = req_beat[bank_holder[b]][bank_source[b]];
-        bank_lane_en[b] = beat_lanes(hold_inst[bank_holder[b]].mask, int'(bank_beat[b]));
+        bank_lane_en[b] = beat_mask_slice(hold_inst[bank_holder[b]].mask, bank_beat[b]);
         bank_row[b] = hold_row[bank_holder[b]][bank_source[b]] + row_t'(bank_beat[b]);
       end else if (dbg_grant[b]) begin
         bank_lane_en[b] = lane_mask_t'(1) << dbg_lane_index;
@@ -402,37 +398,33 @@ module aby_mrf
   end
 
   // Unit outputs
-  function automatic lane_data_t beat_data(warp_data_t data, beat_t beat);
-    return data[int'(beat)*LANES+:LANES];
-  endfunction
-
   assign exec_alu.valid = unit_valid[0];
   assign exec_alu.inst = hold_inst[unit_holder[0]];
   assign exec_alu.beat = hold_beat[unit_holder[0]];
-  assign exec_alu.a = beat_data(hold_data[unit_holder[0]][0], exec_alu.beat);
-  assign exec_alu.b = beat_data(hold_data[unit_holder[0]][1], exec_alu.beat);
-  assign exec_alu.c = beat_data(hold_data[unit_holder[0]][2], exec_alu.beat);
+  assign exec_alu.a = beat_data_slice(hold_data[unit_holder[0]][0], exec_alu.beat);
+  assign exec_alu.b = beat_data_slice(hold_data[unit_holder[0]][1], exec_alu.beat);
+  assign exec_alu.c = beat_data_slice(hold_data[unit_holder[0]][2], exec_alu.beat);
 
   assign exec_fpu.valid = unit_valid[1];
   assign exec_fpu.inst = hold_inst[unit_holder[1]];
   assign exec_fpu.beat = hold_beat[unit_holder[1]];
-  assign exec_fpu.a = beat_data(hold_data[unit_holder[1]][0], exec_fpu.beat);
-  assign exec_fpu.b = beat_data(hold_data[unit_holder[1]][1], exec_fpu.beat);
-  assign exec_fpu.c = beat_data(hold_data[unit_holder[1]][2], exec_fpu.beat);
+  assign exec_fpu.a = beat_data_slice(hold_data[unit_holder[1]][0], exec_fpu.beat);
+  assign exec_fpu.b = beat_data_slice(hold_data[unit_holder[1]][1], exec_fpu.beat);
+  assign exec_fpu.c = beat_data_slice(hold_data[unit_holder[1]][2], exec_fpu.beat);
 
   assign exec_div.valid = unit_valid[2];
   assign exec_div.inst = hold_inst[unit_holder[2]];
   assign exec_div.beat = hold_beat[unit_holder[2]];
-  assign exec_div.a = beat_data(hold_data[unit_holder[2]][0], exec_div.beat);
-  assign exec_div.b = beat_data(hold_data[unit_holder[2]][1], exec_div.beat);
-  assign exec_div.c = beat_data(hold_data[unit_holder[2]][2], exec_div.beat);
+  assign exec_div.a = beat_data_slice(hold_data[unit_holder[2]][0], exec_div.beat);
+  assign exec_div.b = beat_data_slice(hold_data[unit_holder[2]][1], exec_div.beat);
+  assign exec_div.c = beat_data_slice(hold_data[unit_holder[2]][2], exec_div.beat);
 
   assign exec_lsu.valid = unit_valid[3];
   assign exec_lsu.inst = hold_inst[unit_holder[3]];
   assign exec_lsu.beat = hold_beat[unit_holder[3]];
-  assign exec_lsu.a = beat_data(hold_data[unit_holder[3]][0], exec_lsu.beat);
-  assign exec_lsu.b = beat_data(hold_data[unit_holder[3]][1], exec_lsu.beat);
-  assign exec_lsu.c = beat_data(hold_data[unit_holder[3]][2], exec_lsu.beat);
+  assign exec_lsu.a = beat_data_slice(hold_data[unit_holder[3]][0], exec_lsu.beat);
+  assign exec_lsu.b = beat_data_slice(hold_data[unit_holder[3]][1], exec_lsu.beat);
+  assign exec_lsu.c = beat_data_slice(hold_data[unit_holder[3]][2], exec_lsu.beat);
 
   // Acceptance from the R stage
   logic [COLLECTOR_CNT_W-1:0] free_count;
@@ -508,7 +500,7 @@ module aby_mrf
         for (int b = 0; b < BEATS; b++) begin
           accept_pend[i][j][b] = in_src_en[i][j] && !operand.hit[i][j] &&
                                  written[operand.inst[i].warp][register][b] &&
-                                 (|beat_lanes(operand.inst[i].mask, b));
+                                 (|beat_mask_slice(operand.inst[i].mask, beat_t'(b)));
         end
       end
       accept_collector[i] = older_collector || (|accept_pend[i]);

@@ -228,7 +228,7 @@ module aby_rfc
         w_hit_entry[p][k] = w_write[p] && w_slot_ok[p] && valid[w_slot[p]][k] &&
                             tag[w_slot[p]][k] == w_rd[p];
       end
-      w_lanes[p] = w_mask[p][int'(w_beat[p])*LANES+:LANES];
+      w_lanes[p] = beat_mask_slice(w_mask[p], w_beat[p]);
       if (!w_write[p]) begin
         w_kind[p] = WB_NONE;
       end else if (|w_hit_entry[p]) begin
@@ -308,8 +308,8 @@ module aby_rfc
         wr_warp[used[0]] = owner[flush_slot];
         wr_rd[used[0]] = tag[flush_slot][flush_entry];
         wr_beat[used[0]] = beat_t'(b);
-        wr_mask[used[0]] = ~dead[flush_slot][flush_entry][b*LANES+:LANES];
-        wr_data[used[0]] = data[flush_slot][flush_entry][b*LANES+:LANES];
+        wr_mask[used[0]] = ~beat_mask_slice(dead[flush_slot][flush_entry], beat_t'(b));
+        wr_data[used[0]] = beat_data_slice(data[flush_slot][flush_entry], beat_t'(b));
         used = used + 1;
       end
     end
@@ -329,8 +329,8 @@ module aby_rfc
           wr_warp[used[0]] = r_inst[i].warp;
           wr_rd[used[0]] = tag[s][spill_entry];
           wr_beat[used[0]] = beat_t'(b);
-          wr_mask[used[0]] = ~dead[s][spill_entry][b*LANES+:LANES];
-          wr_data[used[0]] = data[s][spill_entry][b*LANES+:LANES];
+          wr_mask[used[0]] = ~beat_mask_slice(dead[s][spill_entry], beat_t'(b));
+          wr_data[used[0]] = beat_data_slice(data[s][spill_entry], beat_t'(b));
           used = used + 1;
         end
       end
@@ -383,8 +383,8 @@ module aby_rfc
               wr_warp[used[0]] = w_warp[p];
               wr_rd[used[0]] = tag[s][w_victim[p]];
               wr_beat[used[0]] = beat_t'(b);
-              wr_mask[used[0]] = ~dead[s][w_victim[p]][b*LANES+:LANES];
-              wr_data[used[0]] = data[s][w_victim[p]][b*LANES+:LANES];
+              wr_mask[used[0]] = ~beat_mask_slice(dead[s][w_victim[p]], beat_t'(b));
+              wr_data[used[0]] = beat_data_slice(data[s][w_victim[p]], beat_t'(b));
               used = used + 1;
             end
           end

@@ -55,7 +55,7 @@ README's known-issues list carries it.
    * - R8
      - Load data reaches the MRF on a path separate from RFC write-backs and lands before an older write-back of the same register when a warp is demoted with a load in flight.
      - major
-     - Every MRF write goes through one in-order write queue that reads search.
+     - Every MRF write goes through one write queue that keeps the order of writes to each register and that reads search.
      - ``dv/unit/regpath`` demotion with a load in flight to a dirty entry, full and partial masks; top-level ``demote_inflight``
    * - R9
      - Byte and halfword stores meet shared-memory banks and L1 columns without a write mask.

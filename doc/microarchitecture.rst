@@ -335,3 +335,44 @@ in two collectors, as in the second stream. The third stream runs two warps
 with the same bank mapping whose instructions read three registers of the
 bank they write, so that writes wait behind reads and a register is queued
 twice. It is there for the ordering checks, not for throughput.
+
+Timing at 2.5 ns
+~~~~~~~~~~~~~~~~
+
+The figures below are gate levels counted from the RTL, not results of
+synthesis. At the ASAP7 slow corner a 32-bit add (about 12 levels) takes
+about 1.1 ns, so we take a path of more than about 22 levels, or one that
+ends in a fan-out of thousands of loads, as failing at 2.5 ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 10 30
+
+   * - path
+     - logic on the path
+     - levels
+     - plan
+   * - RFC source read into a collector
+     - slot select of the tags, 6-bit compares, hit one-hot, 48-entry select of 1,024 bits for each of up to six sources, hit gating, collector data mux
+     - about 26, with select nets driving about 6,000 mux inputs
+     - Register the hit one-hots at the end of R and read the RFC data in the next cycle, straight into the collector or dispatch register. Victim selection must then also exclude the entries matched in the previous cycle, so that an allocation cannot replace an entry between its match and its read. Every instruction takes one more cycle from R to X.
+   * - RFC hit to ``issue.ready``
+     - tag match, written-bit lookup (3,072 bits by warp and register), collector need, free-collector check, ``operand.ready``, R-stage fire, then the scheduler's issue logic
+     - about 20 in the register path alone
+     - Give the R stage a second entry, so that ``issue.ready`` depends only on R-stage occupancy and the collector decision moves off the scheduler's path.
+   * - MRF write row
+     - oldest entry of the bank, 8-entry select, warp times rows per warp, row add, bank row mux, address pins of 32 macros
+     - about 23, plus macro setup
+     - Keep a table of each warp's base row (``WARPS`` x 8 flops), loaded when a kernel starts, or store the row in the queue entry when it is pushed, so that a retiring write needs no arithmetic.
+   * - MRF read arbitration
+     - write-queue search (18 sources against 8 entries), blocked and any-blocked, write-first, oldest-first among 18 requests, holder and source select, 18-way row mux, bank row mux, address pins
+     - about 27
+     - Arbitrate in a first C cycle and access the macros in a second, with the granted row, lane enables and holder registered between them. The write-first decision can use the blocked state of the previous cycle, because it only sets priority. MRF reads take one cycle more.
+
+One change was cheap and safe enough to make before measured figures. The
+beat of a small-build read is ORed into the collector's row rather than
+added, because rows per warp are a multiple of ``BEATS`` and a beat-0 row has
+its low bits clear (``aby_mrf_checker`` asserts the multiple). This keeps an
+8-bit adder off the read arbitration path. The write queue's
+own head selection (age matrix and 8-entry select, about 11 levels) is not
+expected to fail.

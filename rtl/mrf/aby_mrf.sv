@@ -269,7 +269,9 @@ module aby_mrf
       end else if (bank_read[b]) begin
         bank_beat[b] = req_beat[bank_holder[b]][bank_source[b]];
         bank_lane_en[b] = beat_mask_slice(hold_inst[bank_holder[b]].mask, bank_beat[b]);
-        bank_row[b] = hold_row[bank_holder[b]][bank_source[b]] + row_t'(bank_beat[b]);
+        // Rows per warp are a multiple of BEATS, so a beat-0 row has its low
+        // bits clear and an OR places the beat without an adder.
+        bank_row[b] = hold_row[bank_holder[b]][bank_source[b]] | row_t'(bank_beat[b]);
       end else if (dbg_grant[b]) begin
         bank_lane_en[b] = lane_mask_t'(1) << dbg_lane_index;
         bank_row[b] = row_of(dbg_warp, dbg_reg[REG_W-1:NB_W], dbg_beat, ctx.kparam.rows_per_warp);

@@ -30,8 +30,13 @@ module aby_mrf_checker
   input logic  [     MRF_BANKS-1:0]                                 read_any,
   input logic                                                       write_first,
   input warp_t                                                      dbg_warp,
-  input reg_t                                                       dbg_reg
+  input reg_t                                                       dbg_reg,
+  input logic  [               6:0]                                 rows_per_warp
 );
+
+  // Read rows place the beat with an OR, which needs whole beats per warp
+  assert property (@(posedge clk) disable iff (!rst_n) (rows_per_warp & 7'(BEATS - 1)) == '0)
+  else $error("aby_mrf: %0d rows per warp is not a multiple of the beats", rows_per_warp);
 
   // Write queue occupancy
   assert property (@(posedge clk) disable iff (!rst_n) wq_count <= ($clog2(
@@ -126,5 +131,6 @@ bind aby_mrf aby_mrf_checker #(
   .read_any      (read_any),
   .write_first   (write_first),
   .dbg_warp      (dbg_warp),
-  .dbg_reg       (dbg_reg)
+  .dbg_reg       (dbg_reg),
+  .rows_per_warp (ctx.kparam.rows_per_warp)
 );

@@ -322,3 +322,164 @@ streaming figure falls short of it. In the small build the 16 MSHRs bound
 streaming at 10.2 bytes a cycle. Atomics of one line still take one exclusive
 round trip each, so a kernel whose bins fit in two lines, as in the suite's
 histogram, keeps at most two sequences in flight.
+
+Register path
+-------------
+
+The register path is ``aby_rfc`` at R and W and ``aby_mrf`` between them. At
+R the RFC matches the sources of an issued instruction against its warp's
+slot and hands the instruction to the MRF with the data of every hit. An
+instruction that still has to read the MRF takes one of the four
+collectors, and one whose sources are all hits, disabled or unwritten goes
+to the dispatch register of its issue slot. At W the RFC matches each result
+against the current tags and either updates an entry or sends the write to
+the MRF write queue, together with evictions and demotion flushes.
+
+Write queue
+~~~~~~~~~~~
+
+Every MRF write waits in the write queue (``aby_mrf_wq``) until its logical
+bank takes it. The queue is a pool of eight entries rather than a FIFO. A
+write takes the lowest free entry, up to four a cycle (one per port), and an
+age matrix records which of any two held entries came first. Each logical
+bank offers its own oldest entry to the bank arbiter, so up to ``MRF_BANKS``
+writes retire in one cycle (four in the large build, two in the small build).
+A warp register lives in exactly one logical bank, so two writes of the same
+register always retire in the order they arrived, and that is the only order
+the coherence rules need. Writes of different registers may pass each other.
+
+For example, warp 3 writes x5 (bank 0) and then x6 (bank 1) while bank 0 is
+serving a collector read. x6 retires at once and x5 waits for bank 0. If an
+eviction of x5 arrives meanwhile, it is younger than the first write of x5 in
+the age matrix and retires after it.
+
+Reads search every held entry by warp and register. A read of a register
+with a queued write is not requested until that write has retired, so an
+evicted value is never read stale and late load data never lands under an
+older write-back. The queue also keeps the written bit of every register row.
+The first write of a row is stored with all lanes enabled and zeros in the
+lanes its mask leaves off. Port k is ready when at least k + 1 entries are
+free, whatever the other ports do.
+
+The checker ``aby_mrf_wq_checker`` stamps every write as it arrives, apart
+from the age matrix, and asserts that two writes of one register retire in
+stamp order, that every pair of held entries is ordered one way only, that a
+bank with a held write always offers one, and that a write retires only
+through its own bank. ``aby_mrf_checker`` asserts that no read or debug read
+is granted while a write of its register is queued.
+
+Bank arbiter
+~~~~~~~~~~~~
+
+Each logical bank grants one access a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - bank goes to
+   * - more than four entries queued, or any read waits on a queued write
+     - the oldest queued write of the bank, then reads
+   * - otherwise
+     - reads (oldest holder first, lowest source first), then the oldest queued write
+   * - no read and no write for the bank
+     - a pending debug read
+
+Writes also go first while a read waits on the queue, because that read can
+only go ahead once the write has left. A bank conflict is counted once per
+losing read or write per cycle.
+
+Write throughput
+~~~~~~~~~~~~~~~~
+
+``make unit TEST=regpath`` drives three streams with the RFC bypassed and
+every unit always ready, and reports for each the result beats drained from
+the write queue per cycle and the cycles in which a write-back port held a
+result that it could not hand over. The testbench fails if the write-back
+ports stall in more than 5% of the cycles of the first two streams, or if the
+large build's writes-only stream drains no more than one write a cycle. The
+figures of the single-retire queue that this design replaced were taken with
+the same testbench and seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stream
+     - build
+     - drained per cycle, single-retire queue
+     - drained per cycle, now
+     - stall cycles, single-retire queue
+     - stall cycles, now
+   * - results without sources, destinations over 15 registers
+     - large
+     - 1.00
+     - 1.89
+     - 1,085
+     - 0
+   * - half of the results read one register
+     - large
+     - 1.00
+     - 1.30
+     - 1,061
+     - 0
+   * - results without sources
+     - small
+     - 1.00
+     - 1.00
+     - 0
+     - 0
+   * - half of the results read one register
+     - small
+     - 0.99
+     - 1.13
+     - 1,141
+     - 11
+
+In the small build an instruction without MRF reads holds the single
+dispatch register for both of its beats, so the first stream offers only one
+result beat a cycle there. Two results a cycle come only from instructions
+in two collectors, as in the second stream. The third stream runs two warps
+with the same bank mapping whose instructions read three registers of the
+bank they write, so that writes wait behind reads and a register is queued
+twice. It is there for the ordering checks, not for throughput.
+
+Timing at 2.5 ns
+~~~~~~~~~~~~~~~~
+
+The figures below are gate levels counted from the RTL, not results of
+synthesis. At the ASAP7 slow corner a 32-bit add (about 12 levels) takes
+about 1.1 ns, so we take a path of more than about 22 levels, or one that
+ends in a fan-out of thousands of loads, as failing at 2.5 ns.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 10 30
+
+   * - path
+     - logic on the path
+     - levels
+     - plan
+   * - RFC source read into a collector
+     - slot select of the tags, 6-bit compares, hit one-hot, 48-entry select of 1,024 bits for each of up to six sources, hit gating, collector data mux
+     - about 26, with select nets driving about 6,000 mux inputs
+     - Register the hit one-hots at the end of R and read the RFC data in the next cycle, straight into the collector or dispatch register. Victim selection must then also exclude the entries matched in the previous cycle, so that an allocation cannot replace an entry between its match and its read. Every instruction takes one more cycle from R to X.
+   * - RFC hit to ``issue.ready``
+     - tag match, written-bit lookup (3,072 bits by warp and register), collector need, free-collector check, ``operand.ready``, R-stage fire, then the scheduler's issue logic
+     - about 20 in the register path alone
+     - Give the R stage a second entry, so that ``issue.ready`` depends only on R-stage occupancy and the collector decision moves off the scheduler's path.
+   * - MRF write row
+     - oldest entry of the bank, 8-entry select, warp times rows per warp, row add, bank row mux, address pins of 32 macros
+     - about 23, plus macro setup
+     - Keep a table of each warp's base row (``WARPS`` x 8 flops), loaded when a kernel starts, or store the row in the queue entry when it is pushed, so that a retiring write needs no arithmetic.
+   * - MRF read arbitration
+     - write-queue search (18 sources against 8 entries), blocked and any-blocked, write-first, oldest-first among 18 requests, holder and source select, 18-way row mux, bank row mux, address pins
+     - about 27
+     - Arbitrate in a first C cycle and access the macros in a second, with the granted row, lane enables and holder registered between them. The write-first decision can use the blocked state of the previous cycle, because it only sets priority. MRF reads take one cycle more.
+
+One change was cheap and safe enough to make before measured figures. The
+beat of a small-build read is ORed into the collector's row rather than
+added, because rows per warp are a multiple of ``BEATS`` and a beat-0 row has
+its low bits clear (``aby_mrf_checker`` asserts the multiple). This keeps an
+8-bit adder off the read arbitration path. The write queue's
+own head selection (age matrix and 8-entry select, about 11 levels) is not
+expected to fail.

@@ -61,18 +61,14 @@ module aby_mrf
     return warp_low + reg_low;
   endfunction
 
-  function automatic lane_mask_t beat_lanes(mask_t mask, int beat);
-    return mask[beat*LANES+:LANES];
-  endfunction
-
-  // Write queue
-  logic wq_head_valid;
-  warp_t wq_head_warp;
-  reg_t wq_head_rd;
-  beat_t wq_head_beat;
-  lane_mask_t wq_head_enable;
-  lane_data_t wq_head_data;
-  logic wq_head_pop;
+  // Write queue, one head per logical bank
+  logic [NB-1:0] wq_head_valid;
+  warp_t [NB-1:0] wq_head_warp;
+  reg_t [NB-1:0] wq_head_rd;
+  beat_t [NB-1:0] wq_head_beat;
+  lane_mask_t [NB-1:0] wq_head_enable;
+  lane_data_t [NB-1:0] wq_head_data;
+  logic [NB-1:0] wq_head_pop;
   logic [WQ_DEPTH-1:0] wq_entry_valid;
   warp_t [WQ_DEPTH-1:0] wq_entry_warp;
   reg_t [WQ_DEPTH-1:0] wq_entry_rd;
@@ -202,10 +198,8 @@ module aby_mrf
   logic [NB-1:0][HOLDER_W-1:0] bank_holder;
   logic [NB-1:0][SOURCE_W-1:0] bank_source;
   logic [NB-1:0] bank_read;
-  bank_t wq_head_bank;
 
-  assign wq_head_bank = bank_of(wq_head_warp[NB_W-1:0], wq_head_rd[NB_W-1:0]);
-  assign write_first  = (wq_count > WQ_COUNT_W'(WQ_DEPTH / 2)) || any_blocked;
+  assign write_first = (wq_count > WQ_COUNT_W'(WQ_DEPTH / 2)) || any_blocked;
 
   always_comb begin
     read_grant = '0;
@@ -214,7 +208,7 @@ module aby_mrf
     bank_source = '0;
     bank_read = '0;
     for (int b = 0; b < NB; b++) begin
-      write_req[b] = wq_head_valid && wq_head_bank == bank_t'(b);
+      write_req[b] = wq_head_valid[b];
     end
 
     // Oldest holder first, lowest source first within a holder
@@ -252,7 +246,7 @@ module aby_mrf
     end
   end
 
-  assign wq_head_pop = wq_head_valid && write_grant[wq_head_bank];
+  assign wq_head_pop = write_grant;
 
   // Bank access per logical bank
   lane_mask_t [NB-1:0] bank_lane_en;
@@ -268,14 +262,16 @@ module aby_mrf
       bank_row[b] = '0;
       bank_beat[b] = '0;
       if (write_grant[b]) begin
-        bank_lane_en[b] = wq_head_enable;
+        bank_lane_en[b] = wq_head_enable[b];
         bank_we[b] = 1'b1;
-        bank_row[b] =
-          row_of(wq_head_warp, wq_head_rd[REG_W-1:NB_W], wq_head_beat, ctx.kparam.rows_per_warp);
+        bank_row[b] = row_of(wq_head_warp[b], wq_head_rd[b][REG_W-1:NB_W], wq_head_beat[b],
+                             ctx.kparam.rows_per_warp);
       end else if (bank_read[b]) begin
         bank_beat[b] = req_beat[bank_holder[b]][bank_source[b]];
-        bank_lane_en[b] = beat_lanes(hold_inst[bank_holder[b]].mask, int'(bank_beat[b]));
-        bank_row[b] = hold_row[bank_holder[b]][bank_source[b]] + row_t'(bank_beat[b]);
+        bank_lane_en[b] = beat_mask_slice(hold_inst[bank_holder[b]].mask, bank_beat[b]);
+        // Rows per warp are a multiple of BEATS, so a beat-0 row has its low
+        // bits clear and an OR places the beat without an adder.
+        bank_row[b] = hold_row[bank_holder[b]][bank_source[b]] | row_t'(bank_beat[b]);
       end else if (dbg_grant[b]) begin
         bank_lane_en[b] = lane_mask_t'(1) << dbg_lane_index;
         bank_row[b] = row_of(dbg_warp, dbg_reg[REG_W-1:NB_W], dbg_beat, ctx.kparam.rows_per_warp);
@@ -292,7 +288,7 @@ module aby_mrf
       .lane_en(bank_lane_en[LOGICAL][FIRST_LANE+:MRF_BANK_LANES]),
       .we     (bank_we[LOGICAL]),
       .row    (bank_row[LOGICAL]),
-      .wdata  (wq_head_data[FIRST_LANE+:MRF_BANK_LANES]),
+      .wdata  (wq_head_data[LOGICAL][FIRST_LANE+:MRF_BANK_LANES]),
       .rdata  (bank_rdata[LOGICAL][FIRST_LANE+:MRF_BANK_LANES])
     );
   end
@@ -404,37 +400,33 @@ module aby_mrf
   end
 
   // Unit outputs
-  function automatic lane_data_t beat_data(warp_data_t data, beat_t beat);
-    return data[int'(beat)*LANES+:LANES];
-  endfunction
-
   assign exec_alu.valid = unit_valid[0];
   assign exec_alu.inst = hold_inst[unit_holder[0]];
   assign exec_alu.beat = hold_beat[unit_holder[0]];
-  assign exec_alu.a = beat_data(hold_data[unit_holder[0]][0], exec_alu.beat);
-  assign exec_alu.b = beat_data(hold_data[unit_holder[0]][1], exec_alu.beat);
-  assign exec_alu.c = beat_data(hold_data[unit_holder[0]][2], exec_alu.beat);
+  assign exec_alu.a = beat_data_slice(hold_data[unit_holder[0]][0], exec_alu.beat);
+  assign exec_alu.b = beat_data_slice(hold_data[unit_holder[0]][1], exec_alu.beat);
+  assign exec_alu.c = beat_data_slice(hold_data[unit_holder[0]][2], exec_alu.beat);
 
   assign exec_fpu.valid = unit_valid[1];
   assign exec_fpu.inst = hold_inst[unit_holder[1]];
   assign exec_fpu.beat = hold_beat[unit_holder[1]];
-  assign exec_fpu.a = beat_data(hold_data[unit_holder[1]][0], exec_fpu.beat);
-  assign exec_fpu.b = beat_data(hold_data[unit_holder[1]][1], exec_fpu.beat);
-  assign exec_fpu.c = beat_data(hold_data[unit_holder[1]][2], exec_fpu.beat);
+  assign exec_fpu.a = beat_data_slice(hold_data[unit_holder[1]][0], exec_fpu.beat);
+  assign exec_fpu.b = beat_data_slice(hold_data[unit_holder[1]][1], exec_fpu.beat);
+  assign exec_fpu.c = beat_data_slice(hold_data[unit_holder[1]][2], exec_fpu.beat);
 
   assign exec_div.valid = unit_valid[2];
   assign exec_div.inst = hold_inst[unit_holder[2]];
   assign exec_div.beat = hold_beat[unit_holder[2]];
-  assign exec_div.a = beat_data(hold_data[unit_holder[2]][0], exec_div.beat);
-  assign exec_div.b = beat_data(hold_data[unit_holder[2]][1], exec_div.beat);
-  assign exec_div.c = beat_data(hold_data[unit_holder[2]][2], exec_div.beat);
+  assign exec_div.a = beat_data_slice(hold_data[unit_holder[2]][0], exec_div.beat);
+  assign exec_div.b = beat_data_slice(hold_data[unit_holder[2]][1], exec_div.beat);
+  assign exec_div.c = beat_data_slice(hold_data[unit_holder[2]][2], exec_div.beat);
 
   assign exec_lsu.valid = unit_valid[3];
   assign exec_lsu.inst = hold_inst[unit_holder[3]];
   assign exec_lsu.beat = hold_beat[unit_holder[3]];
-  assign exec_lsu.a = beat_data(hold_data[unit_holder[3]][0], exec_lsu.beat);
-  assign exec_lsu.b = beat_data(hold_data[unit_holder[3]][1], exec_lsu.beat);
-  assign exec_lsu.c = beat_data(hold_data[unit_holder[3]][2], exec_lsu.beat);
+  assign exec_lsu.a = beat_data_slice(hold_data[unit_holder[3]][0], exec_lsu.beat);
+  assign exec_lsu.b = beat_data_slice(hold_data[unit_holder[3]][1], exec_lsu.beat);
+  assign exec_lsu.c = beat_data_slice(hold_data[unit_holder[3]][2], exec_lsu.beat);
 
   // Acceptance from the R stage
   logic [COLLECTOR_CNT_W-1:0] free_count;
@@ -510,7 +502,7 @@ module aby_mrf
         for (int b = 0; b < BEATS; b++) begin
           accept_pend[i][j][b] = in_src_en[i][j] && !operand.hit[i][j] &&
                                  written[operand.inst[i].warp][register][b] &&
-                                 (|beat_lanes(operand.inst[i].mask, b));
+                                 (|beat_mask_slice(operand.inst[i].mask, beat_t'(b)));
         end
       end
       accept_collector[i] = older_collector || (|accept_pend[i]);
@@ -638,7 +630,7 @@ module aby_mrf
       end
     end
     for (int b = 0; b < NB; b++) begin
-      if (write_grant[b] && wq_head_beat == '0) begin
+      if (write_grant[b] && wq_head_beat[b] == '0) begin
         count.mrf_writes = count.mrf_writes + 1'b1;
       end
       if (write_req[b] && !write_grant[b]) begin

@@ -147,9 +147,10 @@ Completion (``aby_done_if``)
   when ``rd_en`` is set and counts the instruction as finished.
 
 MRF write queue (``aby_mrfwr_if``)
-  One beat of a write to warp register ``rd`` with a lane mask. Entries are
-  written to the banks in the order they were accepted, across all ports in
-  the order rfc0, rfc1, lsu, ctrl within a cycle. Reads of a register with a
+  One beat of a write to warp register ``rd`` with a lane mask. Writes of one
+  warp register reach the banks in the order they were accepted, across all
+  ports in the order rfc0, rfc1, lsu, ctrl within a cycle. Writes of
+  different registers may pass each other. Reads of a register with a
   queued write wait for it. Port k is ready when at least k + 1 entries are
   free, so ``ready`` does not depend on ``valid``. A producer enqueues every
   beat of a register write, beat 0 included, and writes from the control

@@ -151,6 +151,23 @@ Units
    * - ``aby_l1d``
      - L1 data cache, MSHR file, same-line ordering, global atomics, instruction fills, AXI4 master
 
+Scheduler
+---------
+
+The scheduler keeps most warps pending and only a few active, so that the
+RFC needs a slot for the active warps alone. A warp leaves the active pool
+when its next instruction waits on a register that an L1 miss has marked
+long-latency, at a barrier or on a FENCE, and it comes back when the wait is
+over and the pool has room. Before it leaves, its work that can still touch
+the RFC slot drains and the slot is written back. A pending warp that has
+been ready for 64 cycles while the pool is full forces the longest-active
+warp out, because warps that spin on shared memory never leave on their own.
+Every starved warp gets a forced demotion of its own. A ready active warp
+that has not issued for 64 cycles goes ahead of the greedy choice, least
+recently issued first. The resulting issue and promotion bounds, as formulas
+of the warp count, the active limit, the RFC slots and the drain latencies,
+are in the microarchitecture document.
+
 The pipeline, the register numbering and the promises made at each unit
 boundary are in the microarchitecture document. The host-visible behaviour is
 in the interface document, and the instruction set in the instruction set

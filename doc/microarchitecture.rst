@@ -157,7 +157,7 @@ Slots (``aby_slot_if``)
   a slot writes back its dirty live entries (``flush_drop`` low) or drops
   them (``flush_drop`` high, for a killed warp), frees the slot and pulses
   ``flush_done``. The scheduler only flushes a slot whose warp has no
-  short-latency result in flight.
+  short-latency work in flight (see the scheduler section).
 
 SIMT control (``aby_simt_if``, ``aby_branch_if``, ``aby_redirect_if``)
   The integer lanes send every control instruction (branches, JAL, JALR, SSY,
@@ -180,13 +180,16 @@ SIMT control (``aby_simt_if``, ``aby_branch_if``, ``aby_redirect_if``)
   until every load-store instruction of it has completed.
 
 Load-store to scheduler (``aby_lsu_sched_if``)
-  ``check_valid`` pulses when every lane of a memory instruction has passed
-  the address checks, or with ``check_fault`` when one has failed. The
-  scheduler issues nothing more from the warp until then. ``check_global``
-  says that the instruction accesses global memory, so its completion no
-  longer holds up a demotion of the warp. ``mark_valid``
-  marks a destination register long-latency, because the L1 reported a miss
-  for part of its load or atomic.
+  ``check_valid`` pulses once per memory instruction, FENCE included, when
+  every lane has passed the address checks, or with ``check_fault`` when one
+  has failed. The scheduler issues nothing more from the warp until then.
+  ``check_long`` says that the instruction will complete without writing a
+  register through write-back (a global load or atomic, a FENCE, a store or a
+  faulting access). Such an instruction has read its operands and will not
+  touch the warp's RFC slot again. ``done_long`` is high with exactly the
+  load-store completions of those instructions, in the cycle ``done`` reports
+  them. ``mark_valid`` marks a destination register long-latency, because the
+  L1 reported a miss for part of its load or atomic.
 
 Data memory (``aby_dmem_if``)
   One request per 128-byte line: kind, operation, warp, a tag of the
@@ -214,3 +217,115 @@ Debug (``aby_debug_if``)
   selects a warp, register and lane, and reads the PC, masks and register
   value. ``rd_req`` is a one-cycle pulse answered by one ``rd_valid``
   pulse.
+
+Warp scheduler
+--------------
+
+``aby_sched`` keeps every warp slot in one of four states: free, pending,
+active or exiting. Fetch works only for active warps, and only active warps
+are scanned for issue. Each issue slot has a greedy-then-oldest picker: it
+keeps taking the warp it issued last while that warp is ready, and otherwise
+takes the oldest ready warp by launch order. A warp is ready when its buffer
+head is valid, its sources and destination are free in the scoreboard, it has
+no unresolved control instruction or unchecked memory instruction, and it is
+not behind a CSR access or a FENCE.
+
+A warp is demoted when its head waits on a register marked long-latency, at a
+barrier or on a FENCE. Demotion waits until the warp has no short-latency work
+in flight, then flushes the warp's RFC slot and moves the warp to pending. A
+pending warp that no longer waits is promoted when the pool has room, the warp
+that has been ready longest going first, and it takes a free RFC slot if there
+is one.
+
+Short-latency work
+~~~~~~~~~~~~~~~~~~
+
+The scheduler keeps two counts per warp: ``inflight`` counts every issued
+instruction until its completion, and ``long_inflight`` counts memory
+instructions from a check with ``check_long`` to a completion with
+``done_long``. The difference is exactly the work that can still read or
+write the warp's RFC slot. It covers every instruction before it reaches the
+load-store unit's address check (its operands may not be read yet) and every
+result that is written through write-back. A flush starts only when the
+difference is zero. For example, a warp with a global load in flight and a
+shared load behind it can flush as soon as the shared load has written back,
+without waiting for the global load, whose data goes to the MRF write queue.
+
+Forced demotion
+~~~~~~~~~~~~~~~
+
+Warps that spin on shared memory never wait on a long-latency register, so
+they never demote themselves. A pending warp that has been ready for
+``STARVE_CYCLES`` (64) cycles while the pool is full is starved, and while
+there are more starved warps than demoting warps, the scheduler starts a
+forced demotion of the longest-active warp that is not already demoting, one
+start a cycle. Each starved warp thus gets a demotion of its own, and a
+victim that drains slowly only delays the warp it was chosen for. The place
+it frees goes to the warp that has been ready longest.
+
+Issue under starvation
+~~~~~~~~~~~~~~~~~~~~~~
+
+A ready warp that has not issued for ``STARVE_CYCLES`` cycles is overdue, and
+overdue warps go ahead of the greedy and oldest choices. Among overdue warps
+the one that issued least recently goes first (a warp counts as issuing when
+it is promoted). Ordering overdue warps by launch instead would let a set of
+older warps that are all overdue keep a younger one out for good, which is
+what happens when a slow unit frees the issue slot only every few hundred
+cycles.
+
+Progress bounds
+~~~~~~~~~~~~~~~
+
+The bounds below are checked in every simulation by
+``rtl/sched/aby_sched_checker.sv``. W is the number of warp slots, A the
+active limit in force, S the number of RFC slots and T = ``STARVE_CYCLES``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bound
+     - formula
+     - large build, A = 8
+     - small build, A = 4
+   * - issue
+     - T + A - 1
+     - 71
+     - 67
+   * - promotion, excluding drain cycles
+     - T + 6W + 3A
+     - 376
+     - 172
+
+A ready active warp issues within the issue bound, counting only the cycles
+in which its issue slot can take an instruction (the register path is ready
+and the warp has no instruction held in the other slot). Within T such cycles
+it is overdue, and after that at most A - 1 overdue warps that issued less
+recently can go first, each once.
+
+A ready pending warp is promoted within the promotion bound, counting every
+cycle except drain cycles. A drain cycle is one in which the pool is full, no
+forced demotion is due (no more starved warps than demoting warps, or no
+warp left to demote), and every demoting warp either still has short-latency
+work in flight or has its slot in the RFC's flush. The other cycles are the
+scheduler's own. Before the warp is promoted at most W - 1 other warps are
+promoted, fewer than W + A demotions start, each of which costs at most three
+cycles of the scheduler (start, flush request, flush handshake), and each
+exiting warp's slot drop costs at most two, which gives the formula.
+
+Drain cycles are bounded by the other units. Let D_short be the longest time
+a demoting warp's short-latency work stays in flight and D_flush the longest
+slot flush in the RFC. Concurrent demotions drain together, flushes go one at
+a time, and each round of demotions frees up to A places, so the whole wait
+of a ready pending warp is at most::
+
+   T + 6W + 3A + ceil((W - A) / A) * (D_short + min(A, S) * D_flush).
+
+D_flush is a few cycles per dirty entry. D_short is a few cycles for the
+integer and FP lanes and the divider's queue for a divide, but a memory
+instruction counts until its address check, and the load-store unit checks
+instructions in order. Behind a global access that waits for the L1 (a
+32-line scattered store, or an atomic while the L1 runs one atomic at a
+time) that can take hundreds to thousands of cycles, which is why the
+checker leaves drain cycles out rather than assume a figure for them.
+

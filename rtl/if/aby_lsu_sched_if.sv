@@ -1,11 +1,12 @@
-// Address-check completion and long-latency marks from the load-store unit to the scheduler
+// Address-check completion, completion kind and long-latency marks from the load-store unit to the scheduler
 interface aby_lsu_sched_if;
   import aby_pkg::*;
 
   logic check_valid;
   warp_t check_warp;
   logic check_fault;
-  logic check_global;
+  logic check_long;
+  logic done_long;
   logic mark_valid;
   warp_t mark_warp;
   reg_t mark_rd;
@@ -14,7 +15,8 @@ interface aby_lsu_sched_if;
     output check_valid,
     output check_warp,
     output check_fault,
-    output check_global,
+    output check_long,
+    output done_long,
     output mark_valid,
     output mark_warp,
     output mark_rd
@@ -24,7 +26,8 @@ interface aby_lsu_sched_if;
     input check_valid,
     input check_warp,
     input check_fault,
-    input check_global,
+    input check_long,
+    input done_long,
     input mark_valid,
     input mark_warp,
     input mark_rd

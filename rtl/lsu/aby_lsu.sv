@@ -305,11 +305,21 @@ module aby_lsu
     end
   end
 
-  // Checks reported once per instruction
-  assign sched.check_valid  = (state == CUR_CHECK);
-  assign sched.check_warp   = cur.inst.warp;
-  assign sched.check_fault  = check_fault;
-  assign sched.check_global = !check_fault && (|lane_global || cur_fence);
+  // Checks reported once per instruction, even while a start waits for a tag
+  logic check_sent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || gather_taken) begin
+      check_sent <= 1'b0;
+    end else if (state == CUR_CHECK) begin
+      check_sent <= 1'b1;
+    end
+  end
+
+  assign sched.check_valid = (state == CUR_CHECK) && !check_sent;
+  assign sched.check_warp  = cur.inst.warp;
+  assign sched.check_fault = check_fault;
+  assign sched.check_long  = check_fault || needs_tag || cur_store || !(|lane_shared);
 
   aby_lsu_smem u_smem (
       .clk        (clk),
@@ -547,6 +557,7 @@ module aby_lsu
   assign cur_wb_valid = (state == CUR_COMPLETE) || (state == CUR_DATA);
   assign done_pop = done_valid[done_head] && wb.ready;
   assign wb_take_cur = !done_valid[done_head] && cur_wb_valid && wb.ready;
+  assign sched.done_long = done_pop || (wb_take_cur && state == CUR_COMPLETE);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -31,6 +31,7 @@ module aby_sched
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [WAIT_W-1:0] wait_t;
+  typedef logic [$clog2(WARPS+1)-1:0] warp_count_t;
 
   typedef enum logic [1:0] {
     POOL_FREE,
@@ -70,7 +71,7 @@ module aby_sched
   logic      [  WARPS-1:0] stopped;
   count_t    [  WARPS-1:0] inflight;
   count_t    [  WARPS-1:0] lsu_inflight;
-  count_t    [  WARPS-1:0] global_est;
+  count_t    [  WARPS-1:0] long_inflight;
   seq_t      [  WARPS-1:0] seq;
   wait_t     [  WARPS-1:0] since_issue;
   wait_t     [  WARPS-1:0] ready_wait;
@@ -133,7 +134,7 @@ module aby_sched
       is_active[w] = pool[w] == POOL_ACTIVE;
       is_pending[w] = pool[w] == POOL_PENDING;
       head_known[w] = ibuf.head_valid[w] && !ctrl_pending[w] && !check_pending[w];
-      short_idle[w] = inflight[w] == global_est[w];
+      short_idle[w] = inflight[w] == long_inflight[w];
       waits[w] = simt.bar_wait[w] || fence_pending[w]
                || (head_known[w] ? long_wait[w] : any_long[w]);
       promotable[w] = is_pending[w] && !waits[w] && !ctx.warp_killed[w] && !stopped[w];
@@ -150,12 +151,14 @@ module aby_sched
     end
   end
 
-  // Launch order, promotion order and ready order
+  // Launch, promotion, issue and ready order
   logic [WARPS-1:0][WARPS-1:0] launch_older;
   logic [WARPS-1:0][WARPS-1:0] active_older;
   logic [WARPS-1:0][WARPS-1:0] ready_older;
+  logic [WARPS-1:0][WARPS-1:0] issue_older;
   logic [WARPS-1:0]            launch_touch;
   logic [WARPS-1:0]            promote_touch;
+  logic [WARPS-1:0]            picked;
 
   always_comb begin
     launch_touch = '0;
@@ -184,6 +187,15 @@ module aby_sched
 
   aby_sched_age #(
       .N(WARPS)
+  ) u_issue_age (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .touch (picked | promote_touch),
+      .older_than (issue_older)
+  );
+
+  aby_sched_age #(
+      .N(WARPS)
   ) u_ready_age (
       .clk   (clk),
       .rst_n (rst_n),
@@ -193,7 +205,6 @@ module aby_sched
 
   // Issue
   logic [WARPS-1:0] overdue;
-  logic [WARPS-1:0] picked;
   // Only the bound checker reads the ready set
   // verilator lint_off UNUSEDSIGNAL
   logic [WARPS-1:0] waiting;
@@ -212,6 +223,7 @@ module aby_sched
       .can_issue   (can_issue),
       .overdue     (overdue),
       .launch_older(launch_older),
+      .issue_older (issue_older),
       .active_mask (simt.active_mask),
       .seq         (seq),
       .has_slot    (has_slot),
@@ -320,17 +332,25 @@ module aby_sched
   // Demotion, one start a cycle. A pending warp that has been ready for
   // STARVE_CYCLES while the pool is full forces out the longest-active warp,
   // because active warps spinning on shared memory never demote themselves.
+  // Each starved warp gets a demotion of its own, so that one victim that
+  // drains slowly holds up only the warp it was chosen for.
   logic  [WARPS-1:0] starved_pending;
   logic  [WARPS-1:0] victim_request;
   logic  [WARPS-1:0] victim;
+  warp_count_t       starved_count;
+  warp_count_t       demoting_count;
   logic              force_demote;
   logic              demote_valid;
   warp_t             demote_warp;
 
   always_comb begin
+    starved_count  = '0;
+    demoting_count = '0;
     for (int w = 0; w < WARPS; w++) begin
       starved_pending[w] = promotable[w] && 32'(ready_wait[w]) >= STARVE_CYCLES;
       victim_request[w]  = is_active[w] && !demoting[w] && !ctx.warp_killed[w];
+      starved_count      = starved_count + warp_count_t'(starved_pending[w]);
+      demoting_count     = demoting_count + warp_count_t'(demoting[w]);
     end
   end
 
@@ -342,7 +362,7 @@ module aby_sched
       .grant   (victim)
   );
 
-  assign force_demote = (starved_pending != '0) && !pool_room && (demoting == '0) && !halting
+  assign force_demote = (starved_count > demoting_count) && !pool_room && !halting
                       && (victim != '0);
   assign demote_valid = (demote_want != '0) || force_demote;
   assign demote_warp = (demote_want != '0) ? first_warp(demote_want) : first_warp(victim);
@@ -534,29 +554,29 @@ module aby_sched
   end
 
   for (genvar w = 0; w < WARPS; w++) begin : g_warp
-    logic check_global_hit;
+    logic check_long_hit;
+    logic done_long_hit;
     logic stop_hit;
 
-    assign check_global_hit = check_hit[w] && lsu.check_global;
+    assign check_long_hit = check_hit[w] && lsu.check_long;
+    assign done_long_hit = done_lsu[w] && lsu.done_long;
     assign stop_hit = (check_hit[w] && lsu.check_fault)
                     || (illegal_valid && illegal_warp == warp_t'(w));
 
-    // In-flight counts. A completion on the load-store port is taken as
-    // global while any global instruction is counted, so the short-latency
-    // count can only be overestimated.
+    // In-flight counts. A memory instruction whose completion writes no
+    // register through write-back (global load, atomic, fence, store, fault)
+    // moves to the long count at its address check and leaves it when the
+    // load-store unit marks its completion, so the rest is exactly the work
+    // that can still read or write the warp's RFC slot.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         inflight[w] <= '0;
         lsu_inflight[w] <= '0;
-        global_est[w] <= '0;
+        long_inflight[w] <= '0;
       end else begin
         inflight[w] <= inflight[w] + count_t'(picked[w]) - count_t'(done_count[w]);
         lsu_inflight[w] <= lsu_inflight[w] + count_t'(issue_lsu[w]) - count_t'(done_lsu[w]);
-        if (check_global_hit && !done_lsu[w]) begin
-          global_est[w] <= global_est[w] + 1'b1;
-        end else if (!check_global_hit && done_lsu[w] && global_est[w] != '0) begin
-          global_est[w] <= global_est[w] - 1'b1;
-        end
+        long_inflight[w] <= long_inflight[w] + count_t'(check_long_hit) - count_t'(done_long_hit);
       end
     end
 

@@ -3,8 +3,7 @@ module aby_sched_checker
   import aby_pkg::*;
 #(
     parameter int unsigned COUNT_W = 7,
-    parameter int unsigned ISSUE_BOUND = 64 + 2 * WARPS,
-    parameter int unsigned PROMOTE_BOUND = 512 * WARPS
+    parameter int unsigned STARVE_CYCLES = 64
 ) (
     input logic                                        clk,
     input logic                                        rst_n,
@@ -23,9 +22,18 @@ module aby_sched_checker
     input logic      [         WARPS-1:0]              promotable,
     input logic                                        halting,
     input logic      [         WARPS-1:0][COUNT_W-1:0] inflight,
-    input logic      [         WARPS-1:0][COUNT_W-1:0] global_est,
+    input logic      [         WARPS-1:0][COUNT_W-1:0] long_inflight,
     input logic      [               3:0]              done_valid,
     input warp_t     [               3:0]              done_warp,
+    input logic                                        check_valid,
+    input warp_t                                       check_warp,
+    input logic                                        check_long,
+    input logic                                        done_long,
+    input logic      [         WARPS-1:0]              demoting,
+    input logic      [         WARPS-1:0]              short_idle,
+    input logic      [         WARPS-1:0]              killed,
+    input logic                                        flush_done,
+    input rfc_slot_t                                   flush_done_slot,
     input logic      [         WARPS-1:0]              has_slot,
     input rfc_slot_t [         WARPS-1:0]              slot_of,
     input logic      [     RFC_SLOTS-1:0]              slot_used,
@@ -41,6 +49,26 @@ module aby_sched_checker
   localparam logic [1:0] FREE = 2'd0;
   localparam logic [1:0] ACTIVE = 2'd2;
   localparam logic [1:0] EXITING = 2'd3;
+
+  // Progress bounds of the specification. The issue bound counts the cycles in
+  // which a ready warp could have taken its issue slot. The promotion bound
+  // counts the cycles of a ready pending warp's wait that are not spent
+  // draining demotions, and the drains are bounded by the units.
+  int unsigned issue_bound;
+  int unsigned promote_bound;
+
+  assign issue_bound   = STARVE_CYCLES + 32'(active_limit) - 1;
+  assign promote_bound = STARVE_CYCLES + 6 * WARPS + 3 * 32'(active_limit);
+
+  logic        [    WARPS-1:0] starved;
+  logic        [    WARPS-1:0] held_by_drain;
+  logic        [    WARPS-1:0] model_idle;
+  logic        [RFC_SLOTS-1:0] slot_flushing;
+  int unsigned                 starved_count;
+  int unsigned                 demoting_count;
+  logic                        victim_free;
+  logic                        force_due;
+  logic                        draining;
 
   // Every launched warp is in exactly one pool until its end is reported
   logic [WARPS-1:0] launched;
@@ -62,8 +90,38 @@ module aby_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n) launched[w] == (pool[w] != FREE))
     else $error("sched: warp %0d launched %0d but pool %0d", w, launched[w], pool[w]);
 
-    assert property (@(posedge clk) disable iff (!rst_n) global_est[w] <= inflight[w])
-    else $error("sched: warp %0d counts more global than issued", w);
+    assert property (@(posedge clk) disable iff (!rst_n) long_inflight[w] <= inflight[w])
+    else $error("sched: warp %0d counts more long-latency work than it has in flight", w);
+
+    // Work that can still touch the warp's RFC slot, counted from the
+    // interfaces alone
+    logic [COUNT_W-1:0] model_inflight;
+    logic [COUNT_W-1:0] model_long;
+    logic [        2:0] model_done;
+
+    always_comb begin
+      model_done = '0;
+      for (int p = 0; p < 4; p++) begin
+        model_done += 3'(done_valid[p] && done_warp[p] == warp_t'(w));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        model_inflight <= '0;
+        model_long <= '0;
+      end else begin
+        model_inflight <= model_inflight + COUNT_W'(picked[w]) - COUNT_W'(model_done);
+        model_long <= model_long + COUNT_W'(check_valid && check_long && check_warp == warp_t'(w))
+                    - COUNT_W'(done_long && done_valid[3] && done_warp[3] == warp_t'(w));
+      end
+    end
+
+    assign model_idle[w] = model_inflight == model_long;
+
+    assert property (@(posedge clk) disable iff (!rst_n) short_idle[w] == model_idle[w])
+    else $error("sched: warp %0d short-latency idle %0d, but the interfaces say %0d", w,
+                short_idle[w], model_idle[w]);
 
     assert property (@(posedge clk) disable iff (!rst_n) inflight[w] != '1)
     else $error("sched: warp %0d in-flight count overflow", w);
@@ -84,23 +142,90 @@ module aby_sched_checker
       end
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n) ready_cycles <= ISSUE_BOUND)
-    else $error("sched: ready warp %0d not issued for %0d cycles", w, ready_cycles);
+    assert property (@(posedge clk) disable iff (!rst_n) ready_cycles <= issue_bound)
+    else $error("sched: ready warp %0d not issued for %0d cycles (bound %0d)", w, ready_cycles,
+                issue_bound);
 
     // A ready pending warp is promoted within the bound
     int unsigned pending_cycles;
+    int unsigned ready_run;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !promotable[w]) begin
+        ready_run <= 0;
+      end else if (ready_run < STARVE_CYCLES) begin
+        ready_run <= ready_run + 1;
+      end
+    end
+
+    assign starved[w] = promotable[w] && ready_run >= STARVE_CYCLES;
 
     always_ff @(posedge clk) begin
       if (!rst_n || !promotable[w] || halting) begin
         pending_cycles <= 0;
-      end else begin
+      end else if (!draining) begin
         pending_cycles <= pending_cycles + 1;
       end
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n) pending_cycles <= PROMOTE_BOUND)
-    else $error("sched: ready pending warp %0d not promoted for %0d cycles", w, pending_cycles);
+    assert property (@(posedge clk) disable iff (!rst_n) pending_cycles <= promote_bound)
+    else $error("sched: ready pending warp %0d not promoted for %0d cycles (bound %0d)", w,
+                pending_cycles, promote_bound);
+
+    // A demoting warp is held by its own drain while results that can reach its
+    // RFC slot are in flight or while its slot is in the RFC's flush
+    assign held_by_drain[w] = !model_idle[w] || (has_slot[w] && slot_flushing[slot_of[w]])
+                            || (flush_valid && !flush_ready);
   end
+
+  // The promotion wait is a drain when the pool is full, every demotion under
+  // way is held by its drain, and no further forced demotion is due
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_flushing <= '0;
+    end else begin
+      if (flush_done) begin
+        slot_flushing[flush_done_slot] <= 1'b0;
+      end
+      if (flush_valid && flush_ready) begin
+        slot_flushing[flush_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    starved_count = 0;
+    demoting_count = 0;
+    victim_free = 1'b0;
+    draining = active_count >= active_limit;
+    for (int w = 0; w < WARPS; w++) begin
+      starved_count += starved[w] ? 1 : 0;
+      if (pool[w] == ACTIVE && demoting[w]) begin
+        demoting_count++;
+        if (!held_by_drain[w]) begin
+          draining = 1'b0;
+        end
+      end
+      if (pool[w] == ACTIVE && !demoting[w] && !killed[w]) begin
+        victim_free = 1'b1;
+      end
+    end
+    force_due = starved_count > demoting_count && victim_free;
+    if (force_due) begin
+      draining = 1'b0;
+    end
+  end
+
+  // Long-latency completions match earlier checks of the same warp
+  for (genvar w = 0; w < WARPS; w++) begin : g_long
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_long && done_valid[3] && done_warp[3] == warp_t'(w)
+      && !(check_valid && check_long && check_warp == warp_t'(w)) |-> long_inflight[w] != '0)
+    else $error("sched: long-latency completion of warp %0d that was never checked as long", w);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) done_long |-> done_valid[3])
+  else $error("sched: long-latency mark without a load-store completion");
 
   // Each RFC slot in use has exactly one owner
   for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_rfc_slot
@@ -169,7 +294,8 @@ endmodule
 
 `ifndef SYNTHESIS
 bind aby_sched aby_sched_checker #(
-    .COUNT_W(COUNT_W)
+    .COUNT_W      (COUNT_W),
+    .STARVE_CYCLES(STARVE_CYCLES)
 ) u_checker (
     .clk         (clk),
     .rst_n       (rst_n),
@@ -188,9 +314,18 @@ bind aby_sched aby_sched_checker #(
     .promotable  (promotable),
     .halting     (halting),
     .inflight    (inflight),
-    .global_est  (global_est),
+    .long_inflight(long_inflight),
     .done_valid  (done.valid),
     .done_warp   (done.warp),
+    .check_valid (lsu.check_valid),
+    .check_warp  (lsu.check_warp),
+    .check_long  (lsu.check_long),
+    .done_long   (lsu.done_long),
+    .demoting    (demoting),
+    .short_idle  (short_idle),
+    .killed      (ctx.warp_killed),
+    .flush_done  (slot.flush_done),
+    .flush_done_slot(slot.flush_done_slot),
     .has_slot    (has_slot),
     .slot_of     (slot_of),
     .slot_used   (slot_used),

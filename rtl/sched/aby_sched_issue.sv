@@ -1,7 +1,8 @@
 // Greedy-then-oldest issue pickers and the issue output registers. Slot 0 takes
 // integer, divide and memory instructions and slot 1 the FP lanes in the large
 // build, and the small build has slot 0 for every unit. A ready warp that has
-// gone STARVE_CYCLES without issuing is taken ahead of the greedy choice.
+// gone STARVE_CYCLES without issuing is taken ahead of the greedy choice, and
+// among such warps the one that issued least recently goes first.
 module aby_sched_issue
   import aby_pkg::*;
 (
@@ -11,6 +12,7 @@ module aby_sched_issue
     input  logic            [  WARPS-1:0]            can_issue,
     input  logic            [  WARPS-1:0]            overdue,
     input  logic            [  WARPS-1:0][WARPS-1:0] launch_older,
+    input  logic            [  WARPS-1:0][WARPS-1:0] issue_older,
     input  mask_t           [  WARPS-1:0]            active_mask,
     input  seq_t            [  WARPS-1:0]            seq,
     input  logic            [  WARPS-1:0]            has_slot,
@@ -57,8 +59,8 @@ module aby_sched_issue
   // Candidates per slot
   logic  [ISSUE_W-1:0][WARPS-1:0] candidate;
   logic  [ISSUE_W-1:0][WARPS-1:0] starving;
-  logic  [ISSUE_W-1:0][WARPS-1:0] request;
   logic  [ISSUE_W-1:0][WARPS-1:0] oldest;
+  logic  [ISSUE_W-1:0][WARPS-1:0] longest_idle;
   logic  [ISSUE_W-1:0][WARPS-1:0] grant;
   logic  [ISSUE_W-1:0]            last_valid;
   warp_t [ISSUE_W-1:0]            last_warp;
@@ -74,23 +76,33 @@ module aby_sched_issue
         end
         starving[s][w] = candidate[s][w] && overdue[w];
       end
-      request[s] = (starving[s] != '0) ? starving[s] : candidate[s];
     end
   end
 
-  // Pick and select the head
+  // Pick and select the head. Ordering the starving warps by launch would let
+  // older warps that are all overdue keep the youngest one out for good.
   for (genvar s = 0; s < ISSUE_W; s++) begin : g_pick
     aby_sched_oldest #(
         .N(WARPS)
     ) u_oldest (
         .older_than(launch_older),
-        .request   (request[s]),
+        .request   (candidate[s]),
         .grant     (oldest[s])
+    );
+
+    aby_sched_oldest #(
+        .N(WARPS)
+    ) u_longest_idle (
+        .older_than(issue_older),
+        .request   (starving[s]),
+        .grant     (longest_idle[s])
     );
 
     always_comb begin
       grant[s] = oldest[s];
-      if (starving[s] == '0 && last_valid[s] && candidate[s][last_warp[s]]) begin
+      if (starving[s] != '0) begin
+        grant[s] = longest_idle[s];
+      end else if (last_valid[s] && candidate[s][last_warp[s]]) begin
         grant[s] = '0;
         grant[s][last_warp[s]] = 1'b1;
       end

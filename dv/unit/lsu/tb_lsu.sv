@@ -223,7 +223,7 @@ module tb_lsu;
   int unsigned checks;
   int unsigned faults;
   bit last_check_fault;
-  bit last_check_global;
+  bit last_check_long;
   fault_e last_cause;
   logic [4:0] last_lane;
   warp_data_t got_data;
@@ -236,7 +236,7 @@ module tb_lsu;
       if (sched.check_valid) begin
         checks++;
         last_check_fault = sched.check_fault;
-        last_check_global = sched.check_global;
+        last_check_long = sched.check_long;
       end
       if (fault.valid) begin
         faults++;

@@ -37,6 +37,7 @@ module tb_sched;
     bit    csr;
     bit    load;
     bit    global_access;
+    bit    long_kind;
     bit    handed;
     bit    checked;
     bit    marked;
@@ -106,6 +107,9 @@ module tb_sched;
   logic                   spinning            [    WARPS];
   logic                   chained             [    WARPS];
   logic                   free_running        [    WARPS];
+  logic                   mixed               [    WARPS];
+  logic                   slow_once           [    WARPS];
+  int                     idle_demoting       [    WARPS];
   logic        [REGS-1:0] busy                [    WARPS];
   logic                   ctrl_wait           [    WARPS];
   logic                   check_wait          [    WARPS];
@@ -136,6 +140,7 @@ module tb_sched;
   logic                   halt_on;
   logic                   halt_seen;
   int                     spin_count;
+  int                     ready_percent;
 
   // Statistics
   int                     stat_issued;
@@ -167,14 +172,14 @@ module tb_sched;
     return n;
   endfunction
 
-  // Short-latency results that could still reach the RFC
+  // Work that can still read or write the warp's RFC slot
   function automatic int short_of(int w);
     int n;
     n = 0;
     foreach (outstanding[i]) begin
       if (outstanding[i].warp == w && !(outstanding[i].unit == UNIT_LSU
                                         && outstanding[i].checked
-                                        && outstanding[i].global_access)) begin
+                                        && outstanding[i].long_kind)) begin
         n++;
       end
     end
@@ -226,6 +231,29 @@ module tb_sched;
       uop.rs1_en = 1'b0;
       uop.rs2_en = 1'b0;
       ctrl = CTRL_BAR;
+      return uop;
+    end
+    if (spinning[w] && mixed[w]) begin
+      // A global load into x3, a shared load into x4, then a use of x3
+      uop.rs2_en = 1'b0;
+      uop.rd_en  = 1'b1;
+      if (index % 3 == 0) begin
+        uop.unit = UNIT_LSU;
+        uop.op = 6'(LSU_LW);
+        uop.is_mem = 1'b1;
+        uop.rs1_en = 1'b0;
+        uop.rd = reg_t'(3);
+      end else if (index % 3 == 1) begin
+        uop.unit = UNIT_LSU;
+        uop.op = 6'(LSU_LW);
+        uop.is_mem = 1'b1;
+        uop.rs1_en = 1'b0;
+        uop.rd = reg_t'(4);
+      end else begin
+        uop.rs1 = reg_t'(3);
+        uop.rs1_en = 1'b1;
+        uop.rd = reg_t'(5);
+      end
       return uop;
     end
     if (spinning[w] && chained[w]) begin
@@ -394,6 +422,7 @@ module tb_sched;
 
     // Completions, one per unit port
     done.valid = '0;
+    lsu.done_long = 1'b0;
     for (int p = 0; p < DONE_PORTS; p++) begin
       done_index[p] = -1;
       foreach (outstanding[i]) begin
@@ -401,7 +430,7 @@ module tb_sched;
         logic  older_lsu;
         it = outstanding[i];
         if (it.unit != p || !it.handed || it.ready_at > now) continue;
-        if (it.mem && !it.fence && !it.checked) continue;
+        if (it.mem && !it.checked) continue;
         if (it.fence) begin
           older_lsu = 1'b0;
           for (int j = 0; j < i; j++) begin
@@ -419,6 +448,7 @@ module tb_sched;
         done.warp[p] = warp_t'(outstanding[done_index[p]].warp);
         done.rd[p] = outstanding[done_index[p]].rd;
         done.rd_en[p] = outstanding[done_index[p]].rd_en;
+        if (p == UNIT_LSU) lsu.done_long = outstanding[done_index[p]].long_kind;
       end
     end
 
@@ -428,7 +458,7 @@ module tb_sched;
     check_index = -1;
     mark_index = -1;
     foreach (outstanding[i]) begin
-      if (check_index < 0 && outstanding[i].mem && !outstanding[i].fence
+      if (check_index < 0 && outstanding[i].mem
           && outstanding[i].handed && !outstanding[i].checked
           && outstanding[i].check_at <= now) begin
         check_index = i;
@@ -442,7 +472,8 @@ module tb_sched;
     if (check_index >= 0) begin
       lsu.check_valid  = 1'b1;
       lsu.check_warp   = warp_t'(outstanding[check_index].warp);
-      lsu.check_global = outstanding[check_index].global_access;
+      lsu.check_long   = outstanding[check_index].global_access
+                       || !outstanding[check_index].load;
       lsu.check_fault  = 1'b0;
     end
     if (mark_index >= 0) begin
@@ -468,7 +499,7 @@ module tb_sched;
 
     // Register path
     for (int s = 0; s < ISSUE_W; s++) begin
-      issue.ready[s] = $urandom_range(0, 9) != 0;
+      issue.ready[s] = $urandom_range(0, 99) < ready_percent;
     end
     slot.flush_ready = $urandom_range(0, 3) != 0;
     slot.flush_done  = 1'b0;
@@ -511,10 +542,10 @@ module tb_sched;
 
     if (trace_warp >= 0) begin
       trace(trace_warp, $sformatf(
-            "pool %0d inflight %0d global %0d out %b ready %b warp %0d pick %b",
+            "pool %0d inflight %0d long %0d out %b ready %b warp %0d pick %b",
             dut.pool[trace_warp],
             dut.inflight[trace_warp],
-            dut.global_est[trace_warp],
+            dut.long_inflight[trace_warp],
             issue.valid,
             issue.ready,
             issue.inst[0].warp,
@@ -562,6 +593,7 @@ module tb_sched;
             csr: uop.is_csr,
             load: uop.unit == UNIT_LSU && uop.rd_en,
             global_access: 1'b0,
+            long_kind: 1'b0,
             handed: 1'b0,
             checked: 1'b0,
             marked: 1'b0,
@@ -630,6 +662,7 @@ module tb_sched;
             outstanding[i].handed = 1'b1;
             outstanding[i].check_at = now + $urandom_range(2, 6);
             outstanding[i].global_access = $urandom_range(0, 1) == 0 && !spinning[w];
+            if (mixed[w]) outstanding[i].global_access = outstanding[i].rd == reg_t'(3);
             outstanding[i].mark_at = outstanding[i].check_at + $urandom_range(1, 10);
             case (outstanding[i].unit)
               UNIT_ALU: outstanding[i].ready_at = now + $urandom_range(2, 4);
@@ -643,6 +676,13 @@ module tb_sched;
                 end
               end
             endcase
+            if (mixed[w] && outstanding[i].global_access) begin
+              outstanding[i].ready_at = now + 1500;
+            end
+            if (slow_once[w] && outstanding[i].unit == UNIT_LSU) begin
+              outstanding[i].ready_at = now + 2500;
+              slow_once[w] = 1'b0;
+            end
             if (outstanding[i].ctrl == CTRL_BRANCH) begin
               resolve_queue.push_back('{now + $urandom_range(3, 8), w});
             end else if (outstanding[i].ctrl == CTRL_BAR) begin
@@ -686,14 +726,14 @@ module tb_sched;
       int w;
       w = int'(lsu.check_warp);
       foreach (outstanding[i]) begin
-        if (outstanding[i].warp == w && outstanding[i].mem && !outstanding[i].fence
-            && !outstanding[i].checked) begin
+        if (outstanding[i].warp == w && outstanding[i].mem && !outstanding[i].checked) begin
           outstanding[i].checked = 1'b1;
+          outstanding[i].long_kind = lsu.check_long;
           break;
         end
       end
       check_wait[w] = 1'b0;
-      trace(w, $sformatf("check global %0d", lsu.check_global));
+      trace(w, $sformatf("check long %0d", lsu.check_long));
     end
     if (mark_index >= 0) begin
       foreach (outstanding[i]) begin
@@ -777,6 +817,21 @@ module tb_sched;
     if (active_count > limit)
       fail($sformatf("%0d active warps over limit %0d", active_count, limit));
     if (count.demotion) stat_demotions++;
+
+    // A demotion waits only for work that can still touch the RFC slot
+    for (int w = 0; w < n_warps; w++) begin
+      logic flushing;
+      flushing = warp_slot[w] >= 0 && slot_flushing[warp_slot[w]];
+      if (dut.demoting[w] && ibuf.active[w] && short_of(w) == 0 && !flushing
+          && !(slot.flush_valid && !slot.flush_ready)) begin
+        idle_demoting[w]++;
+        if (idle_demoting[w] == 2 * n_warps + 8) begin
+          fail($sformatf("demoting warp %0d waits with no short-latency work in flight", w));
+        end
+      end else begin
+        idle_demoting[w] = 0;
+      end
+    end
 
     // Warp end
     if (launch.done_valid) begin
@@ -1033,6 +1088,54 @@ module tb_sched;
     $display("phase fair done at cycle %0d: every warp issued at least 10", now);
   endtask
 
+  // Directed phases: n warps of CTA 0 run their special streams until each has
+  // issued min_issued instructions, then run to their exits
+  task automatic run_directed_phase(string name, int new_limit, int n, int min_issued);
+    int   start;
+    int   base [WARPS];
+    logic all_ran;
+    ctx.active_limit = ACTIVE_LIMIT_W'(new_limit);
+    ctx.rfc_bypass = 1'b0;
+    limit = new_limit;
+    illegal_on = 1'b0;
+    for (int w = 0; w < n; w++) begin
+      spinning[w] = 1'b1;
+      base[w] = issued_total[w];
+      launch_queue.push_back(w);
+      launch_queue_cta.push_back(w / int'(WARPS_PER_CTA));
+    end
+    start   = now;
+    all_ran = 1'b0;
+    while (!idle()) begin
+      if (!all_ran) begin
+        all_ran = 1'b1;
+        for (int w = 0; w < n; w++) begin
+          if (issued_total[w] - base[w] < min_issued) all_ran = 1'b0;
+        end
+      end
+      if (all_ran) begin
+        for (int w = 0; w < n; w++) begin
+          if (spinning[w]) begin
+            spinning[w] = 1'b0;
+            chained[w] = 1'b0;
+            free_running[w] = 1'b0;
+            mixed[w] = 1'b0;
+            stream_len[w] = fetch_index[w] + (head_present[w] ? 1 : 0);
+          end
+        end
+      end
+      next_cycle();
+      if (now - start > 60000) begin
+        for (int w = 0; w < n; w++) begin
+          $display("w%0d issued %0d pool %0d", w, issued_total[w] - base[w], dut.pool[w]);
+        end
+        $fatal(1, "FAIL: phase %s did not finish", name);
+      end
+    end
+    $display("phase %s done at cycle %0d: demotions %0d, flushes %0d", name, now, stat_demotions,
+             stat_flushes);
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("trace=%d", trace_warp)) trace_warp = -1;
@@ -1044,6 +1147,7 @@ module tb_sched;
     halt_on = 1'b0;
     halt_seen = 1'b0;
     illegal_on = 1'b0;
+    ready_percent = 90;
     stat_issued = 0;
     stat_demotions = 0;
     stat_promotions = 0;
@@ -1061,6 +1165,9 @@ module tb_sched;
       spinning[w] = 1'b0;
       chained[w] = 1'b0;
       free_running[w] = 1'b0;
+      mixed[w] = 1'b0;
+      slow_once[w] = 1'b0;
+      idle_demoting[w] = 0;
       busy[w] = '0;
       wq_hold[w] = 0;
       warp_slot[w] = -1;
@@ -1096,7 +1203,8 @@ module tb_sched;
     done.rd = '0;
     done.rd_en = '0;
     lsu.check_warp = '0;
-    lsu.check_global = 1'b0;
+    lsu.check_long = 1'b0;
+    lsu.done_long = 1'b0;
     lsu.check_fault = 1'b0;
     lsu.mark_warp = '0;
     lsu.mark_rd = '0;
@@ -1123,6 +1231,22 @@ module tb_sched;
     run_phase("bypass", int'(aby_cfg_pkg::ACTIVE_DEFAULT), 1'b1, CTAS, WARPS_PER_CTA, 1'b0, 1'b0);
     run_spin_phase();
     run_fair_phase();
+
+    // A shared load that completes while a global load is out must not leave
+    // the demotion waiting for the global load
+    for (int w = 0; w < 4; w++) mixed[w] = 1'b1;
+    run_directed_phase("mixed", 2, 4, 12);
+
+    // One victim drains slowly, and the second starved warp must get a
+    // demotion of its own
+    slow_once[0] = 1'b1;
+    run_directed_phase("slow_victim", 2, 4, 20);
+
+    // A rarely free issue slot with every warp always ready
+    ready_percent = 4;
+    for (int w = 0; w < n_warps; w++) free_running[w] = 1'b1;
+    run_directed_phase("narrow", WARPS, n_warps, 10);
+    ready_percent = 90;
 
     $display("issued %0d (dual %0d), demotions %0d, slot assigns %0d, flushes %0d", stat_issued,
              stat_dual, stat_demotions, stat_promotions, stat_flushes);

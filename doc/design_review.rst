@@ -66,7 +66,7 @@ README's known-issues list carries it.
      - Two older warps cover each other's stalls under greedy-then-oldest, and a younger ready warp never issues.
      - major
      - A ready warp that has not issued for 64 cycles goes first.
-     - ``dv/unit/sched`` issue-bound assertion and starvation case; the bound checker runs in every top-level test
+     - ``dv/unit/sched`` issue-bound assertion, starvation case and a rarely free issue slot; top-level ``issue_starve``; the bound checker runs in every top-level test
    * - B1
      - SGEMM with a large register tile under write-allocate FIFO misses on every accumulator, so MRF traffic barely falls and the banks leave no room for 85% FMA issue.
      - critical
@@ -96,7 +96,7 @@ README's known-issues list carries it.
      - With an active limit of 8, eight active warps spin on a shared-memory flag that a ninth, pending and ready, will set. None of them is ever demoted, so the CTA hangs.
      - major
      - A pending warp that has been ready for a fixed time while the pool is full causes the longest-active warp to be demoted, and promotion goes by waiting time.
-     - ``dv/unit/sched`` nine spinning warps at limit 8; top-level ``spin_wait``
+     - ``dv/unit/sched`` nine spinning warps at limit 8 and a slowly draining victim; top-level ``spin_wait`` and ``force_slow``
    * - S2
      - A loop inside SSY and SYNC where lane k runs k+1 iterations pushes one entry per iteration and overflows the 16-entry stack.
      - major

@@ -307,7 +307,8 @@ A ready pending warp is promoted within the promotion bound, counting every
 cycle except drain cycles. A drain cycle is one in which the pool is full, no
 forced demotion is due (no more starved warps than demoting warps, or no
 warp left to demote), and every demoting warp either still has short-latency
-work in flight or has its slot in the RFC's flush. The other cycles are the
+work in flight or waits for the RFC, which holds a flush request or is
+flushing the warp's slot. The other cycles are the
 scheduler's own. Before the warp is promoted at most W - 1 other warps are
 promoted, fewer than W + A demotions start, each of which costs at most three
 cycles of the scheduler (start, flush request, flush handshake), and each

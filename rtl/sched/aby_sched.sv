@@ -333,21 +333,23 @@ module aby_sched
   // STARVE_CYCLES while the pool is full forces out the longest-active warp,
   // because active warps spinning on shared memory never demote themselves.
   // Each starved warp gets a demotion of its own, so that one victim that
-  // drains slowly holds up only the warp it was chosen for.
-  logic  [WARPS-1:0] starved_pending;
-  logic  [WARPS-1:0] victim_request;
-  logic  [WARPS-1:0] victim;
-  warp_count_t       starved_count;
-  warp_count_t       demoting_count;
-  logic              force_demote;
-  logic              demote_valid;
-  warp_t             demote_warp;
+  // drains slowly holds up only the warp it was chosen for. The starved set
+  // is taken from registers only, to keep the counts off the scoreboard
+  // path, and a warp that stopped being ready this cycle may count once more.
+  logic        [WARPS-1:0] starved_pending;
+  logic        [WARPS-1:0] victim_request;
+  logic        [WARPS-1:0] victim;
+  warp_count_t             starved_count;
+  warp_count_t             demoting_count;
+  logic                    force_demote;
+  logic                    demote_valid;
+  warp_t                   demote_warp;
 
   always_comb begin
     starved_count  = '0;
     demoting_count = '0;
     for (int w = 0; w < WARPS; w++) begin
-      starved_pending[w] = promotable[w] && 32'(ready_wait[w]) >= STARVE_CYCLES;
+      starved_pending[w] = is_pending[w] && 32'(ready_wait[w]) >= STARVE_CYCLES;
       victim_request[w]  = is_active[w] && !demoting[w] && !ctx.warp_killed[w];
       starved_count      = starved_count + warp_count_t'(starved_pending[w]);
       demoting_count     = demoting_count + warp_count_t'(demoting[w]);

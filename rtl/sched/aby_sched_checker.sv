@@ -71,7 +71,7 @@ module aby_sched_checker
   logic                        draining;
 
   // Every launched warp is in exactly one pool until its end is reported
-  logic [WARPS-1:0] launched;
+  logic        [    WARPS-1:0] launched;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,8 +120,13 @@ module aby_sched_checker
     assign model_idle[w] = model_inflight == model_long;
 
     assert property (@(posedge clk) disable iff (!rst_n) short_idle[w] == model_idle[w])
-    else $error("sched: warp %0d short-latency idle %0d, but the interfaces say %0d", w,
-                short_idle[w], model_idle[w]);
+    else
+      $error(
+          "sched: warp %0d short-latency idle %0d, but the interfaces say %0d",
+          w,
+          short_idle[w],
+          model_idle[w]
+      );
 
     assert property (@(posedge clk) disable iff (!rst_n) inflight[w] != '1)
     else $error("sched: warp %0d in-flight count overflow", w);
@@ -143,8 +148,13 @@ module aby_sched_checker
     end
 
     assert property (@(posedge clk) disable iff (!rst_n) ready_cycles <= issue_bound)
-    else $error("sched: ready warp %0d not issued for %0d cycles (bound %0d)", w, ready_cycles,
-                issue_bound);
+    else
+      $error(
+          "sched: ready warp %0d not issued for %0d cycles (bound %0d)",
+          w,
+          ready_cycles,
+          issue_bound
+      );
 
     // A ready pending warp is promoted within the bound
     int unsigned pending_cycles;
@@ -169,17 +179,22 @@ module aby_sched_checker
     end
 
     assert property (@(posedge clk) disable iff (!rst_n) pending_cycles <= promote_bound)
-    else $error("sched: ready pending warp %0d not promoted for %0d cycles (bound %0d)", w,
-                pending_cycles, promote_bound);
+    else
+      $error(
+          "sched: ready pending warp %0d not promoted for %0d cycles (bound %0d)",
+          w,
+          pending_cycles,
+          promote_bound
+      );
 
-    // A demoting warp is held by its own drain while results that can reach its
-    // RFC slot are in flight or while its slot is in the RFC's flush
+    // A demoting warp is held by its own drain while work that can touch its
+    // RFC slot is in flight, or while the RFC holds a flush request or flushes
+    // its slot
     assign held_by_drain[w] = !model_idle[w] || (has_slot[w] && slot_flushing[slot_of[w]])
                             || (flush_valid && !flush_ready);
   end
 
-  // The promotion wait is a drain when the pool is full, every demotion under
-  // way is held by its drain, and no further forced demotion is due
+  // Slots in the RFC's flush
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_flushing <= '0;
@@ -193,6 +208,8 @@ module aby_sched_checker
     end
   end
 
+  // The promotion wait is a drain when the pool is full, every demotion under
+  // way is held by its drain, and no further forced demotion is due
   always_comb begin
     starved_count = 0;
     demoting_count = 0;
@@ -297,44 +314,44 @@ bind aby_sched aby_sched_checker #(
     .COUNT_W      (COUNT_W),
     .STARVE_CYCLES(STARVE_CYCLES)
 ) u_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .pool        (pool),
-    .launch_valid(launch.valid),
-    .launch_warp (launch.warp),
-    .finish_valid(finish_valid),
-    .finish_warp (finish_warp),
-    .active_count(active_count),
-    .active_limit(active_limit),
-    .pick_valid  (pick_valid),
-    .pick_warp   (pick_warp),
-    .ready       (can_issue),
-    .waiting     (waiting),
-    .picked      (picked),
-    .promotable  (promotable),
-    .halting     (halting),
-    .inflight    (inflight),
-    .long_inflight(long_inflight),
-    .done_valid  (done.valid),
-    .done_warp   (done.warp),
-    .check_valid (lsu.check_valid),
-    .check_warp  (lsu.check_warp),
-    .check_long  (lsu.check_long),
-    .done_long   (lsu.done_long),
-    .demoting    (demoting),
-    .short_idle  (short_idle),
-    .killed      (ctx.warp_killed),
-    .flush_done  (slot.flush_done),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .pool           (pool),
+    .launch_valid   (launch.valid),
+    .launch_warp    (launch.warp),
+    .finish_valid   (finish_valid),
+    .finish_warp    (finish_warp),
+    .active_count   (active_count),
+    .active_limit   (active_limit),
+    .pick_valid     (pick_valid),
+    .pick_warp      (pick_warp),
+    .ready          (can_issue),
+    .waiting        (waiting),
+    .picked         (picked),
+    .promotable     (promotable),
+    .halting        (halting),
+    .inflight       (inflight),
+    .long_inflight  (long_inflight),
+    .done_valid     (done.valid),
+    .done_warp      (done.warp),
+    .check_valid    (lsu.check_valid),
+    .check_warp     (lsu.check_warp),
+    .check_long     (lsu.check_long),
+    .done_long      (lsu.done_long),
+    .demoting       (demoting),
+    .short_idle     (short_idle),
+    .killed         (ctx.warp_killed),
+    .flush_done     (slot.flush_done),
     .flush_done_slot(slot.flush_done_slot),
-    .has_slot    (has_slot),
-    .slot_of     (slot_of),
-    .slot_used   (slot_used),
-    .wq_busy     (wq.busy),
-    .issue_valid (issue.valid),
-    .issue_ready (issue.ready),
-    .issue_inst  (issue.inst),
-    .flush_valid (slot.flush_valid),
-    .flush_ready (slot.flush_ready),
-    .flush_slot  (slot.flush_slot)
+    .has_slot       (has_slot),
+    .slot_of        (slot_of),
+    .slot_used      (slot_used),
+    .wq_busy        (wq.busy),
+    .issue_valid    (issue.valid),
+    .issue_ready    (issue.ready),
+    .issue_inst     (issue.inst),
+    .flush_valid    (slot.flush_valid),
+    .flush_ready    (slot.flush_ready),
+    .flush_slot     (slot.flush_slot)
 );
 `endif

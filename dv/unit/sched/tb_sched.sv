@@ -470,11 +470,10 @@ module tb_sched;
       end
     end
     if (check_index >= 0) begin
-      lsu.check_valid  = 1'b1;
-      lsu.check_warp   = warp_t'(outstanding[check_index].warp);
-      lsu.check_long   = outstanding[check_index].global_access
-                       || !outstanding[check_index].load;
-      lsu.check_fault  = 1'b0;
+      lsu.check_valid = 1'b1;
+      lsu.check_warp  = warp_t'(outstanding[check_index].warp);
+      lsu.check_long  = outstanding[check_index].global_access || !outstanding[check_index].load;
+      lsu.check_fault = 1'b0;
     end
     if (mark_index >= 0) begin
       lsu.mark_valid = 1'b1;
@@ -727,7 +726,7 @@ module tb_sched;
       w = int'(lsu.check_warp);
       foreach (outstanding[i]) begin
         if (outstanding[i].warp == w && outstanding[i].mem && !outstanding[i].checked) begin
-          outstanding[i].checked = 1'b1;
+          outstanding[i].checked   = 1'b1;
           outstanding[i].long_kind = lsu.check_long;
           break;
         end
@@ -822,8 +821,9 @@ module tb_sched;
     for (int w = 0; w < n_warps; w++) begin
       logic flushing;
       flushing = warp_slot[w] >= 0 && slot_flushing[warp_slot[w]];
-      if (dut.demoting[w] && ibuf.active[w] && short_of(w) == 0 && !flushing
-          && !(slot.flush_valid && !slot.flush_ready)) begin
+      if (dut.demoting[w] && ibuf.active[w] && short_of(
+              w
+          ) == 0 && !flushing && !(slot.flush_valid && !slot.flush_ready)) begin
         idle_demoting[w]++;
         if (idle_demoting[w] == 2 * n_warps + 8) begin
           fail($sformatf("demoting warp %0d waits with no short-latency work in flight", w));
@@ -1091,8 +1091,8 @@ module tb_sched;
   // Directed phases: n warps of CTA 0 run their special streams until each has
   // issued min_issued instructions, then run to their exits
   task automatic run_directed_phase(string name, int new_limit, int n, int min_issued);
-    int   start;
-    int   base [WARPS];
+    int start;
+    int base[WARPS];
     logic all_ran;
     ctx.active_limit = ACTIVE_LIMIT_W'(new_limit);
     ctx.rfc_bypass = 1'b0;

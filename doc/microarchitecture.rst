@@ -258,10 +258,14 @@ Warps that spin on shared memory never wait on a long-latency register, so
 they never demote themselves. A pending warp that has been ready for
 ``STARVE_CYCLES`` (64) cycles while the pool is full is starved, and while
 there are more starved warps than demoting warps, the scheduler starts a
-forced demotion of the longest-active warp that is not already demoting, one
-start a cycle. Each starved warp thus gets a demotion of its own, and a
-victim that drains slowly only delays the warp it was chosen for. The place
-it frees goes to the warp that has been ready longest.
+forced demotion of the longest-active warp that is not already demoting and
+has been active for at least ``STARVE_CYCLES`` cycles, one start a cycle.
+Each starved warp thus gets a demotion of its own, and a victim that drains
+slowly only delays the warp it was chosen for. The place it frees goes to the
+warp that has been ready longest. The residency rule keeps the pool from
+thrashing. With 46 starved warps at an active limit of 2, for example, every
+warp would otherwise be forced out in the cycle after its promotion, before
+it could issue anything.
 
 Issue under starvation
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -293,9 +297,9 @@ active limit in force, S the number of RFC slots and T = ``STARVE_CYCLES``.
      - 71
      - 67
    * - promotion, excluding drain cycles
-     - T + 6W + 3A
-     - 376
-     - 172
+     - T(W + 1) + 8W + 3A
+     - 3544
+     - 1228
 
 A ready active warp issues within the issue bound, counting only the cycles
 in which its issue slot can take an instruction (the register path is ready
@@ -310,9 +314,13 @@ warp left to demote), and every demoting warp either still has short-latency
 work in flight or waits for the RFC, which holds a flush request or is
 flushing the warp's slot. The other cycles are the
 scheduler's own. Before the warp is promoted at most W - 1 other warps are
-promoted, fewer than W + A demotions start, each of which costs at most three
-cycles of the scheduler (start, flush request, flush handshake), and each
-exiting warp's slot drop costs at most two, which gives the formula.
+promoted. Each of them costs a few cycles of the scheduler: its promotion,
+the start, flush request and flush handshake of the demotion that made room,
+and the slot drop if a warp exits instead. The formula allows eight such
+cycles per warp, which leaves a small margin over the count. A cycle in which
+a forced demotion is due but every active warp that is not demoting is
+younger than T is also the scheduler's own, and each promotion can cause at
+most T of them, which is the T(W + 1) term.
 
 Drain cycles are bounded by the other units. Let D_short be the longest time
 a demoting warp's short-latency work stays in flight and D_flush the longest
@@ -320,7 +328,7 @@ slot flush in the RFC. Concurrent demotions drain together, flushes go one at
 a time, and each round of demotions frees up to A places, so the whole wait
 of a ready pending warp is at most::
 
-   T + 6W + 3A + ceil((W - A) / A) * (D_short + min(A, S) * D_flush).
+   T(W + 1) + 8W + 3A + ceil((W - A) / A) * (D_short + min(A, S) * D_flush).
 
 D_flush is a few cycles per dirty entry. D_short is a few cycles for the
 integer and FP lanes and the divider's queue for a divide, but a memory

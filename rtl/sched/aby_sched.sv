@@ -75,6 +75,7 @@ module aby_sched
   seq_t      [  WARPS-1:0] seq;
   wait_t     [  WARPS-1:0] since_issue;
   wait_t     [  WARPS-1:0] ready_wait;
+  wait_t     [  WARPS-1:0] resident;
   logic      [  WARPS-1:0] promotable_q;
   halt_e                   halt_state;
 
@@ -333,7 +334,9 @@ module aby_sched
   // STARVE_CYCLES while the pool is full forces out the longest-active warp,
   // because active warps spinning on shared memory never demote themselves.
   // Each starved warp gets a demotion of its own, so that one victim that
-  // drains slowly holds up only the warp it was chosen for. The starved set
+  // drains slowly holds up only the warp it was chosen for. Only a warp that
+  // has been active for STARVE_CYCLES can be forced out, or with many starved
+  // warps every warp would be demoted as soon as it is promoted. The starved set
   // is taken from registers only, to keep the counts off the scoreboard
   // path, and a warp that stopped being ready this cycle may count once more.
   logic        [WARPS-1:0] starved_pending;
@@ -350,9 +353,10 @@ module aby_sched
     demoting_count = '0;
     for (int w = 0; w < WARPS; w++) begin
       starved_pending[w] = is_pending[w] && 32'(ready_wait[w]) >= STARVE_CYCLES;
-      victim_request[w]  = is_active[w] && !demoting[w] && !ctx.warp_killed[w];
-      starved_count      = starved_count + warp_count_t'(starved_pending[w]);
-      demoting_count     = demoting_count + warp_count_t'(demoting[w]);
+      victim_request[w]  = is_active[w] && !demoting[w] && !ctx.warp_killed[w]
+                         && 32'(resident[w]) >= STARVE_CYCLES;
+      starved_count = starved_count + warp_count_t'(starved_pending[w]);
+      demoting_count = demoting_count + warp_count_t'(demoting[w]);
     end
   end
 
@@ -631,6 +635,7 @@ module aby_sched
       if (!rst_n) begin
         since_issue[w]  <= '0;
         ready_wait[w]   <= '0;
+        resident[w]     <= '0;
         promotable_q[w] <= 1'b0;
       end else begin
         promotable_q[w] <= promotable[w];
@@ -645,6 +650,12 @@ module aby_sched
           ready_wait[w] <= '0;
         end else if (32'(ready_wait[w]) < STARVE_CYCLES) begin
           ready_wait[w] <= ready_wait[w] + 1'b1;
+        end
+
+        if (!is_active[w]) begin
+          resident[w] <= '0;
+        end else if (32'(resident[w]) < STARVE_CYCLES) begin
+          resident[w] <= resident[w] + 1'b1;
         end
       end
     end

@@ -58,7 +58,7 @@ module aby_sched_checker
   int unsigned promote_bound;
 
   assign issue_bound   = STARVE_CYCLES + 32'(active_limit) - 1;
-  assign promote_bound = STARVE_CYCLES + 6 * WARPS + 3 * 32'(active_limit);
+  assign promote_bound = STARVE_CYCLES * (WARPS + 1) + 8 * WARPS + 3 * 32'(active_limit);
 
   logic        [    WARPS-1:0] starved;
   logic        [    WARPS-1:0] held_by_drain;

@@ -1242,6 +1242,12 @@ module tb_sched;
     slow_once[0] = 1'b1;
     run_directed_phase("slow_victim", 2, 4, 20);
 
+    // Every warp always ready at an active limit of two, so that nearly all
+    // of them are starved at once and a promoted warp must keep its place
+    // long enough to issue
+    for (int w = 0; w < n_warps; w++) free_running[w] = 1'b1;
+    run_directed_phase("crowd", 2, n_warps, 10);
+
     // A rarely free issue slot with every warp always ready
     ready_percent = 4;
     for (int w = 0; w < n_warps; w++) free_running[w] = 1'b1;

@@ -146,6 +146,7 @@ module tb_sched;
   int                     stat_issued;
   int                     stat_demotions;
   int                     stat_promotions;
+  int                     stat_promote_events;
   int                     stat_flushes;
   int                     stat_kills;
   int                     stat_faults;
@@ -816,6 +817,7 @@ module tb_sched;
     if (active_count > limit)
       fail($sformatf("%0d active warps over limit %0d", active_count, limit));
     if (count.demotion) stat_demotions++;
+    if (dut.promote_valid) stat_promote_events++;
 
     // A demotion waits only for work that can still touch the RFC slot
     for (int w = 0; w < n_warps; w++) begin
@@ -1151,6 +1153,7 @@ module tb_sched;
     stat_issued = 0;
     stat_demotions = 0;
     stat_promotions = 0;
+    stat_promote_events = 0;
     stat_flushes = 0;
     stat_kills = 0;
     stat_faults = 0;
@@ -1246,7 +1249,20 @@ module tb_sched;
     // of them are starved at once and a promoted warp must keep its place
     // long enough to issue
     for (int w = 0; w < n_warps; w++) free_running[w] = 1'b1;
-    run_directed_phase("crowd", 2, n_warps, 10);
+    begin
+      int issued_before;
+      int promoted_before;
+      issued_before   = stat_issued;
+      promoted_before = stat_promote_events;
+      run_directed_phase("crowd", 2, n_warps, 10);
+      if (stat_issued - issued_before < 8 * (stat_promote_events - promoted_before)) begin
+        fail($sformatf(
+             "crowded pool issued %0d instructions over %0d promotions",
+             stat_issued - issued_before,
+             stat_promote_events - promoted_before
+             ));
+      end
+    end
 
     // A rarely free issue slot with every warp always ready
     ready_percent = 4;

@@ -294,7 +294,11 @@ module aby_sched
 
   assign pool_room = active_count < active_limit;
 
-  // Promotion, one warp a cycle, longest ready first
+  // Promotion, one warp a cycle, longest ready first. A warp takes part only
+  // from the second cycle of its readiness, once its ready age is updated.
+  // Otherwise a forced-out warp that is ready again in the cycle it reaches
+  // pending still has its old age and takes back the place it has just freed.
+  logic      [    WARPS-1:0] promote_request;
   logic      [    WARPS-1:0] promote_oldest;
   logic                      promote_valid;
   warp_t                     promote_warp;
@@ -307,12 +311,13 @@ module aby_sched
       .N(WARPS)
   ) u_promote_oldest (
       .older_than (ready_older),
-      .request (promotable),
+      .request (promote_request),
       .grant   (promote_oldest)
   );
 
-  assign promote_valid = (promotable != '0) && pool_room && !halting;
-  assign promote_warp  = first_warp(promote_oldest);
+  assign promote_request = promotable & promotable_q;
+  assign promote_valid = (promote_request != '0) && pool_room && !halting;
+  assign promote_warp = first_warp(promote_oldest);
   assign promote_touch = promote_valid ? promote_oldest : '0;
 
   always_comb begin

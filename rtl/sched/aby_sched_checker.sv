@@ -47,6 +47,7 @@ module aby_sched_checker
 );
 
   localparam logic [1:0] FREE = 2'd0;
+  localparam logic [1:0] PENDING = 2'd1;
   localparam logic [1:0] ACTIVE = 2'd2;
   localparam logic [1:0] EXITING = 2'd3;
 
@@ -232,6 +233,51 @@ module aby_sched_checker
       draining = 1'b0;
     end
   end
+
+  // Promotion order: no ready pending warp has waited longer than the warp
+  // that is promoted
+  longint             now;
+  longint             ready_since  [WARPS];
+  logic   [WARPS-1:0] promotable_q;
+  logic   [WARPS-1:0] was_pending;
+  logic   [WARPS-1:0] order_broken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      now <= 0;
+      promotable_q <= '0;
+    end else begin
+      now <= now + 1;
+      promotable_q <= promotable;
+      for (int w = 0; w < WARPS; w++) begin
+        if (promotable[w] && !promotable_q[w]) begin
+          ready_since[w] <= now;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < WARPS; w++) begin
+      was_pending[w] <= pool[w] == PENDING;
+    end
+  end
+
+  always_comb begin
+    order_broken = '0;
+    for (int x = 0; x < WARPS; x++) begin
+      if (was_pending[x] && pool[x] == ACTIVE) begin
+        for (int w = 0; w < WARPS; w++) begin
+          if (w != x && promotable_q[w] && pool[w] == PENDING && ready_since[w] < ready_since[x]) begin
+            order_broken[x] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) order_broken == '0)
+  else $error("sched: warp promoted ahead of a warp that was ready longer (%b)", order_broken);
 
   // Long-latency completions match earlier checks of the same warp
   for (genvar w = 0; w < WARPS; w++) begin : g_long

@@ -235,7 +235,11 @@ barrier or on a FENCE. Demotion waits until the warp has no short-latency work
 in flight, then flushes the warp's RFC slot and moves the warp to pending. A
 pending warp that no longer waits is promoted when the pool has room, the warp
 that has been ready longest going first, and it takes a free RFC slot if there
-is one.
+is one. A warp takes part in promotion from the second cycle of its
+readiness, when its ready age has been updated. Without that delay a
+forced-out warp that is ready again in the cycle it reaches pending would
+still carry its old age, win the place it has just freed, and leave the
+starved warp it was demoted for waiting indefinitely.
 
 Short-latency work
 ~~~~~~~~~~~~~~~~~~

@@ -268,8 +268,8 @@ Each starved warp thus gets a demotion of its own, and a victim that drains
 slowly only delays the warp it was chosen for. The place it frees goes to the
 warp that has been ready longest. The residency rule keeps the pool from
 thrashing. With 46 starved warps at an active limit of 2, for example, every
-warp would otherwise be forced out in the cycle after its promotion, before
-it could issue anything.
+warp would otherwise be forced out in the cycle after its promotion, having
+issued at most one instruction.
 
 Issue under starvation
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -122,3 +122,53 @@ README's known-issues list carries it.
      - major
      - Each thread has its own ``fcsr`` in the FP unit, cleared at launch. Dynamic rounding uses the thread's ``frm``, and CSR instructions wait until the warp has nothing in flight.
      - ``dv/unit/fpu`` per-thread rounding and flags; ``dv/unit/sched`` CSR serialization
+
+Later changes
+-------------
+
+Four later changes went through the same kind of review before they were
+merged: the write queue retiring one write per logical bank a cycle, several
+global atomic sequences in flight, the exact short-latency count with
+independent forced demotions, and queued direct R beats in the L1. The
+reviewer also read the small build's SFU beat overlap and found it sound.
+The rows below are the faults shown, with the rows of the L1 changes last.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - L1
+     - With the queue under half full, a collector waits on a queued write to bank 2 while other collectors keep bank 2 busy with reads, so the write never leaves and the warp stalls.
+     - major
+     - Writes go first while any read waits on the queue, as well as when the queue is over half full.
+     - ``dv/unit/regpath`` streams where half the results read a queued register; ``aby_mrf_checker`` asserts the priority rule
+   * - L2
+     - Two results of one warp reach W in one cycle, and the allocation of one picks the entry that the other hits as its victim, so the hit lands in an entry being re-tagged.
+     - critical
+     - None needed. Entries written in the same cycle are never victims (row S5), so the hit and the allocation never share an entry.
+     - ``dv/unit/regpath`` same-cycle hit and allocation
+   * - L3
+     - Small build: a write of a warp register leaves the queue after its first row and a read or a second write takes the bank while the second row is still to be written.
+     - major
+     - None needed. Each queue entry is one beat, one row, so the second row stays queued, searched by reads, and takes its own bank cycle.
+     - ``dv/unit/regpath`` on the small build; ``aby_mrf_wq_checker`` per-register order
+   * - L4
+     - The scheduler cannot tell at issue whether a load is shared or global. Counting it as long lets a demotion free the slot before a shared result writes it, and counting it as short keeps a demoting warp waiting on a global load.
+     - critical
+     - A memory instruction counts as short-latency until the load-store unit's address check reports whether it will write through write-back, and the scheduler's checker keeps its own count and compares.
+     - ``dv/unit/sched`` mixed phase; top-level ``demote_shared``
+   * - L5
+     - With forced demotions independent of each other, one ready pending warp forces out a new active warp every cycle while the first victim drains, and the pool churns.
+     - major
+     - A forced demotion starts only while starved warps outnumber demoting warps, and a warp can be forced out only after 64 cycles in the pool.
+     - ``dv/unit/sched`` crowd phase (at least eight instructions per promotion); top-level ``warps48_limit2``
+   * - L6
+     - Small build: the beat 0 result of an FDIV allocates an RFC entry, six independent ALU results make it the FIFO victim before beat 1 arrives, and its stale upper lanes are written back.
+     - critical
+     - None needed. Entries whose second beat is still to come are not eligible as victims (row S5).
+     - ``dv/unit/regpath`` small build; top-level random programs with divides on the small build

@@ -173,7 +173,11 @@ def main():
             else:
                 row += f"{(base[4] if base else ''):>10}{'failed':>12}{'':>8}"
             if case.startswith("msgemm") and base:
-                row += f"{100.0 * base[7] / base[4]:>10.1f}%"
+                fma = 100.0 * base[7] / base[4]
+                row += f"{fma:>10.1f}%"
+                if fma < FMA_ISSUE:
+                    misses.append(f"MISS target 3 {case} ({build}): FMA issued in {fma:.1f}% of cycles, "
+                                  f"below {FMA_ISSUE:.0f}%")
             print(row)
         if total[1] and total[3]:
             reads = fall(total[1], total[0])
@@ -186,8 +190,8 @@ def main():
             if writes < WRITE_FALL:
                 misses.append(f"MISS target 1 suite ({build}): MRF writes fall {writes:.1f}%, below {WRITE_FALL:.0f}%")
     print()
-    print("FMA issue is counted by the testbench on the issue interface; the SM has no FMA counter, "
-          f"so target 3 ({FMA_ISSUE:.0f}%) is not measured from the SM's counters.")
+    print("FMA issue is the SM's FMA-issue counter over its cycle counter, at a fixed 200-cycle L2 "
+          "with no backpressure.")
     for line in misses:
         print(line)
     for line in errors:

@@ -135,6 +135,7 @@ module aby_tb_counts
                  at_read[CNT_L1_MISSES] + stores_at_read);
     expect_count("L1 hits and misses", sm[CNT_L1_HITS] + sm[CNT_L1_MISSES],
                  at_read[CNT_L1_HITS] + at_read[CNT_L1_MISSES] + stores_at_read, 0);
+    expect_count("FMA issues", sm[CNT_FMA_ISSUE], fma_issued, 0);
     if (bypass != 0) begin
       expect_count("RFC read hits under bypass", sm[CNT_RFC_HITS], 0, 0);
       expect_count("elided writes under bypass", sm[CNT_ELIDED], 0, 0);

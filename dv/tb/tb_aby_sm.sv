@@ -434,7 +434,7 @@ module tb_aby_sm;
     $display("measure: %s %s limit %0d bypass %0d mrf_reads %0d mrf_writes %0d cycles %0d issue_used %0d issue_idle %0d fma %0d",
              case_name, build_name, active_limit, rfc_bypass, counter[CNT_MRF_READS],
              counter[CNT_MRF_WRITES], counter[CNT_CYCLES], counter[CNT_ISSUE_USED],
-             counter[CNT_ISSUE_IDLE], u_dut.u_tb_counts.fma_issued);
+             counter[CNT_ISSUE_IDLE], counter[CNT_FMA_ISSUE]);
     $display("l2: most reads outstanding %0d", u_l2.max_outstanding);
 
     void'(tb_final_check());

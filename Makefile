@@ -13,7 +13,7 @@ UNIT_RUNS   := $(foreach b,$(BUILDS),$(foreach t,$(UNIT_TESTS),unit-run-$(b)-$(t
 
 VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
                        --x-assign unique --x-initial unique -j $(JOBS) -O2 -Iinclude \
-                       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
+                       -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(SIM_EXTRA)
 
 .PHONY: all lint elab test test-unit test-top unit model mutants lane-timing clean
 

@@ -27,7 +27,7 @@ VLT_INCLUDE := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 SIM_CXX_OPT ?= -O1
 SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
                -j $(JOBS) -O2 -Iinclude \
-               -MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=-O0"
+               -MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=-O0" $(SIM_EXTRA)
 
 KNOWN       := dv/tests/known_failures.txt
 TEST_TIMEOUT ?= 900

@@ -6,6 +6,7 @@ rtl/fpu/aby_fpu_checker.sv
 rtl/l1d/aby_l1d_checker.sv
 rtl/lsu/aby_lsu_checker.sv
 rtl/mrf/aby_mrf_checker.sv
+rtl/mrf/aby_mrf_coherence_checker.sv
 rtl/rfc/aby_rfc_checker.sv
 rtl/sched/aby_sched_checker.sv
 rtl/simt/aby_simt_checker.sv

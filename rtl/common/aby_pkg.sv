@@ -2,7 +2,7 @@
 package aby_pkg;
 
   // Build shape
-  localparam int unsigned THREADS = 32;
+  localparam int unsigned THREADS = aby_cfg_pkg::THREADS;
   localparam int unsigned LANES = aby_cfg_pkg::LANES;
   localparam int unsigned BEATS = THREADS / LANES;
   localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
@@ -23,8 +23,8 @@ package aby_pkg;
   localparam int unsigned HIDDEN_REG = 0;
   localparam int unsigned MRF_BANKS = aby_cfg_pkg::MRF_BANKS;
   localparam int unsigned MRF_PHYS_BANKS = aby_cfg_pkg::MRF_PHYS_BANKS;
-  localparam int unsigned MRF_BANK_LANES = 4;
-  localparam int unsigned MRF_ROWS = 256;
+  localparam int unsigned MRF_BANK_LANES = aby_cfg_pkg::MRF_BANK_LANES;
+  localparam int unsigned MRF_ROWS = aby_cfg_pkg::MRF_ROWS;
   localparam int unsigned MRF_ROW_W = $clog2(MRF_ROWS);
   localparam int unsigned COLLECTORS = 4;
 

@@ -21,7 +21,12 @@ module aby_mrf_checker
   input logic  [     MRF_BANKS-1:0]                                 bank_read,
   input logic  [     MRF_BANKS-1:0]                                 dbg_grant,
   input logic  [$clog2(WQ_DEPTH):0]                                 wq_count,
-  input logic  [      WQ_DEPTH-1:0]                                 wq_entry_valid
+  input logic  [      WQ_DEPTH-1:0]                                 wq_entry_valid,
+  input logic  [       HOLDERS-1:0][        SOURCES-1:0][$clog2(MRF_BANKS)-1:0] hold_bank,
+  input issue_t [      HOLDERS-1:0]                                 hold_inst,
+  input logic                                                       any_blocked,
+  input logic  [       ISSUE_W-1:0]                                 accept,
+  input logic  [       ISSUE_W-1:0]                                 accept_collector
 );
 
   // Write queue occupancy
@@ -63,6 +68,37 @@ module aby_mrf_checker
     else $error("aby_mrf: unit %0d beat withdrawn", u);
   end
 
+  // Cover points
+  logic same_bank_sources;
+  logic direct_dispatch;
+
+  always_comb begin
+    same_bank_sources = 1'b0;
+    for (int h = 0; h < HOLDERS; h++) begin
+      for (int a = 0; a < SOURCES; a++) begin
+        for (int b = a + 1; b < SOURCES; b++) begin
+          if (hold_valid[h] && (|hold_pend[h][a]) && (|hold_pend[h][b])
+              && hold_bank[h][a] == hold_bank[h][b] && (&hold_inst[h].mask)) begin
+            same_bank_sources = 1'b1;
+          end
+        end
+      end
+    end
+    direct_dispatch = |(accept & ~accept_collector);
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  covergroup mrf_cover @(posedge clk);
+    option.per_instance = 0;
+    one_register_bank: coverpoint same_bank_sources iff (rst_n) {bins hit = {1'b1};}
+    read_waits_queue: coverpoint any_blocked iff (rst_n) {bins hit = {1'b1};}
+    direct_dispatch: coverpoint direct_dispatch iff (rst_n) {bins hit = {1'b1};}
+    queue_full: coverpoint wq_count iff (rst_n) {bins full = {WQ_DEPTH};}
+  endgroup
+
+  mrf_cover cover_mrf = new();
+  // verilator lint_on UNUSEDSIGNAL
+
 endmodule
 
 bind aby_mrf aby_mrf_checker #(
@@ -82,5 +118,10 @@ bind aby_mrf aby_mrf_checker #(
   .bank_read     (bank_read),
   .dbg_grant     (dbg_grant),
   .wq_count      (wq_count),
-  .wq_entry_valid(wq_entry_valid)
+  .wq_entry_valid(wq_entry_valid),
+  .hold_bank     (hold_bank),
+  .hold_inst     (hold_inst),
+  .any_blocked   (any_blocked),
+  .accept        (accept),
+  .accept_collector(accept_collector)
 );

@@ -3,6 +3,7 @@ module aby_rfc_checker
   import aby_pkg::*;
 #(
   parameter int unsigned ENTRIES = RFC_ENTRIES,
+  parameter int unsigned ENTRY_W = $clog2(RFC_ENTRIES),
   parameter int unsigned PORTS   = 4
 ) (
   input logic                                   clk,
@@ -22,9 +23,29 @@ module aby_rfc_checker
   input logic      [          1:0]              wr_valid,
   input logic      [  ISSUE_W-1:0]              issue_valid,
   input logic      [  ISSUE_W-1:0]              issue_ready,
-  input issue_t    [  ISSUE_W-1:0]              issue_inst
+  input issue_t    [  ISSUE_W-1:0]              issue_inst,
+  input logic      [RFC_SLOTS-1:0][ENTRIES-1:0] dirty,
+  input mask_t     [RFC_SLOTS-1:0][ENTRIES-1:0] dead,
+  input logic                                   flush_start,
+  input rfc_slot_t                              flush_start_slot,
+  input logic                                   flush_start_drop,
+  input logic                                   flush_grant,
+  input logic      [ENTRY_W-1:0]                flush_entry,
+  input logic      [  ISSUE_W-1:0]              r_fire,
+  input logic      [  ISSUE_W-1:0]              r_load,
+  input logic      [  ISSUE_W-1:0]              r_load_full,
+  input logic      [  ISSUE_W-1:0][ENTRIES-1:0] r_load_entry,
+  input issue_t    [  ISSUE_W-1:0]              r_inst,
+  input logic      [    PORTS-1:0]              w_grant,
+  input rfc_slot_t [    PORTS-1:0]              w_slot,
+  input logic      [    PORTS-1:0][ENTRY_W-1:0] w_victim,
+  input logic      [    PORTS-1:0]              w_victim_valid,
+  input logic                                   lsu_done,
+  input warp_t                                  lsu_done_warp,
+  input logic                                   bypass
 );
 
+  localparam logic [1:0] KIND_HIT = 2'd1;
   localparam logic [1:0] KIND_ALLOC = 2'd2;
 
   // A register has at most one entry in its slot
@@ -69,6 +90,80 @@ module aby_rfc_checker
     else $error("aby_rfc: issue lane %0d changed while stalled", i);
   end
 
+  // Loads of each warp past R and not yet complete
+  logic [WARPS-1:0][7:0] loads;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loads <= '0;
+    end else begin
+      for (int w = 0; w < WARPS; w++) begin
+        logic up;
+        logic down;
+        up = 1'b0;
+        for (int i = 0; i < ISSUE_W; i++) begin
+          if (r_fire[i] && r_inst[i].uop.unit == UNIT_LSU && r_inst[i].uop.rd_en
+              && r_inst[i].warp == warp_t'(w)) begin
+            up = 1'b1;
+          end
+        end
+        down = lsu_done && lsu_done_warp == warp_t'(w) && loads[w] != '0;
+        loads[w] <= loads[w] + 8'(up) - 8'(down);
+      end
+    end
+  end
+
+  // Cover points
+  logic demote_dirty_load;
+  logic load_hits_dirty;
+  logic load_full;
+  logic partly_dead_writeback;
+  logic hit_with_alloc;
+
+  always_comb begin
+    demote_dirty_load = flush_start && !flush_start_drop && owner_valid[flush_start_slot]
+                      && dirty[flush_start_slot] != '0 && loads[owner[flush_start_slot]] != '0;
+    load_hits_dirty = 1'b0;
+    load_full = 1'b0;
+    for (int i = 0; i < ISSUE_W; i++) begin
+      if (r_fire[i] && r_load[i] && (r_load_entry[i] & dirty[r_inst[i].slot]) != '0) begin
+        load_hits_dirty = 1'b1;
+        load_full = r_load_full[i];
+      end
+    end
+    partly_dead_writeback = flush_grant && dead[flush_slot][flush_entry] != '0;
+    hit_with_alloc = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      if (w_grant[p] && w_kind[p] == KIND_ALLOC && w_victim_valid[p]
+          && dirty[w_slot[p]][w_victim[p]] && dead[w_slot[p]][w_victim[p]] != '0
+          && !(&dead[w_slot[p]][w_victim[p]])) begin
+        partly_dead_writeback = 1'b1;
+      end
+      for (int q = 0; q < PORTS; q++) begin
+        if (p != q && w_grant[p] && w_grant[q] && w_kind[p] == KIND_HIT && w_kind[q] == KIND_ALLOC
+            && w_slot[p] == w_slot[q]) begin
+          hit_with_alloc = 1'b1;
+        end
+      end
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  covergroup rfc_cover @(posedge clk);
+    option.per_instance = 0;
+    demote_dirty_load: coverpoint demote_dirty_load iff (rst_n) {bins hit = {1'b1};}
+    load_dirty_mask: coverpoint load_full iff (rst_n && load_hits_dirty) {
+      bins partial = {1'b0};
+      bins full = {1'b1};
+    }
+    dead_one_side: coverpoint partly_dead_writeback iff (rst_n) {bins hit = {1'b1};}
+    hit_with_alloc: coverpoint hit_with_alloc iff (rst_n) {bins hit = {1'b1};}
+    bypass_write: coverpoint bypass iff (rst_n && w_valid != '0) {bins hit = {1'b1};}
+  endgroup
+
+  rfc_cover cover_rfc = new();
+  // verilator lint_on UNUSEDSIGNAL
+
 endmodule
 
 bind aby_rfc aby_rfc_checker u_checker (
@@ -89,5 +184,24 @@ bind aby_rfc aby_rfc_checker u_checker (
   .wr_valid      (wr_valid),
   .issue_valid   (issue.valid),
   .issue_ready   (issue.ready),
-  .issue_inst    (issue.inst)
+  .issue_inst    (issue.inst),
+  .dirty         (dirty),
+  .dead          (dead),
+  .flush_start   (slot.flush_valid && slot.flush_ready),
+  .flush_start_slot(slot.flush_slot),
+  .flush_start_drop(slot.flush_drop),
+  .flush_grant   (flush_grant),
+  .flush_entry   (flush_entry),
+  .r_fire        (r_fire),
+  .r_load        (r_load),
+  .r_load_full   (r_load_full),
+  .r_load_entry  (r_load_entry),
+  .r_inst        (r_inst),
+  .w_grant       (w_grant),
+  .w_slot        (w_slot),
+  .w_victim      (w_victim),
+  .w_victim_valid(w_victim_valid),
+  .lsu_done      (done.valid[3] && done.rd_en[3]),
+  .lsu_done_warp (done.warp[3]),
+  .bypass        (ctx.rfc_bypass)
 );

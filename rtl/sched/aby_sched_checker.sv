@@ -35,10 +35,25 @@ module aby_sched_checker
     input issue_t    [       ISSUE_W-1:0]              issue_inst,
     input logic                                        flush_valid,
     input logic                                        flush_ready,
-    input rfc_slot_t                                   flush_slot
+    input rfc_slot_t                                   flush_slot,
+    input logic                                        promote_valid,
+    input warp_t                                       promote_warp,
+    input logic      [         WARPS-1:0]              demoting,
+    input logic      [         WARPS-1:0]              exit_hit,
+    input logic      [         WARPS-1:0]              kill_hit,
+    input logic                                        halt_flush,
+    input logic                                        demote_valid,
+    input warp_t                                       demote_warp,
+    input logic                                        force_demote,
+    input logic      [         WARPS-1:0]              overdue,
+    input logic                                        kill_valid,
+    input cta_t                                        kill_cta,
+    input cta_t      [         WARPS-1:0]              warp_cta,
+    input logic      [         WARPS-1:0]              bar_wait
 );
 
   localparam logic [1:0] FREE = 2'd0;
+  localparam logic [1:0] PENDING = 2'd1;
   localparam logic [1:0] ACTIVE = 2'd2;
   localparam logic [1:0] EXITING = 2'd3;
 
@@ -101,6 +116,76 @@ module aby_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n) pending_cycles <= PROMOTE_BOUND)
     else $error("sched: ready pending warp %0d not promoted for %0d cycles", w, pending_cycles);
   end
+
+  // Pool moves, each with its cause a cycle earlier
+  logic rst_q;
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst_n;
+  end
+
+  for (genvar w = 0; w < WARPS; w++) begin : g_move
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      $past(pool[w]) == FREE && pool[w] != FREE |-> $past(launch_valid && launch_warp == warp_t'(w)))
+    else $error("sched: warp %0d left the free pool without a launch", w);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      $past(pool[w]) != ACTIVE && pool[w] == ACTIVE
+      |-> $past(pool[w] == PENDING && promote_valid && promote_warp == warp_t'(w)))
+    else $error("sched: warp %0d became active without a promotion", w);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      $past(pool[w]) == ACTIVE && pool[w] == PENDING |-> $past(demoting[w] || halt_flush))
+    else $error("sched: warp %0d went back to pending without a demotion", w);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      $past(pool[w]) != EXITING && pool[w] == EXITING |-> $past(exit_hit[w] || kill_hit[w]))
+    else $error("sched: warp %0d is exiting without an exit or a kill", w);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      $past(pool[w]) != FREE && pool[w] == FREE
+      |-> $past(pool[w] == EXITING && finish_valid && finish_warp == warp_t'(w)))
+    else $error("sched: warp %0d freed without finishing", w);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      has_slot[w] |-> pool[w] == ACTIVE || pool[w] == EXITING)
+    else $error("sched: warp %0d holds an RFC slot in pool %0d", w, pool[w]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      picked[w] |-> pool[w] == ACTIVE && !demoting[w])
+    else $error("sched: warp %0d issues while demoting", w);
+  end
+
+  // Cover points
+  logic fault_at_barrier;
+  logic starving_pick;
+  logic demote_with_global;
+
+  always_comb begin
+    fault_at_barrier = 1'b0;
+    starving_pick = 1'b0;
+    for (int w = 0; w < WARPS; w++) begin
+      if (kill_valid && warp_cta[w] == kill_cta && bar_wait[w] && pool[w] != FREE) begin
+        fault_at_barrier = 1'b1;
+      end
+      if (picked[w] && overdue[w]) begin
+        starving_pick = 1'b1;
+      end
+    end
+    demote_with_global = demote_valid && global_est[demote_warp] != '0;
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  covergroup sched_cover @(posedge clk);
+    option.per_instance = 0;
+    fault_barrier: coverpoint fault_at_barrier iff (rst_n) {bins hit = {1'b1};}
+    forced_demotion: coverpoint force_demote iff (rst_n) {bins hit = {1'b1};}
+    starving_pick: coverpoint starving_pick iff (rst_n) {bins hit = {1'b1};}
+    demote_global: coverpoint demote_with_global iff (rst_n) {bins hit = {1'b1};}
+  endgroup
+
+  sched_cover cover_sched = new();
+  // verilator lint_on UNUSEDSIGNAL
 
   // Each RFC slot in use has exactly one owner
   for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_rfc_slot
@@ -200,6 +285,20 @@ bind aby_sched aby_sched_checker #(
     .issue_inst  (issue.inst),
     .flush_valid (slot.flush_valid),
     .flush_ready (slot.flush_ready),
-    .flush_slot  (slot.flush_slot)
+    .flush_slot  (slot.flush_slot),
+    .promote_valid(promote_valid),
+    .promote_warp(promote_warp),
+    .demoting    (demoting),
+    .exit_hit    (exit_hit),
+    .kill_hit    (kill_hit),
+    .halt_flush  (halt_state == HALT_FLUSH),
+    .demote_valid(demote_valid),
+    .demote_warp (demote_warp),
+    .force_demote(force_demote),
+    .overdue     (overdue),
+    .kill_valid  (ctx.kill_valid),
+    .kill_cta    (ctx.kill_cta),
+    .warp_cta    (ctx.warp_cta),
+    .bar_wait    (simt.bar_wait)
 );
 `endif

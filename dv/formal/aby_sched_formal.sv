@@ -1,0 +1,484 @@
+// Pool conservation and progress of aby_sched against a free environment
+module aby_sched_formal
+  import aby_pkg::*;
+#(
+    parameter int unsigned DONE_DELAY = 8,
+    parameter int unsigned FLUSH_DELAY = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Control unit
+    input kparam_t                         kparam,
+    input logic                            kernel_start,
+    input logic                            kernel_active,
+    input logic      [        WARPS-1:0]   warp_valid,
+    input cta_t      [        WARPS-1:0]   warp_cta,
+    input logic                            kill_valid,
+    input cta_t                            kill_cta,
+    input logic                            rfc_bypass,
+    input logic      [ACTIVE_LIMIT_W-1:0]  active_limit,
+    input logic                            halt_req,
+    input logic                            launch_valid,
+    input warp_t                           launch_warp,
+
+    // Fetch, SIMT control and the load-store unit
+    input logic      [        WARPS-1:0]   head_valid,
+    input uop_t      [        WARPS-1:0]   head,
+    input mask_t     [        WARPS-1:0]   active_mask,
+    input logic                            resolve_valid,
+    input warp_t                           resolve_warp,
+    input logic      [        WARPS-1:0]   bar_wait,
+    input logic                            exit_valid,
+    input warp_t                           exit_warp,
+    input logic                            check_valid,
+    input warp_t                           check_warp,
+    input logic                            check_fault,
+    input logic                            check_global,
+    input logic                            mark_valid,
+    input warp_t                           mark_warp,
+    input reg_t                            mark_rd,
+
+    // Register path
+    input logic      [      ISSUE_W-1:0]   issue_ready,
+    input logic      [              3:0]   done_valid,
+    input warp_t     [              3:0]   done_warp,
+    input reg_t      [              3:0]   done_rd,
+    input logic      [              3:0]   done_rd_en,
+    input logic      [        WARPS-1:0]   wq_busy,
+    input logic                            flush_end
+);
+
+  aby_ctx_if ctx ();
+  aby_launch_if launch ();
+  aby_ibuf_if ibuf ();
+  aby_simt_if simt ();
+  aby_issue_if issue ();
+  aby_done_if done ();
+  aby_slot_if slot ();
+  aby_lsu_sched_if lsu ();
+  aby_wq_if wq ();
+  aby_fault_if fault ();
+  aby_count_if count ();
+  aby_debug_if dbg ();
+
+  // Environment drive
+  assign ctx.kparam = kparam;
+  assign ctx.kernel_start = kernel_start;
+  assign ctx.kernel_active = kernel_active;
+  assign ctx.warp_valid = warp_valid;
+  assign ctx.warp_cta = warp_cta;
+  assign ctx.warp_index = '0;
+  assign ctx.cta_id = '0;
+  assign ctx.cta_smem_base = '0;
+  assign ctx.kill_valid = kill_valid;
+  assign ctx.kill_cta = kill_cta;
+  assign ctx.rfc_bypass = rfc_bypass;
+  assign ctx.active_limit = active_limit;
+  assign ctx.halt_req = halt_req;
+  assign launch.valid = launch_valid;
+  assign launch.warp = launch_warp;
+  assign launch.cta = '0;
+  assign launch.pc = '0;
+  assign launch.mask = '1;
+  assign ibuf.head_valid = head_valid;
+  assign ibuf.head = head;
+  assign simt.active_mask = active_mask;
+  assign simt.resolve_valid = resolve_valid;
+  assign simt.resolve_warp = resolve_warp;
+  assign simt.bar_wait = bar_wait;
+  assign simt.exit_valid = exit_valid;
+  assign simt.exit_warp = exit_warp;
+  assign lsu.check_valid = check_valid;
+  assign lsu.check_warp = check_warp;
+  assign lsu.check_fault = check_fault;
+  assign lsu.check_global = check_global;
+  assign lsu.mark_valid = mark_valid;
+  assign lsu.mark_warp = mark_warp;
+  assign lsu.mark_rd = mark_rd;
+  assign issue.ready = issue_ready;
+  assign done.valid = done_valid;
+  assign done.warp = done_warp;
+  assign done.rd = done_rd;
+  assign done.rd_en = done_rd_en;
+  assign wq.busy = wq_busy;
+
+  aby_sched u_sched (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ctx   (ctx.unit),
+      .launch(launch.sched),
+      .ibuf  (ibuf.sched),
+      .simt  (simt.sched),
+      .issue (issue.src),
+      .done  (done.sched),
+      .slot  (slot.sched),
+      .lsu   (lsu.sched),
+      .wq    (wq.sched),
+      .fault (fault.src),
+      .count (count.sched),
+      .dbg   (dbg.sched)
+  );
+
+  // RFC side of the slot interface: one flush at a time, done a cycle after
+  // the walk ends
+  logic      flush_busy;
+  rfc_slot_t flush_slot;
+  logic      flush_done_q;
+  rfc_slot_t flush_done_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_busy   <= 1'b0;
+      flush_done_q <= 1'b0;
+    end else begin
+      flush_done_q <= 1'b0;
+      if (slot.flush_valid && slot.flush_ready) begin
+        flush_busy <= 1'b1;
+        flush_slot <= slot.flush_slot;
+      end else if (flush_busy && flush_end) begin
+        flush_busy        <= 1'b0;
+        flush_done_q      <= 1'b1;
+        flush_done_slot_q <= flush_slot;
+      end
+    end
+  end
+
+  assign slot.flush_ready     = !flush_busy;
+  assign slot.flush_done      = flush_done_q;
+  assign slot.flush_done_slot = flush_done_slot_q;
+
+  // Reset once, at the start
+  logic first_cycle = 1'b1;
+
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always_comb begin
+    assume (first_cycle != rst_n);
+  end
+
+  localparam logic [1:0] FREE = 2'd0;
+  localparam logic [1:0] PENDING = 2'd1;
+  localparam logic [1:0] ACTIVE = 2'd2;
+  localparam logic [1:0] EXITING = 2'd3;
+  localparam int unsigned COUNT_W = 7;
+  localparam int unsigned TIMER_W = 12;
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [TIMER_W-1:0] timer_t;
+
+  // Control unit view: a warp slot is resident from launch to its reported end
+  logic [WARPS-1:0] resident;
+  logic [WARPS-1:0] killed;
+  logic [ACTIVE_LIMIT_W-1:0] limit_q;
+  logic bypass_q;
+  cta_t [WARPS-1:0] cta_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      resident <= '0;
+      killed <= '0;
+    end else begin
+      if (launch.done_valid) begin
+        resident[launch.done_warp] <= 1'b0;
+      end
+      for (int w = 0; w < WARPS; w++) begin
+        if (kill_valid && warp_cta[w] == kill_cta && resident[w]) begin
+          killed[w] <= 1'b1;
+        end
+      end
+      if (launch_valid) begin
+        resident[launch_warp] <= 1'b1;
+        killed[launch_warp] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    limit_q <= active_limit;
+    bypass_q <= rfc_bypass;
+    cta_q <= warp_cta;
+  end
+
+  assign ctx.warp_killed = killed;
+
+  // Launch into a free slot. Limit, bypass and CTA numbers change only while
+  // nothing is resident.
+  always_comb begin
+    if (rst_n) begin
+      assume (!launch_valid || !resident[launch_warp]);
+      assume (first_cycle || resident == '0 || (active_limit == limit_q && rfc_bypass == bypass_q));
+      for (int w = 0; w < WARPS; w++) begin
+        assume (first_cycle || !resident[w] || warp_cta[w] == cta_q[w]);
+      end
+    end
+  end
+
+  // Instructions accepted by the register path, their address checks and
+  // completions
+  logic [ISSUE_W-1:0] issue_fire;
+  count_t [WARPS-1:0] outstanding;
+  count_t [WARPS-1:0] lsu_outstanding;
+  count_t [WARPS-1:0][3:0] unit_outstanding;
+  count_t [WARPS-1:0] unchecked;
+  logic [WARPS-1:0][2:0] done_count;
+
+  always_comb begin
+    for (int s = 0; s < ISSUE_W; s++) begin
+      issue_fire[s] = issue.valid[s] && issue.ready[s];
+    end
+    for (int w = 0; w < WARPS; w++) begin
+      done_count[w] = '0;
+      for (int p = 0; p < 4; p++) begin
+        done_count[w] = done_count[w] + 3'(done_valid[p] && done_warp[p] == warp_t'(w));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      lsu_outstanding <= '0;
+      unchecked <= '0;
+      unit_outstanding <= '0;
+    end else begin
+      for (int w = 0; w < WARPS; w++) begin
+        count_t issued;
+        count_t issued_lsu;
+        count_t issued_mem;
+        issued = '0;
+        issued_lsu = '0;
+        issued_mem = '0;
+        for (int s = 0; s < ISSUE_W; s++) begin
+          if (issue_fire[s] && issue.inst[s].warp == warp_t'(w)) begin
+            issued = issued + 1'b1;
+            if (issue.inst[s].uop.unit == UNIT_LSU) begin
+              issued_lsu = issued_lsu + 1'b1;
+            end
+            if (issue.inst[s].uop.is_mem && !(issue.inst[s].uop.unit == UNIT_LSU
+                && issue.inst[s].uop.op == 6'(LSU_FENCE))) begin
+              issued_mem = issued_mem + 1'b1;
+            end
+          end
+        end
+        outstanding[w] <= outstanding[w] + issued - count_t'(done_count[w]);
+        lsu_outstanding[w] <= lsu_outstanding[w] + issued_lsu
+                            - count_t'(done_valid[3] && done_warp[3] == warp_t'(w));
+        unchecked[w] <= unchecked[w] + issued_mem - count_t'(check_valid && check_warp == warp_t'(w));
+        for (int p = 0; p < 4; p++) begin
+          logic unit_issued;
+          unit_issued = 1'b0;
+          for (int s = 0; s < ISSUE_W; s++) begin
+            if (issue_fire[s] && issue.inst[s].warp == warp_t'(w)
+                && int'(issue.inst[s].uop.unit) == p) begin
+              unit_issued = 1'b1;
+            end
+          end
+          unit_outstanding[w][p] <= unit_outstanding[w][p] + count_t'(unit_issued)
+                                  - count_t'(done_valid[p] && done_warp[p] == warp_t'(w));
+        end
+      end
+    end
+  end
+
+  // A completion belongs to an accepted instruction, a check to an unchecked
+  // memory instruction, and a memory instruction completes after its check
+  always_comb begin
+    if (rst_n) begin
+      assume (!check_valid || unchecked[check_warp] != '0);
+      for (int p = 0; p < 4; p++) begin
+        assume (!done_valid[p] || unit_outstanding[done_warp[p]][p] != '0);
+      end
+      assume (!done_valid[3] || lsu_outstanding[done_warp[3]] > unchecked[done_warp[3]]);
+      assume (outstanding != '1);
+    end
+  end
+
+  // Decoded heads: memory instructions go to the load-store unit
+  always_comb begin
+    for (int w = 0; w < WARPS; w++) begin
+      assume (!head[w].is_mem || head[w].unit == UNIT_LSU);
+      assume (head[w].unit inside {UNIT_ALU, UNIT_FPU, UNIT_DIV, UNIT_LSU});
+    end
+  end
+
+  // Pools one cycle ago
+  logic [WARPS-1:0][1:0] pool_q;
+  logic [WARPS-1:0] launch_q;
+  logic [WARPS-1:0] promote_q;
+  logic [WARPS-1:0] leave_q;
+  logic [WARPS-1:0] finish_q;
+  logic [WARPS-1:0] back_q;
+  logic rst_q;
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst_n;
+    for (int w = 0; w < WARPS; w++) begin
+      pool_q[w] <= u_sched.pool[w];
+      launch_q[w] <= launch_valid && launch_warp == warp_t'(w);
+      promote_q[w] <= u_sched.promote_valid && u_sched.promote_warp == warp_t'(w);
+      leave_q[w] <= u_sched.exit_hit[w] || u_sched.kill_hit[w];
+      finish_q[w] <= u_sched.finish_valid && u_sched.finish_warp == warp_t'(w);
+      back_q[w] <= u_sched.demoting[w] || u_sched.halt_state == 2'd2;
+    end
+  end
+
+`ifdef ABY_FORMAL_POOL
+  // Pool conservation
+  for (genvar w = 0; w < WARPS; w++) begin : g_pool
+    logic launched;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        launched <= 1'b0;
+      end else begin
+        if (u_sched.finish_valid && u_sched.finish_warp == warp_t'(w)) begin
+          launched <= 1'b0;
+        end
+        if (launch_valid && launch_warp == warp_t'(w)) begin
+          launched <= 1'b1;
+        end
+      end
+    end
+
+    wire in_pool = u_sched.pool[w] != FREE;
+    wire moved = rst_q && pool_q[w] != u_sched.pool[w];
+
+    launched_in_one_pool: assert property (@(posedge clk) disable iff (!rst_n)
+      launched == in_pool);
+
+    enters_by_launch: assert property (@(posedge clk) disable iff (!rst_n)
+      !(moved && pool_q[w] == FREE) || launch_q[w]);
+
+    active_by_promotion: assert property (@(posedge clk) disable iff (!rst_n)
+      !(moved && u_sched.pool[w] == ACTIVE) || (pool_q[w] == PENDING && promote_q[w]));
+
+    pending_by_demotion: assert property (@(posedge clk) disable iff (!rst_n)
+      !(moved && u_sched.pool[w] == PENDING) || pool_q[w] == FREE
+      || (pool_q[w] == ACTIVE && back_q[w]));
+
+    exiting_by_exit_or_kill: assert property (@(posedge clk) disable iff (!rst_n)
+      !(moved && u_sched.pool[w] == EXITING) || leave_q[w]);
+
+    leaves_by_finish: assert property (@(posedge clk) disable iff (!rst_n)
+      !(moved && u_sched.pool[w] == FREE) || (pool_q[w] == EXITING && finish_q[w]));
+
+    finish_drained: assert property (@(posedge clk) disable iff (!rst_n)
+      !(u_sched.finish_valid && u_sched.finish_warp == warp_t'(w))
+      || (u_sched.pool[w] == EXITING && !u_sched.has_slot[w] && u_sched.inflight[w] == '0
+          && !wq_busy[w]));
+
+    slot_only_when_active: assert property (@(posedge clk) disable iff (!rst_n)
+      !u_sched.has_slot[w] || u_sched.pool[w] == ACTIVE || u_sched.pool[w] == EXITING);
+
+    slot_in_use: assert property (@(posedge clk) disable iff (!rst_n)
+      !u_sched.has_slot[w] || u_sched.slot_used[u_sched.slot_of[w]]);
+
+    issue_from_active: assert property (@(posedge clk) disable iff (!rst_n)
+      !u_sched.picked[w] || (u_sched.pool[w] == ACTIVE && !u_sched.demoting[w]));
+
+    global_within_inflight: assert property (@(posedge clk) disable iff (!rst_n)
+      u_sched.global_est[w] <= u_sched.inflight[w]);
+  end
+
+  // One owner per RFC slot in use
+  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_slot
+    logic [2:0] owners;
+
+    always_comb begin
+      owners = '0;
+      for (int w = 0; w < WARPS; w++) begin
+        owners = owners + 3'(u_sched.has_slot[w] && u_sched.slot_of[w] == rfc_slot_t'(s));
+      end
+    end
+
+    slot_one_owner: assert property (@(posedge clk) disable iff (!rst_n)
+      owners == 3'(u_sched.slot_used[s]));
+  end
+
+  active_within_limit: assert property (@(posedge clk) disable iff (!rst_n)
+    u_sched.active_count <= u_sched.active_limit);
+`endif
+
+  // Issue bound: a ready active warp is picked within ISSUE_BOUND cycles in
+  // which its issue slot could take it
+  localparam int unsigned ISSUE_BOUND = 64 + 2 * WARPS;
+  localparam int unsigned PROMOTE_BOUND = 512 * WARPS;
+
+  for (genvar w = 0; w < WARPS; w++) begin : g_bound
+    timer_t ready_cycles;
+    timer_t pending_cycles;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !u_sched.can_issue[w] || u_sched.picked[w]) begin
+        ready_cycles <= '0;
+      end else if (u_sched.waiting[w] && ready_cycles != '1) begin
+        ready_cycles <= ready_cycles + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !u_sched.promotable[w] || u_sched.halting) begin
+        pending_cycles <= '0;
+      end else if (pending_cycles != '1) begin
+        pending_cycles <= pending_cycles + 1'b1;
+      end
+    end
+
+`ifdef ABY_FORMAL_ISSUE
+    issue_within_bound: assert property (@(posedge clk) disable iff (!rst_n)
+      ready_cycles <= timer_t'(ISSUE_BOUND));
+`endif
+
+`ifdef ABY_FORMAL_PROGRESS
+    promote_within_bound: assert property (@(posedge clk) disable iff (!rst_n)
+      pending_cycles <= timer_t'(PROMOTE_BOUND));
+`endif
+  end
+
+`ifdef ABY_FORMAL_PROGRESS
+  // Fair environment for the promotion bound: every warp with work in flight
+  // sees a completion, a pending check is answered, a held issue is taken and
+  // a flush ends, each within its delay. A warp holds at most IN_FLIGHT_MAX
+  // instructions, which the unit queues enforce in the design.
+  localparam int unsigned IN_FLIGHT_MAX = 15;
+
+  timer_t [WARPS-1:0] done_wait;
+  timer_t [WARPS-1:0] check_wait;
+  timer_t issue_wait;
+  timer_t flush_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_wait  <= '0;
+      check_wait <= '0;
+      issue_wait <= '0;
+      flush_wait <= '0;
+    end else begin
+      for (int w = 0; w < WARPS; w++) begin
+        done_wait[w] <= (outstanding[w] == '0 || done_count[w] != '0) ? '0 : done_wait[w] + 1'b1;
+        check_wait[w] <= (unchecked[w] == '0 || (check_valid && check_warp == warp_t'(w))) ? '0
+                       : check_wait[w] + 1'b1;
+      end
+      issue_wait <= (!issue.valid[0] || issue.ready[0]) ? '0 : issue_wait + 1'b1;
+      flush_wait <= (!flush_busy || flush_end) ? '0 : flush_wait + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int w = 0; w < WARPS; w++) begin
+        assume (done_wait[w] < timer_t'(DONE_DELAY));
+        assume (check_wait[w] < timer_t'(DONE_DELAY));
+        assume (outstanding[w] <= count_t'(IN_FLIGHT_MAX));
+      end
+      assume (issue_wait < timer_t'(DONE_DELAY));
+      assume (flush_wait < timer_t'(FLUSH_DELAY));
+    end
+  end
+`endif
+
+
+endmodule

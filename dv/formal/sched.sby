@@ -1,0 +1,19 @@
+[tasks]
+pool
+issue
+progress
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+pool: read_slang -D ABY_FORMAL_POOL --top aby_sched_formal -f files.f
+issue: read_slang -D ABY_FORMAL_ISSUE --top aby_sched_formal -f files.f
+progress: read_slang -D ABY_FORMAL_PROGRESS --top aby_sched_formal -f files.f
+prep -top aby_sched_formal
+
+[files]
+files.f

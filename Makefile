@@ -15,7 +15,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
                        --x-assign unique --x-initial unique -j $(JOBS) -O2 -Iinclude \
                        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(SIM_EXTRA)
 
-.PHONY: all lint elab test test-unit test-top unit model mutants lane-timing clean
+.PHONY: all lint elab test test-unit test-top unit model mutants lane-timing formal coverage clean
 
 all: lint elab test
 
@@ -83,6 +83,22 @@ model:
 	  cc -O2 -mcx16 -o $(BUILD_DIR)/model/$$n $(BUILD_DIR)/model/$$n.c -lpthread; \
 	  timeout 300 $(BUILD_DIR)/model/$$n; \
 	done
+
+# Formal proofs at 4 warps and 2 lanes (rtl/cfg/formal). A bounded task states
+# its depth in its .sby file, and an undecided task fails.
+FORMAL_TASKS ?= sched:pool sched:issue sched:progress regpath:bmc
+
+formal:
+	dv/formal/run_formal.sh $(BUILD_DIR)/formal "$(FORMAL_TASKS)"
+
+# Line, branch and cover-point coverage over the unit testbenches and the
+# chosen top-level tests of both builds
+COVERAGE_TOP_TESTS ?= saxpy sgemm reduction stencil bitonic histogram demote_inflight \
+                      fault_barrier bank_conflict reset_traffic simt_rules random_1
+
+coverage:
+	sh dv/coverage/run_coverage.sh $(BUILD_DIR)/coverage $(JOBS) "$(BUILDS)" "$(UNIT_TESTS)" \
+	  "$(COVERAGE_TOP_TESTS)"
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1,19 +1,17 @@
 // Cover points of the memory side, bound in the coverage builds only
 
 // Shared accesses with every lane on one bank and different words
-module aby_smem_cover
-  import aby_pkg::*;
-#(
-    parameter int unsigned WORD_ADDR_W = 8
+module aby_smem_cover #(
+    parameter int unsigned THREADS = 32,
+    parameter int unsigned BANK_W = 5,
+    parameter int unsigned WORD_ADDR_W = 14
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 start_valid,
-    input mask_t                                start_mask,
-    input logic  [THREADS-1:0][WORD_ADDR_W-1:0] start_word
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic                                start_valid,
+    input logic [THREADS-1:0]                  start_mask,
+    input logic [THREADS-1:0][WORD_ADDR_W-1:0] start_word
 );
-
-  localparam int unsigned BANK_W = $clog2(SMEM_BANKS);
 
   logic one_bank;
   logic conflict;
@@ -41,9 +39,9 @@ module aby_smem_cover
 endmodule
 
 // Reads outstanding on the AXI master when reset is asserted
-module aby_axi_cover
-  import aby_pkg::*;
-(
+module aby_axi_cover #(
+    parameter int unsigned L1_MSHRS = 64
+) (
     input logic clk,
     input logic rst_n,
     input logic arvalid,
@@ -78,6 +76,8 @@ module aby_axi_cover
 endmodule
 
 bind aby_lsu_smem aby_smem_cover #(
+    .THREADS    (THREADS),
+    .BANK_W     (BANK_W),
     .WORD_ADDR_W(WORD_ADDR_W)
 ) u_cover (
     .clk        (clk),
@@ -87,7 +87,9 @@ bind aby_lsu_smem aby_smem_cover #(
     .start_word (start_word)
 );
 
-bind aby_l1d aby_axi_cover u_cover (
+bind aby_l1d aby_axi_cover #(
+    .L1_MSHRS(L1_MSHRS)
+) u_cover (
     .clk    (clk),
     .rst_n  (rst_n),
     .arvalid(m_axi_arvalid),

@@ -21,13 +21,13 @@ if [ -n "$tops" ]; then
   wait
 fi
 
-# Unit testbenches and top-level runs share one queue
+# Top-level runs and unit testbenches share one queue
 {
-  for b in $builds; do
-    for t in $units; do echo "unit $b $t"; done
+  for t in $tops; do
+    for b in $builds; do echo "top $b $t"; done
   done
-  for b in $builds; do
-    for t in $tops; do echo "top $b $t"; done
+  for t in $units; do
+    for b in $builds; do echo "unit $b $t"; done
   done
 } | xargs -P "$jobs" -n 3 sh dv/coverage/run_one.sh
 

@@ -4,7 +4,9 @@
 // units and load-store unit are free inputs held to their interface rules.
 module aby_regpath_formal
   import aby_pkg::*;
-(
+#(
+    parameter int unsigned VALUE_W = 2
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,7 +18,15 @@ module aby_regpath_formal
 
     // Scheduler side
     input logic             issue_valid,
-    input issue_t           issue_inst,
+    input warp_t            issue_warp,
+    input mask_t            issue_mask,
+    input unit_e            issue_unit,
+    input logic       [2:0] issue_src_en,
+    input reg_t       [2:0] issue_src,
+    input logic             issue_rd_en,
+    input reg_t             issue_rd,
+    input logic             issue_fma_acc,
+    input logic             issue_dead,
     input logic             issue_global,
     input logic             assign_req,
     input warp_t            assign_warp,
@@ -35,13 +45,13 @@ module aby_regpath_formal
     input beat_t      [3:0] wb_beat,
     input logic       [3:0] wb_last,
     input mask_t      [3:0] wb_mask,
-    input lane_data_t [3:0] wb_data,
+    input logic       [3:0][LANES-1:0][VALUE_W-1:0] wb_value,
     input logic             load_valid,
     input warp_t            load_warp,
     input reg_t             load_reg,
     input beat_t            load_beat,
     input lane_mask_t       load_mask,
-    input lane_data_t       load_data
+    input logic       [LANES-1:0][VALUE_W-1:0] load_value
 );
 
   localparam int unsigned REGS_USED = 8;
@@ -50,6 +60,12 @@ module aby_regpath_formal
   localparam int unsigned PORT_LSU = 3;
 
   typedef logic [COUNT_W-1:0] count_t;
+
+  issue_t issue_inst;
+  lane_data_t [3:0] wb_data;
+  lane_data_t load_data;
+  logic [WARPS-1:0] has_slot;
+  rfc_slot_t [WARPS-1:0] slot_of;
 
   aby_ctx_if ctx ();
   aby_launch_if launch ();
@@ -263,8 +279,6 @@ module aby_regpath_formal
   assign track_lane = track_thread[$clog2(LANES)-1:0];
 
   // Scheduler model: slot ownership, one flush at a time
-  logic [WARPS-1:0] has_slot;
-  rfc_slot_t [WARPS-1:0] slot_of;
   logic [RFC_SLOTS-1:0] slot_taken;
   logic flushing;
   warp_t flushing_warp;
@@ -306,6 +320,37 @@ module aby_regpath_formal
         has_slot[flushing_warp] <= 1'b0;
         slot_taken[slot.flush_done_slot] <= 1'b0;
       end
+    end
+  end
+
+  // Values are carried, never computed on, so two free bits per lane show any
+  // stale or misplaced read. The other instruction fields do not reach the
+  // register path's decisions and are held at zero.
+  always_comb begin
+    issue_inst = '0;
+    issue_inst.warp = issue_warp;
+    issue_inst.mask = issue_mask;
+    issue_inst.uop.unit = issue_unit;
+    issue_inst.uop.rs1 = issue_src[0];
+    issue_inst.uop.rs2 = issue_src[1];
+    issue_inst.uop.rs3 = issue_src[2];
+    issue_inst.uop.rd = issue_rd;
+    issue_inst.uop.rd_en = issue_rd_en;
+    issue_inst.uop.fma_acc = issue_fma_acc;
+    issue_inst.uop.is_mem = issue_unit == UNIT_LSU;
+    if (issue_dead) begin
+      issue_inst.uop.dead = 1'b1;
+      issue_inst.uop.dead_en = issue_src_en;
+    end else begin
+      {issue_inst.uop.rs3_en, issue_inst.uop.rs2_en, issue_inst.uop.rs1_en} = issue_src_en;
+    end
+    issue_inst.has_slot = has_slot[issue_warp];
+    issue_inst.slot = slot_of[issue_warp];
+    for (int l = 0; l < LANES; l++) begin
+      for (int p = 0; p < 4; p++) begin
+        wb_data[p][l] = 32'(wb_value[p][l]);
+      end
+      load_data[l] = 32'(load_value[l]);
     end
   end
 
@@ -455,13 +500,24 @@ module aby_regpath_formal
           || (issue_inst.uop.dead_en[2] && issue_inst.uop.rs3 == track_reg)))
       || (issue_inst.uop.rd_en && issue_inst.uop.rd == track_reg));
 
+  // Two warps with different bank offsets share the path, the tracked one and
+  // its neighbour, and the divider port stays idle. This keeps the search
+  // within reach while every structure is still shared by two warps.
+  always_comb begin
+    if (rst_n) begin
+      assume (!issue_valid || issue_warp == track_warp || issue_warp == (track_warp ^ warp_t'(1)));
+      assume (!wb_valid[2]);
+      assume (!load_valid || load_warp == track_warp || load_warp == (track_warp ^ warp_t'(1)));
+      assume (!assign_req || assign_warp == track_warp || assign_warp == (track_warp ^ warp_t'(1)));
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       assume (!issue_held_q || (issue_valid && issue_inst == issue_inst_q));
       if (issue_valid) begin
-        assume (issue_inst.has_slot == has_slot[issue_inst.warp]);
-        assume (!has_slot[issue_inst.warp] || issue_inst.slot == slot_of[issue_inst.warp]);
         assume (issue_inst.mask != '0);
+        assume (issue_unit inside {UNIT_ALU, UNIT_FPU, UNIT_LSU});
         assume (32'(issue_inst.uop.rs1) < REGS_USED && 32'(issue_inst.uop.rs2) < REGS_USED
                 && 32'(issue_inst.uop.rs3) < REGS_USED && 32'(issue_inst.uop.rd) < REGS_USED);
         assume (!uses_track || !writer_busy);
@@ -589,5 +645,40 @@ module aby_regpath_formal
         !read_track[u][j] || exec_operand[u][j][track_lane] == shadow);
     end
   end
+
+  // Reachability of the cases the proof is for, run in the cover task
+  logic flushed_since_write;
+  logic load_wrote;
+  logic any_read;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flushed_since_write <= 1'b0;
+      load_wrote <= 1'b0;
+    end else begin
+      if (slot.flush_done && flushing_warp == track_warp) begin
+        flushed_since_write <= 1'b1;
+      end
+      for (int p = 0; p < 4; p++) begin
+        if (wb_fire[p] && wb_track[p]) begin
+          flushed_since_write <= 1'b0;
+          load_wrote <= 1'b0;
+        end
+      end
+      if (load_fire && load_track) begin
+        flushed_since_write <= 1'b0;
+        load_wrote <= 1'b1;
+      end
+    end
+  end
+
+  assign any_read = |read_track;
+
+  read_after_write: cover property (@(posedge clk) disable iff (!rst_n)
+    any_read && shadow != '0 && !load_wrote);
+  read_after_flush: cover property (@(posedge clk) disable iff (!rst_n)
+    any_read && shadow != '0 && flushed_since_write);
+  read_after_load: cover property (@(posedge clk) disable iff (!rst_n)
+    any_read && shadow != '0 && load_wrote);
 
 endmodule

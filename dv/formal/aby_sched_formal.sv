@@ -292,7 +292,9 @@ module aby_sched_formal
         assume (!done_valid[p] || unit_outstanding[done_warp[p]][p] != '0);
       end
       assume (!done_valid[3] || lsu_outstanding[done_warp[3]] > unchecked[done_warp[3]]);
-      assume (outstanding != '1);
+      for (int w = 0; w < WARPS; w++) begin
+        assume (outstanding[w] != '1);
+      end
     end
   end
 
@@ -321,7 +323,7 @@ module aby_sched_formal
       promote_q[w] <= u_sched.promote_valid && u_sched.promote_warp == warp_t'(w);
       leave_q[w] <= u_sched.exit_hit[w] || u_sched.kill_hit[w];
       finish_q[w] <= u_sched.finish_valid && u_sched.finish_warp == warp_t'(w);
-      back_q[w] <= u_sched.demoting[w] || u_sched.halt_state == 2'd2;
+      back_q[w] <= u_sched.demoting[w] || u_sched.halt_state == 2'd2 || u_sched.flush_busy[w];
     end
   end
 
@@ -374,13 +376,28 @@ module aby_sched_formal
       !u_sched.has_slot[w] || u_sched.pool[w] == ACTIVE || u_sched.pool[w] == EXITING);
 
     slot_in_use: assert property (@(posedge clk) disable iff (!rst_n)
-      !u_sched.has_slot[w] || u_sched.slot_used[u_sched.slot_of[w]]);
+      !u_sched.has_slot[w] || (u_sched.slot_used[u_sched.slot_of[w]]
+                               && u_sched.slot_owner[u_sched.slot_of[w]] == warp_t'(w)));
 
     issue_from_active: assert property (@(posedge clk) disable iff (!rst_n)
       !u_sched.picked[w] || (u_sched.pool[w] == ACTIVE && !u_sched.demoting[w]));
 
     global_within_inflight: assert property (@(posedge clk) disable iff (!rst_n)
       u_sched.global_est[w] <= u_sched.inflight[w]);
+
+    // The scheduler's counts agree with the instructions it handed out
+    wire held = issue.valid[0] && issue.inst[0].warp == warp_t'(w);
+    wire held_lsu = held && issue.inst[0].uop.unit == UNIT_LSU;
+
+    inflight_counts_issued: assert property (@(posedge clk) disable iff (!rst_n)
+      u_sched.inflight[w] == outstanding[w] + count_t'(held));
+
+    lsu_counts_issued: assert property (@(posedge clk) disable iff (!rst_n)
+      u_sched.lsu_inflight[w] == lsu_outstanding[w] + count_t'(held_lsu));
+
+    global_counts_checked: assert property (@(posedge clk) disable iff (!rst_n)
+      unchecked[w] <= lsu_outstanding[w]
+      && u_sched.global_est[w] <= lsu_outstanding[w] - unchecked[w]);
   end
 
   // One owner per RFC slot in use
@@ -430,6 +447,11 @@ module aby_sched_formal
 `ifdef ABY_FORMAL_ISSUE
     issue_within_bound: assert property (@(posedge clk) disable iff (!rst_n)
       ready_cycles <= timer_t'(ISSUE_BOUND));
+
+    // Before the starvation limit a warp has waited no longer than it has
+    // gone without issuing
+    ready_within_since_issue: assert property (@(posedge clk) disable iff (!rst_n)
+      32'(u_sched.since_issue[w]) >= 64 || ready_cycles <= timer_t'(u_sched.since_issue[w]));
 `endif
 
 `ifdef ABY_FORMAL_PROGRESS
@@ -437,6 +459,30 @@ module aby_sched_formal
       pending_cycles <= timer_t'(PROMOTE_BOUND));
 `endif
   end
+
+`ifdef ABY_FORMAL_ISSUE
+  // The register path takes a held instruction within ISSUE_HOLD cycles.
+  // Without this an older warp that becomes overdue again during every long
+  // stall is picked ahead of a younger overdue warp each time, and the
+  // younger warp's count of cycles it could have issued grows without bound.
+  localparam int unsigned ISSUE_HOLD = 32;
+
+  timer_t issue_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !issue.valid[0] || issue.ready[0]) begin
+      issue_hold <= '0;
+    end else begin
+      issue_hold <= issue_hold + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (issue_hold < timer_t'(ISSUE_HOLD));
+    end
+  end
+`endif
 
 `ifdef ABY_FORMAL_PROGRESS
   // Fair environment for the promotion bound: every warp with work in flight

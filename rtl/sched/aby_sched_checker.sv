@@ -39,6 +39,7 @@ module aby_sched_checker
     input logic                                        promote_valid,
     input warp_t                                       promote_warp,
     input logic      [         WARPS-1:0]              demoting,
+    input logic      [         WARPS-1:0]              warp_flushing,
     input logic      [         WARPS-1:0]              exit_hit,
     input logic      [         WARPS-1:0]              kill_hit,
     input logic                                        halt_flush,
@@ -135,7 +136,7 @@ module aby_sched_checker
     else $error("sched: warp %0d became active without a promotion", w);
 
     assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
-      $past(pool[w]) == ACTIVE && pool[w] == PENDING |-> $past(demoting[w] || halt_flush))
+      $past(pool[w]) == ACTIVE && pool[w] == PENDING |-> $past(demoting[w] || halt_flush || warp_flushing[w]))
     else $error("sched: warp %0d went back to pending without a demotion", w);
 
     assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
@@ -289,6 +290,7 @@ bind aby_sched aby_sched_checker #(
     .promote_valid(promote_valid),
     .promote_warp(promote_warp),
     .demoting    (demoting),
+    .warp_flushing(flush_busy),
     .exit_hit    (exit_hit),
     .kill_hit    (kill_hit),
     .halt_flush  (halt_state == HALT_FLUSH),

@@ -1,0 +1,35 @@
+rtl/cfg/formal/aby_cfg_pkg.sv
+rtl/common/aby_pkg.sv
+rtl/common/aby_sram_1p.sv
+rtl/if/aby_branch_if.sv
+rtl/if/aby_count_if.sv
+rtl/if/aby_ctx_if.sv
+rtl/if/aby_debug_if.sv
+rtl/if/aby_dmem_if.sv
+rtl/if/aby_done_if.sv
+rtl/if/aby_exec_if.sv
+rtl/if/aby_fault_if.sv
+rtl/if/aby_fcsr_if.sv
+rtl/if/aby_ibuf_if.sv
+rtl/if/aby_ifill_if.sv
+rtl/if/aby_issue_if.sv
+rtl/if/aby_launch_if.sv
+rtl/if/aby_lsu_sched_if.sv
+rtl/if/aby_mrfwr_if.sv
+rtl/if/aby_operand_if.sv
+rtl/if/aby_redirect_if.sv
+rtl/if/aby_simt_if.sv
+rtl/if/aby_slot_if.sv
+rtl/if/aby_wb_if.sv
+rtl/if/aby_wq_if.sv
+rtl/sched/aby_sched_age.sv
+rtl/sched/aby_sched_board.sv
+rtl/sched/aby_sched_issue.sv
+rtl/sched/aby_sched_oldest.sv
+rtl/sched/aby_sched.sv
+rtl/rfc/aby_rfc.sv
+rtl/mrf/aby_mrf_bank.sv
+rtl/mrf/aby_mrf_wq.sv
+rtl/mrf/aby_mrf.sv
+dv/formal/aby_sched_formal.sv
+dv/formal/aby_regpath_formal.sv

@@ -1,0 +1,25 @@
+#!/bin/sh
+# Runs every proof task: run_formal.sh BUILD_DIR "sched:pool sched:issue ..."
+dir=$1 tasks=$2
+mkdir -p "$dir"
+sed "s#^#$(pwd)/#" dv/formal/formal.f > "$dir/files.f"
+status=0
+: > "$dir/summary.txt"
+for item in $tasks; do
+  proof=${item%%:*} task=${item#*:}
+  cp dv/formal/$proof.sby "$dir/"
+  start=$(date +%s)
+  (cd "$dir" && TMPDIR=/tmp timeout 3600 sby -f $proof.sby $task > ${proof}_$task.log 2>&1)
+  rc=$?
+  took=$(( $(date +%s) - start ))
+  result=$(sed -n "s/.*DONE (\([A-Z]*\).*/\1/p" "$dir/${proof}_$task.log" | tail -n 1)
+  if [ $rc -eq 0 ] && [ "$result" = PASS ]; then
+    line="PASS $proof $task [$took s]"
+  else
+    line="FAIL $proof $task: ${result:-no result} [$took s]"
+    grep -E "failed assertion|Assert failed|summary: engine" "$dir/${proof}_$task.log" | sed 's/^/  /'
+    status=1
+  fi
+  echo "$line" | tee -a "$dir/summary.txt"
+done
+exit $status

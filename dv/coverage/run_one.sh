@@ -19,8 +19,7 @@ if [ "$kind" = unit ]; then
   exit 0
 fi
 
-# Top-level run with the case's own options. A listed known failure still
-# adds the coverage of what it ran.
+# Top-level run with the case's own options
 top="$dir/top/$b/top"
 [ -x "$top/obj/Vtb_aby_sm" ] || exit 0
 cfg="$top/cases/$t.cfg"

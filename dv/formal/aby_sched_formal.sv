@@ -351,6 +351,9 @@ module aby_sched_formal
     launched_in_one_pool: assert property (@(posedge clk) disable iff (!rst_n)
       launched == in_pool);
 
+    launched_is_resident: assert property (@(posedge clk) disable iff (!rst_n)
+      !launched || resident[w]);
+
     enters_by_launch: assert property (@(posedge clk) disable iff (!rst_n)
       !(moved && pool_q[w] == FREE) || launch_q[w]);
 
@@ -371,6 +374,9 @@ module aby_sched_formal
       !(u_sched.finish_valid && u_sched.finish_warp == warp_t'(w))
       || (u_sched.pool[w] == EXITING && !u_sched.has_slot[w] && u_sched.inflight[w] == '0
           && !wq_busy[w]));
+
+    flushing_holds_slot: assert property (@(posedge clk) disable iff (!rst_n)
+      !u_sched.flush_busy[w] || u_sched.has_slot[w]);
 
     slot_only_when_active: assert property (@(posedge clk) disable iff (!rst_n)
       !u_sched.has_slot[w] || u_sched.pool[w] == ACTIVE || u_sched.pool[w] == EXITING);
@@ -395,6 +401,14 @@ module aby_sched_formal
     lsu_counts_issued: assert property (@(posedge clk) disable iff (!rst_n)
       u_sched.lsu_inflight[w] == lsu_outstanding[w] + count_t'(held_lsu));
 
+    wire [COUNT_W+1:0] unit_sum = (COUNT_W + 2)'(unit_outstanding[w][0])
+                                + (COUNT_W + 2)'(unit_outstanding[w][1])
+                                + (COUNT_W + 2)'(unit_outstanding[w][2])
+                                + (COUNT_W + 2)'(unit_outstanding[w][3]);
+
+    unit_counts_add_up: assert property (@(posedge clk) disable iff (!rst_n)
+      unit_sum == (COUNT_W + 2)'(outstanding[w]) && lsu_outstanding[w] == unit_outstanding[w][3]);
+
     global_counts_checked: assert property (@(posedge clk) disable iff (!rst_n)
       unchecked[w] <= lsu_outstanding[w]
       && u_sched.global_est[w] <= lsu_outstanding[w] - unchecked[w]);
@@ -417,6 +431,67 @@ module aby_sched_formal
 
   active_within_limit: assert property (@(posedge clk) disable iff (!rst_n)
     u_sched.active_count <= u_sched.active_limit);
+
+  // A flush in any of its three phases (requested, walking, done) names a
+  // slot whose owner holds it and is marked as flushing
+  warp_t request_owner;
+  warp_t walk_owner;
+  warp_t done_owner;
+
+  assign request_owner = u_sched.slot_owner[u_sched.flush_slot_q];
+  assign walk_owner = u_sched.slot_owner[flush_slot];
+  assign done_owner = u_sched.slot_owner[flush_done_slot_q];
+
+  flush_request_owned: assert property (@(posedge clk) disable iff (!rst_n)
+    !u_sched.flush_valid_q || (u_sched.has_slot[request_owner]
+                               && u_sched.slot_of[request_owner] == u_sched.flush_slot_q
+                               && u_sched.flush_busy[request_owner]));
+
+  flush_walk_owned: assert property (@(posedge clk) disable iff (!rst_n)
+    !flush_busy || (u_sched.has_slot[walk_owner] && u_sched.slot_of[walk_owner] == flush_slot
+                    && u_sched.flush_busy[walk_owner]));
+
+  flush_done_owned: assert property (@(posedge clk) disable iff (!rst_n)
+    !flush_done_q || (u_sched.has_slot[done_owner] && u_sched.slot_of[done_owner] == flush_done_slot_q
+                      && u_sched.flush_busy[done_owner]));
+
+  issue_decoded: assert property (@(posedge clk) disable iff (!rst_n)
+    !issue.valid[0] || (issue.inst[0].uop.unit inside {UNIT_ALU, UNIT_FPU, UNIT_DIV, UNIT_LSU}
+                        && (!issue.inst[0].uop.is_mem || issue.inst[0].uop.unit == UNIT_LSU)));
+
+  // Each age order is strict and total, so at most one warp is the oldest
+  logic ages_ordered;
+
+  always_comb begin
+    ages_ordered = 1'b1;
+    for (int i = 0; i < WARPS; i++) begin
+      for (int j = 0; j < WARPS; j++) begin
+        if (i == j) begin
+          ages_ordered &= !u_sched.launch_older[i][j] && !u_sched.active_older[i][j]
+                        && !u_sched.ready_older[i][j];
+        end else begin
+          ages_ordered &= (u_sched.launch_older[i][j] != u_sched.launch_older[j][i])
+                        && (u_sched.active_older[i][j] != u_sched.active_older[j][i])
+                        && (u_sched.ready_older[i][j] != u_sched.ready_older[j][i]);
+        end
+        for (int k = 0; k < WARPS; k++) begin
+          ages_ordered &= !(u_sched.launch_older[i][j] && u_sched.launch_older[j][k]
+                            && !u_sched.launch_older[i][k])
+                        && !(u_sched.active_older[i][j] && u_sched.active_older[j][k]
+                             && !u_sched.active_older[i][k])
+                        && !(u_sched.ready_older[i][j] && u_sched.ready_older[j][k]
+                             && !u_sched.ready_older[i][k]);
+        end
+      end
+    end
+  end
+
+  age_orders_strict: assert property (@(posedge clk) disable iff (!rst_n) ages_ordered);
+
+  flush_phases_apart: assert property (@(posedge clk) disable iff (!rst_n)
+    !(flush_busy && u_sched.flush_valid_q && flush_slot == u_sched.flush_slot_q)
+    && !(flush_busy && flush_done_q && flush_slot == flush_done_slot_q)
+    && !(flush_done_q && u_sched.flush_valid_q && flush_done_slot_q == u_sched.flush_slot_q));
 `endif
 
   // Issue bound: a ready active warp is picked within ISSUE_BOUND cycles in

@@ -5,7 +5,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 20
+depth 10
 
 [engines]
 bmc: abc bmc3

@@ -5,9 +5,12 @@ progress
 
 [options]
 mode prove
+pool: depth 12
 
 [engines]
-abc pdr
+pool: smtbmc yices
+issue: abc pdr
+progress: abc pdr
 
 [script]
 pool: read_slang -D ABY_FORMAL_POOL --top aby_sched_formal -f files.f

@@ -87,9 +87,10 @@ model:
 # Formal proofs at 4 warps and 2 lanes (rtl/cfg/formal). A bounded task states
 # its depth in its .sby file, and an undecided task fails.
 FORMAL_TASKS ?= sched:pool sched:issue sched:progress regpath:bmc
+FORMAL_TIMEOUT ?= 900
 
 formal:
-	dv/formal/run_formal.sh $(BUILD_DIR)/formal "$(FORMAL_TASKS)"
+	dv/formal/run_formal.sh $(BUILD_DIR)/formal "$(FORMAL_TASKS)" $(FORMAL_TIMEOUT)
 
 # Line, branch and cover-point coverage over the unit testbenches and the
 # chosen top-level tests of both builds

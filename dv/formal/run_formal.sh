@@ -1,6 +1,6 @@
 #!/bin/sh
-# Runs every proof task: run_formal.sh BUILD_DIR "sched:pool sched:issue ..."
-dir=$1 tasks=$2
+# Runs every proof task: run_formal.sh BUILD_DIR "sched:pool sched:issue ..." [TIMEOUT]
+dir=$1 tasks=$2 limit=${3:-900}
 mkdir -p "$dir"
 sed "s#^#$(pwd)/#" dv/formal/formal.f > "$dir/files.f"
 status=0
@@ -9,7 +9,7 @@ for item in $tasks; do
   proof=${item%%:*} task=${item#*:}
   cp dv/formal/$proof.sby "$dir/"
   start=$(date +%s)
-  (cd "$dir" && TMPDIR=/tmp timeout 3600 sby -f $proof.sby $task > ${proof}_$task.log 2>&1)
+  (cd "$dir" && TMPDIR=/tmp timeout $limit sby -f $proof.sby $task > ${proof}_$task.log 2>&1)
   rc=$?
   took=$(( $(date +%s) - start ))
   result=$(sed -n "s/.*DONE (\([A-Z]*\).*/\1/p" "$dir/${proof}_$task.log" | tail -n 1)

@@ -17,6 +17,7 @@ rtl/lsu/aby_lsu_return_checker.sv
 rtl/lsu/aby_lsu_checker.sv
 rtl/mrf/aby_mrf_checker.sv
 rtl/mrf/aby_mrf_wq_checker.sv
+rtl/mrf/aby_mrf_coherence_checker.sv
 rtl/rfc/aby_rfc_checker.sv
 rtl/sched/aby_sched_checker.sv
 rtl/simt/aby_simt_checker.sv

@@ -31,7 +31,12 @@ module aby_mrf_checker
   input logic                                                       write_first,
   input warp_t                                                      dbg_warp,
   input reg_t                                                       dbg_reg,
-  input logic  [               6:0]                                 rows_per_warp
+  input logic  [               6:0]                                 rows_per_warp,
+  input logic  [       HOLDERS-1:0][        SOURCES-1:0][$clog2(MRF_BANKS)-1:0] hold_bank,
+  input issue_t [      HOLDERS-1:0]                                 hold_inst,
+  input logic                                                       any_blocked,
+  input logic  [       ISSUE_W-1:0]                                 accept,
+  input logic  [       ISSUE_W-1:0]                                 accept_collector
 );
 
   // Read rows place the beat with an OR, which needs whole beats per warp
@@ -103,6 +108,37 @@ module aby_mrf_checker
     else $error("aby_mrf: unit %0d beat withdrawn", u);
   end
 
+  // Cover points
+  logic same_bank_sources;
+  logic direct_dispatch;
+
+  always_comb begin
+    same_bank_sources = 1'b0;
+    for (int h = 0; h < HOLDERS; h++) begin
+      for (int a = 0; a < SOURCES; a++) begin
+        for (int b = a + 1; b < SOURCES; b++) begin
+          if (hold_valid[h] && (|hold_pend[h][a]) && (|hold_pend[h][b])
+              && hold_bank[h][a] == hold_bank[h][b] && (&hold_inst[h].mask)) begin
+            same_bank_sources = 1'b1;
+          end
+        end
+      end
+    end
+    direct_dispatch = |(accept & ~accept_collector);
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  covergroup mrf_cover @(posedge clk);
+    option.per_instance = 0;
+    one_register_bank: coverpoint same_bank_sources iff (rst_n) {bins hit = {1'b1};}
+    read_waits_queue: coverpoint any_blocked iff (rst_n) {bins hit = {1'b1};}
+    direct_dispatch: coverpoint direct_dispatch iff (rst_n) {bins hit = {1'b1};}
+    queue_full: coverpoint wq_count iff (rst_n) {bins full = {WQ_DEPTH};}
+  endgroup
+
+  mrf_cover cover_mrf = new();
+  // verilator lint_on UNUSEDSIGNAL
+
 endmodule
 
 bind aby_mrf aby_mrf_checker #(
@@ -132,5 +168,10 @@ bind aby_mrf aby_mrf_checker #(
   .write_first   (write_first),
   .dbg_warp      (dbg_warp),
   .dbg_reg       (dbg_reg),
-  .rows_per_warp (ctx.kparam.rows_per_warp)
+  .rows_per_warp (ctx.kparam.rows_per_warp),
+  .hold_bank     (hold_bank),
+  .hold_inst     (hold_inst),
+  .any_blocked   (any_blocked),
+  .accept        (accept),
+  .accept_collector(accept_collector)
 );

@@ -421,7 +421,8 @@ module aby_lsu
     end
   end
 
-  assign resp_beat_has_lanes = |resp_mask[int'(resp_beat)*LANES+:LANES];
+  // A destination of x0 writes nothing, since warp register 0 holds the thread index
+  assign resp_beat_has_lanes = tag_done[resp_tag].rd_en && (|resp_mask[int'(resp_beat)*LANES+:LANES]);
   assign resp_last_beat = (resp_beat == beat_t'(BEATS - 1));
   assign resp_killed = ctx.warp_killed[tag_done[resp_tag].warp];
   assign resp_count_done = (tag_count[resp_tag] == COUNT_W'(1)) && tag_sent[resp_tag];

@@ -3,11 +3,13 @@
 // its beats land there in any interleaving across IDs. A complete buffer is
 // written to the reserved way a segment at a time when the array port is
 // free. A line that found no free buffer goes to its way beat by beat through
-// a short queue, which writes the array only in cycles nobody else wants it,
-// so installs and reads go first and R stalls only when the queue is full.
+// a short queue, which writes the array in cycles nobody else wants it, or
+// ahead of everyone once its head beat has waited DIRECT_WAIT cycles.
 module aby_l1d_fill
   import aby_pkg::*;
 #(
+    parameter int unsigned DIRECT_DEPTH = 8,
+    parameter int unsigned DIRECT_WAIT = 16,
     localparam int unsigned MSHR_W = $clog2(L1_MSHRS),
     localparam int unsigned FILL_BUFFERS = 4,
     localparam int unsigned FB_W = $clog2(FILL_BUFFERS),
@@ -69,8 +71,8 @@ module aby_l1d_fill
 );
 
   localparam int unsigned BEAT_WORDS = AXI_DATA_W / 32;
-  localparam int unsigned DIRECT_DEPTH = 8;
   localparam int unsigned DIRECT_PTR_W = $clog2(DIRECT_DEPTH);
+  localparam int unsigned WAIT_W = $clog2(DIRECT_WAIT + 1);
 
   logic [FILL_BUFFERS-1:0] fb_busy;
   logic [FILL_BUFFERS-1:0][MSHR_W-1:0] fb_owner;
@@ -155,6 +157,8 @@ module aby_l1d_fill
   logic [DIRECT_PTR_W-1:0] direct_head;
   logic [DIRECT_PTR_W-1:0] direct_tail;
   logic direct_full;
+  logic [WAIT_W-1:0] direct_wait;
+  logic direct_aged;
   logic r_would_direct;
   logic others_want_array;
 
@@ -163,9 +167,13 @@ module aby_l1d_fill
       && !((r_index == 2'd0) && r_fb_found);
   assign rready = running && !(r_would_direct && direct_full);
 
-  // A full queue takes the port, since R is stalled behind it
+  // Hitting reads of a spin loop would otherwise hold the port for as long as
+  // they spin, and the lines behind them would never complete. Only the age of
+  // the head counts, because a rule on occupancy also delays the reads that
+  // free direct lines' MSHRs and costs streaming bandwidth.
   assign others_want_array = (install_found && !install_skip) || reader_wants_array || store_wants_array;
-  assign direct_write = direct_valid[direct_head] && (direct_full || !others_want_array);
+  assign direct_aged = direct_wait == WAIT_W'(DIRECT_WAIT);
+  assign direct_write = direct_valid[direct_head] && (direct_full || direct_aged || !others_want_array);
   assign direct_mshr = direct_entry_mshr[direct_head];
   assign direct_index = direct_entry_index[direct_head];
   assign direct_last = direct_entry_last[direct_head];
@@ -184,6 +192,19 @@ module aby_l1d_fill
       if (direct_write) begin
         direct_valid[direct_head] <= 1'b0;
         direct_head <= direct_head + 1'b1;
+      end
+    end
+  end
+
+  // Cycles the head beat has waited
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      direct_wait <= '0;
+    end else begin
+      if (direct_write || !direct_valid[direct_head]) begin
+        direct_wait <= '0;
+      end else if (direct_wait != WAIT_W'(DIRECT_WAIT)) begin
+        direct_wait <= direct_wait + 1'b1;
       end
     end
   end

@@ -2,6 +2,8 @@
 module aby_l1d_fill_checker
   import aby_pkg::*;
 #(
+    parameter int unsigned DIRECT_DEPTH = 8,
+    parameter int unsigned DIRECT_WAIT = 16,
     localparam int unsigned MSHR_W = $clog2(L1_MSHRS),
     localparam int unsigned FILL_BUFFERS = 4,
     localparam int unsigned FB_W = $clog2(FILL_BUFFERS),
@@ -14,6 +16,7 @@ module aby_l1d_fill_checker
     input logic                                r_direct,
     input logic                                direct_write,
     input logic                                direct_full,
+    input logic [DIRECT_DEPTH-1:0]             direct_valid,
     input logic                                r_fb_new,
     input logic [        FB_W-1:0]             r_fb_free,
     input logic                                install_write,
@@ -47,10 +50,34 @@ module aby_l1d_fill_checker
   assert property (@(posedge clk) disable iff (!rst_n) r_direct |-> !direct_full)
   else $error("direct beat taken into a full queue");
 
+  // Every queued beat reaches the array in bounded time, since a head beat
+  // waits at most DIRECT_WAIT cycles before it takes the port
+  localparam int unsigned DIRECT_BOUND = DIRECT_DEPTH * (DIRECT_WAIT + 1);
+
+  int unsigned direct_age[DIRECT_DEPTH];
+
+  for (genvar e = 0; e < DIRECT_DEPTH; e++) begin : g_direct
+    always_ff @(posedge clk) begin
+      if (!rst_n || !direct_valid[e]) begin
+        direct_age[e] <= 0;
+      end else begin
+        direct_age[e] <= direct_age[e] + 1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) direct_age[e] <= DIRECT_BOUND)
+    else $error("direct beat in entry %0d waited %0d cycles", e, direct_age[e]);
+  end
+
   // A multi-segment install runs to its end
   assert property (@(posedge clk) disable iff (!rst_n) install_seg != '0 |-> install_found)
   else $error("install lost its buffer part way");
 
 endmodule
 
-bind aby_l1d_fill aby_l1d_fill_checker u_checker (.*);
+bind aby_l1d_fill aby_l1d_fill_checker #(
+    .DIRECT_DEPTH(DIRECT_DEPTH),
+    .DIRECT_WAIT (DIRECT_WAIT)
+) u_checker (
+    .*
+);

@@ -212,6 +212,9 @@ module tb_l1d;
   int unsigned ready_pct;
   int unsigned rvalid_pct;
   int unsigned exfail_pct;
+  int unsigned exfail_every;
+  int unsigned excl_delay_max;
+  bit aim_fail_b;
   int unsigned interleave_pct;
   bit no_monitor;
   bit err_line_enable;
@@ -328,27 +331,56 @@ module tb_l1d;
     longint unsigned due;
   } b_t;
 
+  typedef struct {
+    aw_t aw;
+    logic [AXI_DATA_W-1:0] data[AXI_BEATS_PER_LINE];
+    logic [AXI_STRB_W-1:0] strobe[AXI_BEATS_PER_LINE];
+    longint unsigned due;
+  } write_t;
+
   aw_t aws[$];
   logic [AXI_DATA_W-1:0] w_beats[$];
   logic [AXI_STRB_W-1:0] w_strobes[$];
   int unsigned w_bursts;
   b_t bs[$];
+  write_t held_writes[$];
   int unsigned exclusive_fails;
   int unsigned exclusive_writes;
+  int unsigned writes_overtaken;
 
-  task automatic apply_write();
+  // Exclusive writes may be held back while later stores go ahead, as an L2
+  // that orders writes only within an ID is allowed to do
+  task automatic take_write();
+    write_t wr;
+    wr.aw = aws.pop_front();
+    for (int b = 0; b < AXI_BEATS_PER_LINE; b++) begin
+      wr.data[b] = w_beats.pop_front();
+      wr.strobe[b] = w_strobes.pop_front();
+    end
+    if (wr.aw.lock && excl_delay_max != 0) begin
+      wr.due = cycle + $urandom_range(excl_delay_max, 1);
+      held_writes.push_back(wr);
+    end else begin
+      if (held_writes.size() != 0) writes_overtaken++;
+      apply_write(wr);
+    end
+  endtask
+
+  task automatic apply_write(write_t wr);
     aw_t aw;
     logic [1:0] resp;
     int unsigned line;
     bit do_write;
-    aw = aws.pop_front();
+    bit forced_fail;
+    aw = wr.aw;
     line = aw.addr >> LINE_OFF_W;
     resp = OKAY;
     do_write = 1'b1;
     if (aw.lock) begin
       exclusive_writes++;
+      forced_fail = (exfail_every != 0) && (exclusive_writes % exfail_every == 0);
       if (!no_monitor && monitor_valid[aw.id] && monitor_line[aw.id] == line
-          && $urandom_range(99) >= exfail_pct) begin
+          && $urandom_range(99) >= exfail_pct && !forced_fail) begin
         resp = EXOKAY;
       end else begin
         do_write = 1'b0;
@@ -363,8 +395,8 @@ module tb_l1d;
     for (int b = 0; b < AXI_BEATS_PER_LINE; b++) begin
       logic [AXI_DATA_W-1:0] d;
       logic [AXI_STRB_W-1:0] s;
-      d = w_beats.pop_front();
-      s = w_strobes.pop_front();
+      d = wr.data[b];
+      s = wr.strobe[b];
       if (do_write) begin
         for (int k = 0; k < n_strobes; k++) begin
           if (s[k]) begin
@@ -392,6 +424,7 @@ module tb_l1d;
       w_beats.delete();
       w_strobes.delete();
       bs.delete();
+      held_writes.delete();
       w_bursts = 0;
       awready <= 1'b0;
       wready <= 1'b0;
@@ -412,7 +445,14 @@ module tb_l1d;
       end
       while (aws.size() != 0 && w_bursts != 0) begin
         w_bursts--;
-        apply_write();
+        take_write();
+      end
+      for (int i = 0; i < held_writes.size(); i++) begin
+        if (held_writes[i].due <= cycle) begin
+          apply_write(held_writes[i]);
+          held_writes.delete(i);
+          i--;
+        end
       end
       awready <= ($urandom_range(99) < ready_pct);
       wready <= ($urandom_range(99) < ready_pct);
@@ -420,7 +460,9 @@ module tb_l1d;
       if (bvalid && bready) begin
         void'(bs.pop_front());
       end
-      if (bs.size() != 0 && bs[0].due <= cycle && $urandom_range(99) < ready_pct) begin
+      if (bs.size() != 0 && bs[0].due <= cycle && $urandom_range(99) < ready_pct
+          && !(aim_fail_b && bs[0].id != AXI_STORE_ID && bs[0].resp == OKAY && !dut.u_atomic.respond_found
+               && cycle < bs[0].due + 200)) begin
         bvalid <= 1'b1;
         bid <= bs[0].id;
         bresp <= bs[0].resp;
@@ -442,6 +484,7 @@ module tb_l1d;
   typedef struct {
     bit busy;
     dmem_kind_e kind;
+    logic [LINE_ADDR_W-1:0] line;
     mask_t mask;
     word_t want[THREADS];
     bit expect_err;
@@ -482,8 +525,10 @@ module tb_l1d;
   logic [THREADS-1:0][LINE_OFF_W-1:0] q_offset;
   warp_data_t q_data;
   warp_data_t q_data2;
+  int unsigned q_warp;
 
   int unsigned request_serial;
+  int unsigned last_tag;
 
   // Send one request and record what it must return
   task automatic send();
@@ -504,7 +549,7 @@ module tb_l1d;
     tbd.req_valid = 1'b1;
     tbd.req_kind = q_kind;
     tbd.req_op = q_op;
-    tbd.req_warp = '0;
+    tbd.req_warp = warp_t'(q_warp);
     tbd.req_tag = DMEM_TAG_W'(t);
     tbd.req_line = q_line;
     tbd.req_mask = q_mask;
@@ -536,7 +581,9 @@ module tb_l1d;
     join_none
 
     // Accepted in this cycle: apply it to the reference in program order
+    last_tag = t;
     tags[t].kind = q_kind;
+    tags[t].line = q_line;
     tags[t].mask = (q_kind == DMEM_FENCE) ? '0 : q_mask;
     tags[t].expect_err = err_line_enable && (q_line == err_line);
     tags[t].sent = cycle;
@@ -591,6 +638,10 @@ module tb_l1d;
               end
             end
           end
+          if (tags[t].kind == DMEM_ATOMIC && exclusive_line_writes.exists(int'(tags[t].line))
+              && exclusive_line_writes[int'(tags[t].line)] != 0) begin
+            fail($sformatf("tag %0d atomic answered with its exclusive write to line %h unacknowledged", t, tags[t].line));
+          end
           if (tags[t].kind == DMEM_LOAD) begin
             loads_done++;
             bytes_returned += 4 * $countones(tags[t].mask);
@@ -606,6 +657,71 @@ module tb_l1d;
         if (fault.cause != FAULT_BUS || fault.warp_valid) fail("write fault is not a bus error without a warp");
       end
       misses += count.l1_misses;
+    end
+  end
+
+  // Exclusive writes on the bus per line, from AW to B, for the check that an
+  // atomic is only answered once every write of its line has its response
+  int unsigned exclusive_line_writes[int unsigned];
+  int unsigned exclusive_id_line[64];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exclusive_line_writes.delete();
+    end else begin
+      if (awvalid && awready && awlock) begin
+        exclusive_id_line[awid] = awaddr >> LINE_OFF_W;
+        if (!exclusive_line_writes.exists(awaddr >> LINE_OFF_W)) exclusive_line_writes[awaddr >> LINE_OFF_W] = 0;
+        exclusive_line_writes[awaddr >> LINE_OFF_W]++;
+      end
+      if (bvalid && bready && bid != AXI_STORE_ID) begin
+        exclusive_line_writes[exclusive_id_line[bid]]--;
+      end
+    end
+  end
+
+  // Cases the same-line tests must reach: a store, fence or atomic while its
+  // line still has beats in the direct queue (the store after the line's last
+  // beat has arrived), a younger request of an atomic's line, and a failed
+  // exclusive write while another slot returns its old values
+  int unsigned cover_store_queued;
+  int unsigned cover_fence_queued;
+  int unsigned cover_atomic_queued;
+  int unsigned cover_behind_atomic;
+  int unsigned cover_fail_respond;
+  bit spin_measure;
+  int unsigned targets_found;
+  int unsigned spin_cycles;
+  int unsigned spin_read_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit queued_line;
+      bit queued_after_last;
+      bit queued_any;
+      queued_line = 1'b0;
+      queued_after_last = 1'b0;
+      queued_any = 1'b0;
+      for (int e = 0; e < 8; e++) begin
+        if (dut.u_fill.direct_valid[e]) begin
+          int unsigned m;
+          m = dut.u_fill.direct_entry_mshr[e];
+          queued_any = 1'b1;
+          if (dut.mshr_line[m] == dmem.req_line) begin
+            queued_line = 1'b1;
+            if (!dut.u_mshr.mshr_open[m]) queued_after_last = 1'b1;
+          end
+        end
+      end
+      if (dmem.req_valid && dmem.req_kind == DMEM_STORE && queued_after_last) cover_store_queued++;
+      if (dut.accept_fence && queued_any) cover_fence_queued++;
+      if (dut.accept_atomic && queued_line) cover_atomic_queued++;
+      if (dmem.req_valid && dmem.req_kind != DMEM_FENCE && dut.req_atomic_line) cover_behind_atomic++;
+      if (dut.atomic_read_again && dut.u_atomic.respond_found) cover_fail_respond++;
+      if (spin_measure) begin
+        spin_cycles++;
+        if (dut.reader_wants_array) spin_read_cycles++;
+      end
     end
   end
 
@@ -671,6 +787,18 @@ module tb_l1d;
     q_mask = '0;
     q_mask[3] = 1'b1;
     q_offset[3] = LINE_OFF_W'(word * 4);
+    send();
+  endtask
+
+  task automatic cas_word(logic [LINE_ADDR_W-1:0] line, int unsigned word, word_t compare, word_t value);
+    q_kind = DMEM_ATOMIC;
+    q_op = LSU_AMOCAS;
+    q_line = line;
+    q_mask = '0;
+    q_mask[0] = 1'b1;
+    q_offset[0] = LINE_OFF_W'(word * 4);
+    q_data[0] = compare;
+    q_data2[0] = value;
     send();
   endtask
 
@@ -853,6 +981,11 @@ module tb_l1d;
     lsu_seq = '0;
     set_slave(5, 40, 80, 80);
     exfail_pct = 0;
+    exfail_every = 0;
+    excl_delay_max = 0;
+    aim_fail_b = 1'b0;
+    spin_measure = 1'b0;
+    q_warp = 0;
     interleave_pct = 100;
     no_monitor = 1'b0;
     err_line_enable = 1'b0;
@@ -934,6 +1067,85 @@ module tb_l1d;
     compare_memory("store behind an atomic");
     exfail_pct = 0;
 
+    // Design review C2-a: a younger store or load of an atomic's line, from the
+    // same warp or another, must wait for the exclusive write's EXOKAY. The L2
+    // holds exclusive writes back and lets later stores on the store ID pass.
+    set_slave(5, 60, 90, 90);
+    excl_delay_max = 150;
+    cover_behind_atomic = 0;
+    writes_overtaken = 0;
+    for (int i = 0; i < 24; i++) begin
+      logic [LINE_ADDR_W-1:0] line;
+      int unsigned word;
+      line = pool_line(6 + i % 3);
+      q_warp = i % 4;
+      atomic(LSU_AMOADD, line, 1'b1);
+      word = q_offset[0] / 4;
+      for (int k = 0; k < 6; k++) begin
+        store_word(pool_line(9), (i + k) % LINE_WORDS, 32'h5300_0000 + i * 8 + k);
+        repeat (20) @(posedge clk);
+      end
+      q_warp = (i + i / 4) % 4;
+      if (i % 2 == 0) store_word(line, word, 32'h5200_0000 + i);
+      load_word(line, word);
+    end
+    drain(40000);
+    compare_memory("same line behind an atomic, exclusive writes overtaken");
+    if (cover_behind_atomic == 0) fail("no request met an atomic of its line");
+    if (writes_overtaken == 0) fail("no store overtook a held exclusive write");
+
+    // An atomic that waits for a slot holds back the younger load of its line
+    set_slave(100, 150, 100, 100);
+    for (int i = 0; i < 4; i++) atomic(LSU_AMOADD, BASE_LINE + LINE_ADDR_W'(12288 + i), 1'b0);
+    atomic(LSU_AMOSWAP, pool_line(10), 1'b1);
+    load_word(pool_line(10), q_offset[0] / 4);
+    drain(20000);
+    compare_memory("load behind an atomic waiting for a slot");
+
+    // Design review C2-b: histogram with every third exclusive write failed, the
+    // failures aimed at cycles where another slot returns its old values
+    set_slave(60, 100, 100, 100);
+    excl_delay_max = 40;
+    exfail_every = 3;
+    aim_fail_b = 1'b1;
+    resp_ready_pct = 100;
+    cover_fail_respond = 0;
+    for (int i = 0; i < 48; i++) begin
+      q_kind = DMEM_ATOMIC;
+      q_op = LSU_AMOADD;
+      q_line = BASE_LINE + LINE_ADDR_W'(40960 + i % 6);
+      q_mask = '1;
+      for (int l = 0; l < n_threads; l++) begin
+        q_offset[l] = LINE_OFF_W'($urandom_range(LINE_WORDS - 1) * 4);
+        q_data[l] = 32'd1;
+      end
+      send();
+    end
+    drain(200000);
+    compare_memory("histogram with every third exclusive write failed");
+    $display("failed exclusive writes while another slot returned old values: %0d", cover_fail_respond);
+    if (cover_fail_respond == 0) fail("no exclusive failure met another slot's response");
+    aim_fail_b = 1'b0;
+    resp_ready_pct = 80;
+
+    // AMOCAS spin lock on word 0 of a line: four warps try to take it, its
+    // holder releases it with a store, and other words of the line are stored
+    // in between. A second taking of a held lock shows as a wrong old value.
+    set_slave(5, 80, 90, 90);
+    exfail_every = 2;
+    for (int i = 0; i < 40; i++) begin
+      q_warp = i % 4;
+      cas_word(pool_line(11), 0, 32'd0, 32'(i % 4 + 1));
+      q_warp = (i + 1) % 4;
+      store_word(pool_line(11), 1 + i % 7, 32'h5400_0000 + i);
+      if (i % 3 == 2) store_word(pool_line(11), 0, 32'd0);
+    end
+    drain(40000);
+    compare_memory("AMOCAS spin lock with stores to its line");
+    exfail_every = 0;
+    excl_delay_max = 0;
+    q_warp = 0;
+
     // R3: a slave without a monitor gives a bus error and writes nothing
     no_monitor = 1'b1;
     bus_errors = 0;
@@ -959,6 +1171,101 @@ module tb_l1d;
     for (int i = 0; i < 6; i++) load_line(pool_line(i));
     drain(20000);
     compare_memory("fence");
+
+    // Design review C5-a: eight lines read at once, so some find no fill buffer
+    // and queue their beats behind hitting reads. A store, fence or atomic then
+    // reaches a queued line, and its words are read again.
+    begin
+      logic [LINE_ADDR_W-1:0] spin_line;
+      spin_line = BASE_LINE + LINE_ADDR_W'(24576);
+      set_slave(40, 40, 100, 100);
+      load_line(spin_line);
+      drain(5000);
+      targets_found = 0;
+      cover_store_queued = 0;
+      cover_fence_queued = 0;
+      cover_atomic_queued = 0;
+      for (int i = 0; i < 24; i++) begin
+        logic [LINE_ADDR_W-1:0] first;
+        logic [LINE_ADDR_W-1:0] target;
+        bit found;
+        int unsigned spins;
+        first = BASE_LINE + LINE_ADDR_W'(20480 + i * 8);
+        target = first + LINE_ADDR_W'(7);
+        for (int k = 0; k < 8; k++) full_line_load(first + LINE_ADDR_W'(k));
+
+        // Hitting reads until a line has its last beat in and beats still queued
+        found = 1'b0;
+        spins = 0;
+        while (!found && spins < 400) begin
+          load_word(spin_line, spins % LINE_WORDS);
+          spins++;
+          for (int e = 0; e < 8; e++) begin
+            if (dut.u_fill.direct_valid[e] && !dut.u_mshr.mshr_open[dut.u_fill.direct_entry_mshr[e]]) begin
+              target = dut.mshr_line[dut.u_fill.direct_entry_mshr[e]];
+              found = 1'b1;
+            end
+          end
+        end
+        if (found) targets_found++;
+
+        case (i % 3)
+          0: store_word(target, 1, 32'h5500_0000 + i);
+          1: fence();
+          default: atomic(LSU_AMOADD, target, 1'b1);
+        endcase
+        load_word(target, 1);
+        for (int k = 0; k < 8; k++) full_line_load(first + LINE_ADDR_W'(k));
+        drain(20000);
+      end
+      compare_memory("store, fence and atomic on lines with queued beats");
+      $display("queued lines met by: %0d store cycles after the last beat, %0d fences, %0d atomics (%0d of 24 aimed)",
+               cover_store_queued, cover_fence_queued, cover_atomic_queued, targets_found);
+      if (cover_store_queued == 0) fail("no store met a line with queued beats after its last beat");
+      if (cover_fence_queued == 0) fail("no fence met queued beats");
+      if (cover_atomic_queued == 0) fail("no atomic met a line with queued beats");
+
+      // Design review C5-b: a spin loop of hitting reads while every fill
+      // buffer is taken. The lines with queued beats must complete while it spins.
+      set_slave(40, 40, 100, 100);
+      resp_ready_pct = 100;
+      load_line(spin_line);
+      drain(5000);
+      begin
+        logic [LINE_ADDR_W-1:0] spin_lines[8];
+        int unsigned line_tags[8];
+        int unsigned spins;
+        bit waiting;
+        for (int k = 0; k < 8; k++) begin
+          spin_lines[k] = BASE_LINE + LINE_ADDR_W'(28672 + k);
+          full_line_load(spin_lines[k]);
+          line_tags[k] = last_tag;
+        end
+        spins = 0;
+        waiting = 1'b1;
+        spin_cycles = 0;
+        spin_read_cycles = 0;
+        spin_measure = 1'b1;
+        while (waiting) begin
+          load_word(spin_line, spins % LINE_WORDS);
+          spins++;
+          waiting = 1'b0;
+          for (int k = 0; k < 8; k++) begin
+            if (tags[line_tags[k]].busy && tags[line_tags[k]].line == spin_lines[k]) waiting = 1'b1;
+          end
+          if (waiting && spins > 3000) begin
+            fail("lines with queued beats starved by spinning reads");
+            break;
+          end
+        end
+        spin_measure = 1'b0;
+        $display("spin: queued lines completed after %0d spinning reads, reads wanted the array in %0d of %0d cycles",
+                 spins, spin_read_cycles, spin_cycles);
+        if (spin_read_cycles * 10 < spin_cycles * 9) fail("the spinning reads left the array port idle");
+      end
+      drain(20000);
+      resp_ready_pct = 80;
+    end
 
     // Bus error on a read
     err_line_enable = 1'b1;

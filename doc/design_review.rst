@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it
 and were given only the requirements and the plan. Each row below is a fault
 they showed with a concrete case, the fix now in the design, and the test or
 run that covers it. A second reading of the plan later added the rows S1 to
-S6. Where a covering run is not measured yet or a covering test fails, the
+S6, and a review of later changes to the plan (several atomic sequences in
+flight, and the queue of direct R beats in the L1) added the rows C2-a to
+C5-b. Where a covering run is not measured yet or a covering test fails, the
 README's known-issues list carries it.
 
 .. list-table::
@@ -122,3 +124,23 @@ README's known-issues list carries it.
      - major
      - Each thread has its own ``fcsr`` in the FP unit, cleared at launch. Dynamic rounding uses the thread's ``frm``, and CSR instructions wait until the warp has nothing in flight.
      - ``dv/unit/fpu`` per-thread rounding and flags; ``dv/unit/sched`` CSR serialization
+   * - C2-a
+     - ``AMOADD.W x6, x7, (a)`` then ``SW x8, 0(a)``: the store is sent once the exclusive read is in, the L2 performs it ahead of the exclusive write on the other ID, and the retried atomic leaves x8 + x7 in memory and returns x8. A younger load of the line that merges into the atomic's MSHR reads the value from before the atomic.
+     - critical
+     - None needed. The atomic's MSHR stays valid until its old values are returned after EXOKAY, the store queue holds a store while any MSHR of its line is valid, a younger load of the line waits at the request head, and the atomic's MSHR is no-install and takes no merges. Requests are accepted in order, so a load behind an atomic waiting for a slot waits too.
+     - ``dv/unit/l1d`` AMO then SW and AMO then LW of one word from four warps, with the L2 holding exclusive writes back while later stores pass them, and a load behind an atomic waiting for a slot; top-level ``amo_order`` and ``amo_order_excl``
+   * - C2-b
+     - Slot 1 is freed when its exclusive write is sent and takes an atomic of line Y on the same ID. An OKAY for the first write then loses the add or retries on line Y, and a retry after the old value went back returns a second old value, so an AMOCAS lock is taken twice.
+     - critical
+     - None needed. A slot keeps its MSHR, ID, operands and line until B, and its old values go to the load-store unit only after EXOKAY. ``aby_l1d_atomic_checker`` asserts that every exclusive B belongs to exactly one waiting slot.
+     - ``dv/unit/l1d`` histogram with every third exclusive write failed, failures aimed at cycles where another slot returns its values, AMOCAS spin lock with stores to its line, and a check that no atomic is answered while an exclusive write of its line is unacknowledged; top-level ``amocas_lock``
+   * - C5-a
+     - A load of X finds every fill buffer busy, so its beats queue. RLAST arrives, MSHR 17 is freed, a store to X + 4 goes to the L2 only, and the queue then makes X valid with the data from before the store. A fence, an atomic or a second miss of X can do the same, the last one leaving X in two ways.
+     - critical
+     - None needed. A direct line's MSHR is complete and installed only when its last queued beat is written, so the MSHR, its reserved way and its no-install flag are kept until then, and the line is made valid only if no-install is still clear.
+     - ``dv/unit/l1d`` six lines read at once with a store, fence or atomic reaching a line whose beats are queued, then loads of it; assertion that no line is valid in two ways (``aby_l1d_mshr_checker``)
+   * - C5-b
+     - Hitting reads of a warp spinning on a flag take the array port in every cycle, so a partly filled direct queue is never written, its lines never complete, and a full queue stops R for every fill.
+     - major
+     - The queue takes the port ahead of installs, store hits and reads once its head beat has waited 16 cycles. It gets no priority at half full, because that slowed streaming loads. ``aby_l1d_fill_checker`` asserts that every queued beat is written within 136 cycles.
+     - ``dv/unit/l1d`` spin on a hitting line with every fill buffer taken

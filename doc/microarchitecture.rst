@@ -255,12 +255,25 @@ buffer is written to the reserved way in one array access in the large build
 array.
 
 A line whose first beat found no free buffer goes to its way beat by beat.
-Those beats wait in an eight-entry queue and are written only in cycles when no
-install, store hit or read wants the array. An install frees a fill buffer,
-so giving it the port first keeps the next line off the port altogether. When the queue is full it
-takes the port, and a further direct beat holds R until it has room. A direct
-line counts as complete, and may be served, only once its last beat is in the
-array.
+Those beats wait in an eight-entry queue and are normally written in cycles
+when no install, store hit or read wants the array. An install frees a fill
+buffer, so giving it the port first keeps the next line off the port
+altogether. Reads must not keep the queue waiting for long, though, because a
+warp spinning on a flag that hits in the L1 would hold the port for as long as
+it spins, and the lines behind it would never complete. So the queue takes the
+port ahead of everyone when it is full (a further direct beat then holds R
+until it has room) and when its head beat has waited 16 cycles. A queued beat
+therefore reaches the array within 136 cycles (eight beats, each at most 17
+cycles at the head), and ``aby_l1d_fill_checker`` asserts that bound. We do
+not give a half-full queue priority over reads, because in the streaming case
+below that delays the reads that free direct lines' MSHRs and lowers the large
+build's figure from 26.3 to 22.8 bytes a cycle.
+
+A direct line counts as complete, and may be served, only once its last beat
+is in the array. Until then its MSHR, its reserved way and its no-install flag
+stay as they are, so a store, a fence or an atomic that arrives while beats are
+still queued marks the line no-install as it would during the read, and the
+line never becomes valid with old data.
 
 Global atomics
 ~~~~~~~~~~~~~~
@@ -279,14 +292,21 @@ When the engine is done and no older load of the line is in flight, the slot
 writes the line back with AWLOCK, the read's ID, address, size and length, and
 strobes on the words it changed. EXOKAY ends the sequence. OKAY sends the
 slot back to the exclusive read, and the lanes are applied again to the new
-line. An OKAY on the exclusive read, or an error on either half, ends the
+line. The slot keeps its MSHR (and with it the ID), its operands and its line
+until B arrives, and the old values go back to the load-store unit only after
+EXOKAY, so a failed write can always be retried and no old value is returned
+twice. An OKAY on the exclusive read, or an error on either half, ends the
 sequence with a bus error and no write.
 
 Slots never share a line. An atomic waits at the head while its line has a
 slot or an unacknowledged store. A load MSHR of the line is closed to merges
 and will not install, and the exclusive write waits until that load's data is
-in. A younger load of the line misses and waits until the slot has answered,
-and a younger store waits in the store queue for the same point. Atomics of
+in. The atomic's own MSHR is no-install and never takes merges. A younger load
+of the line misses and waits at the head until the slot has answered, and a
+younger store waits at the head of the store queue for the same point, because
+the store queue holds its head while any MSHR of the head's line is valid. An
+L2 that reorders writes of different IDs therefore never sees a store of the
+line before the atomic's EXOKAY. Atomics of
 different lines, from any warps, run their round trips at the same time.
 
 Measured throughput

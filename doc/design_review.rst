@@ -128,7 +128,7 @@ README's known-issues list carries it.
      - ``AMOADD.W x6, x7, (a)`` then ``SW x8, 0(a)``: the store is sent once the exclusive read is in, the L2 performs it ahead of the exclusive write on the other ID, and the retried atomic leaves x8 + x7 in memory and returns x8. A younger load of the line that merges into the atomic's MSHR reads the value from before the atomic.
      - critical
      - None needed. The atomic's MSHR stays valid until its old values are returned after EXOKAY, the store queue holds a store while any MSHR of its line is valid, a younger load of the line waits at the request head, and the atomic's MSHR is no-install and takes no merges. Requests are accepted in order, so a load behind an atomic waiting for a slot waits too.
-     - ``dv/unit/l1d`` AMO then SW and AMO then LW of one word from four warps, with the L2 holding exclusive writes back while later stores pass them, and a load behind an atomic waiting for a slot; top-level ``amo_order`` and ``amo_order_excl``
+     - ``dv/unit/l1d`` AMO then SW and AMO then LW of one word from four warps, with the L2 holding exclusive writes back while later stores pass them, and a load behind an atomic waiting for a slot; top-level ``amo_order`` and ``amo_order_excl`` (failing on the small build, see the known issues)
    * - C2-b
      - Slot 1 is freed when its exclusive write is sent and takes an atomic of line Y on the same ID. An OKAY for the first write then loses the add or retries on line Y, and a retry after the old value went back returns a second old value, so an AMOCAS lock is taken twice.
      - critical

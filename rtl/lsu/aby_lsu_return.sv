@@ -132,7 +132,8 @@ module aby_lsu_return
     end
   end
 
-  assign beat_has_lanes = |stage_mask[int'(stage_beat)*LANES+:LANES];
+  // A destination of x0 writes nothing, since warp register 0 holds the thread index
+  assign beat_has_lanes = tag_done[stage_tag].rd_en && (|stage_mask[int'(stage_beat)*LANES+:LANES]);
   assign last_beat = (stage_beat == beat_t'(BEATS - 1));
   assign stage_killed = warp_killed[tag_done[stage_tag].warp];
   assign count_done = (tag_count[stage_tag] == COUNT_W'(1)) && tag_sent[stage_tag];

@@ -88,6 +88,7 @@ module aby_lsu
   logic coalesce_finished;
   logic handoff_taken;
   logic wb_take_cur;
+  logic wb_hold_cur;
 
   assign gather_taken = gathered && (state == CUR_IDLE);
   assign needs_tag = cur_fence || (!cur_store && (|lane_global));
@@ -285,7 +286,7 @@ module aby_lsu
       .mark_rd       (sched.mark_rd),
       .done_valid    (done_valid),
       .done_head     (done_head),
-      .done_ready    (wb.ready),
+      .done_ready    (wb.ready && !wb_hold_cur),
       .bus_error     (bus_error),
       .bus_error_warp(bus_error_warp),
       .bus_error_pc  (bus_error_pc)
@@ -294,9 +295,22 @@ module aby_lsu
   // Write-back: global completions first, then the current instruction
   beat_t data_beat;
   logic  cur_wb_valid;
+  logic  wb_pick_done;
+
+  // A refused beat of the current instruction keeps the port until it is
+  // taken, because a global completion queued during the stall would
+  // otherwise replace it while valid is high.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_hold_cur <= 1'b0;
+    end else begin
+      wb_hold_cur <= cur_wb_valid && !wb_pick_done && !wb.ready;
+    end
+  end
 
   assign cur_wb_valid = (state == CUR_COMPLETE) || (state == CUR_DATA);
-  assign wb_take_cur  = !done_valid && cur_wb_valid && wb.ready;
+  assign wb_pick_done = done_valid && !wb_hold_cur;
+  assign wb_take_cur  = !wb_pick_done && cur_wb_valid && wb.ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -309,7 +323,7 @@ module aby_lsu
   always_comb begin
     wb.valid   = done_valid || cur_wb_valid;
     wb.fma_acc = 1'b0;
-    if (done_valid) begin
+    if (wb_pick_done) begin
       wb.warp = done_head.warp;
       wb.seq = done_head.seq;
       wb.pc = done_head.pc;

@@ -15,10 +15,12 @@ module aby_lsu_checker
     input logic  wb_ready,
     input warp_t wb_warp,
     input seq_t  wb_seq,
+    input beat_t wb_beat,
+    input reg_t  wb_rd,
     input logic  wb_last,
     input logic  wb_wr_en,
     input logic  cur_killed,
-    input logic  done_valid
+    input logic  wb_pick_done
 );
 
   // Accesses start only on idle engines and never for a faulting instruction
@@ -37,13 +39,17 @@ module aby_lsu_checker
   ) && $stable(
       wb_seq
   ) && $stable(
+      wb_beat
+  ) && $stable(
+      wb_rd
+  ) && $stable(
       wb_last
   ))
   else $error("write-back changed before ready");
 
   // A killed warp's shared results are never written
   assert property (@(posedge clk) disable iff (!rst_n)
-    wb_valid && wb_wr_en && !done_valid |-> !cur_killed)
+    wb_valid && wb_wr_en && !wb_pick_done |-> !cur_killed)
   else $error("shared result of a killed warp written back");
 
 endmodule
@@ -62,8 +68,10 @@ bind aby_lsu aby_lsu_checker u_checker (
     .wb_ready     (wb.ready),
     .wb_warp      (wb.warp),
     .wb_seq       (wb.seq),
+    .wb_beat      (wb.beat),
+    .wb_rd        (wb.rd),
     .wb_last      (wb.last),
     .wb_wr_en     (wb.wr_en),
     .cur_killed   (ctx.warp_killed[cur.inst.warp]),
-    .done_valid   (done_valid)
+    .wb_pick_done (wb_pick_done)
 );

@@ -232,6 +232,7 @@ module tb_lsu;
   warp_data_t got_data;
   mask_t got_mask;
   int unsigned wb_data_beats;
+  bit wb_stall;
   int unsigned mrf_writes;
   int unsigned kills;
 
@@ -276,8 +277,55 @@ module tb_lsu;
         end
       end
     end
-    wb.ready <= ($urandom_range(3) != 0);
+    wb.ready <= !wb_stall && ($urandom_range(3) != 0);
     mrfwr.ready <= ($urandom_range(3) != 0);
+  end
+
+  // Write-back handshake: an offered beat stays unchanged until it is taken.
+  // wr_en and data are left out because a kill may drop the data of a waiting beat.
+  typedef struct packed {
+    warp_t warp;
+    seq_t seq;
+    logic [31:0] pc;
+    mask_t mask;
+    reg_t rd;
+    logic rd_en;
+    beat_t beat;
+    logic last;
+  } wb_offer_t;
+
+  bit wb_waiting;
+  wb_offer_t wb_offered;
+  wb_offer_t wb_now;
+  int unsigned seq_completions[int unsigned];
+
+  always_comb begin
+    wb_now = '{
+        warp: wb.warp,
+        seq: wb.seq,
+        pc: wb.pc,
+        mask: wb.mask,
+        rd: wb.rd,
+        rd_en: wb.rd_en,
+        beat: wb.beat,
+        last: wb.last
+    };
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_waiting <= 1'b0;
+    end else begin
+      if (wb_waiting && (!wb.valid || wb_now != wb_offered)) begin
+        fail($sformatf("write-back changed before ready: warp %0d seq %0d beat %0d became valid %0d warp %0d seq %0d beat %0d",
+                       wb_offered.warp, wb_offered.seq, wb_offered.beat, wb.valid, wb.warp, wb.seq, wb.beat));
+      end
+      if (wb.valid && wb.ready && wb.last) begin
+        seq_completions[int'(wb.seq)] = seq_completions.exists(int'(wb.seq)) ? seq_completions[int'(wb.seq)] + 1 : 1;
+      end
+      wb_waiting <= wb.valid && !wb.ready;
+      wb_offered <= wb_now;
+    end
   end
 
   // ---------------------------------------------------------------------
@@ -480,6 +528,97 @@ module tb_lsu;
     @(posedge clk);
   endtask
 
+  // A global load is left waiting on its lines while a shared load or store of
+  // the same warp runs. Write-back is stalled until the shared instruction is
+  // offered and the global completion is queued behind it, and both must then
+  // complete exactly once with their data.
+  int unsigned stalled_pairs;
+
+  task automatic run_stalled_pair(lsu_op_e shared_op, int unsigned hold);
+    issue_t global_inst;
+    issue_t shared_inst;
+    warp_data_t want_global;
+    warp_data_t want_shared;
+    mask_t mask_global;
+    mask_t mask_shared;
+    longint unsigned start;
+    int unsigned global_seq;
+    int unsigned shared_seq;
+    bit offered;
+
+    got_mask = '0;
+    seq_completions.delete();
+    wb_stall = 1'b1;
+    resp_min_delay = 40;
+
+    // Global load on the odd threads
+    lanes_all();
+    i_op = LSU_LW;
+    for (int l = 0; l < n_threads; l++) begin
+      i_mask[l] = l % 2;
+      i_base[l] = GLOBAL_BASE + 1024 + 4 * $urandom_range(63);
+    end
+    global_inst = make_inst();
+    global_seq = int'(seq);
+    seq++;
+    model(0, want_global, mask_global);
+    send(global_inst);
+
+    // Shared access on the even threads
+    lanes_all();
+    i_op = shared_op;
+    for (int l = 0; l < n_threads; l++) begin
+      i_mask[l] = !(l % 2);
+      i_base[l] = 2048 + 4 * l;
+    end
+    shared_inst = make_inst();
+    shared_inst.uop.rd = 6'd10;
+    shared_seq = int'(seq);
+    seq++;
+    model(0, want_shared, mask_shared);
+    send(shared_inst);
+
+    // Stalled with both completions ready
+    start = cycle;
+    offered = 0;
+    while (!offered) begin
+      @(posedge clk);
+      offered = wb.valid && int'(wb.seq) == shared_seq && dut.done_valid;
+      if (cycle - start > 2000) break;
+    end
+    if (offered) begin
+      repeat (hold) @(posedge clk);
+      if (!(wb.valid && int'(wb.seq) == shared_seq)) fail($sformatf("stalled %s left the write-back port", shared_op.name()));
+      stalled_pairs++;
+    end else begin
+      fail($sformatf("%s never offered alongside a queued global completion", shared_op.name()));
+    end
+    wb_stall = 1'b0;
+    resp_min_delay = 0;
+
+    // Both complete once, each with its own lanes
+    start = cycle;
+    while (!seq_completions.exists(global_seq) || !seq_completions.exists(shared_seq)) begin
+      @(posedge clk);
+      if (cycle - start > 2000) break;
+    end
+    repeat (20) @(posedge clk);
+    foreach (seq_completions[s]) begin
+      if ((s == global_seq || s == shared_seq) && seq_completions[s] != 1) begin
+        fail($sformatf("seq %0d completed %0d times", s, seq_completions[s]));
+      end
+    end
+    if (!seq_completions.exists(global_seq)) fail("global load behind the stall never completed");
+    if (!seq_completions.exists(shared_seq)) fail($sformatf("stalled %s never completed", shared_op.name()));
+    if (got_mask != (mask_global | mask_shared)) begin
+      fail($sformatf("stalled pair wrote lanes %h, expected %h", got_mask, mask_global | mask_shared));
+    end
+    for (int l = 0; l < n_threads; l++) begin
+      if (mask_global[l] && got_data[l] !== want_global[l]) fail($sformatf("global lane %0d got %h, expected %h", l, got_data[l], want_global[l]));
+      if (mask_shared[l] && got_data[l] !== want_shared[l]) fail($sformatf("shared lane %0d got %h, expected %h", l, got_data[l], want_shared[l]));
+    end
+  endtask
+
   // Lane helpers
   task automatic lanes_all();
     i_mask = '1;
@@ -519,6 +658,7 @@ module tb_lsu;
     seq = 0;
     rst_n = 1'b0;
     exec.valid = 1'b0;
+    wb_stall = 1'b0;
     resp_delay = 20;
     resp_min_delay = 0;
     ctx.kparam = '0;
@@ -670,6 +810,16 @@ module tb_lsu;
     for (int l = 0; l < n_threads; l++) i_base[l] = (l % 2) ? GLOBAL_BASE + 4 * l : 2048 + 4 * l;
     run(0, FAULT_NONE, 0);
 
+    // Write-back stalled with a shared completion offered and a global one queued
+    stalled_pairs = 0;
+    for (int k = 0; k < 6; k++) begin
+      run_stalled_pair(k % 2 ? LSU_SW : LSU_LW, 1 + $urandom_range(8));
+    end
+    i_op = LSU_LW;
+    i_mask = '1;
+    for (int l = 0; l < n_threads; l++) i_base[l] = 2048 + 4 * l;
+    run(0, FAULT_NONE, 0);
+
     // CTA killed with shared loads and atomics replaying and global
     // responses still to come. Shared memory of a killed CTA is undefined, so
     // the words it touched are stored again before any later check.
@@ -716,8 +866,8 @@ module tb_lsu;
       if (glob_read(l1_glob, a) !== ref_glob[a]) fail($sformatf("global word %h is %h, expected %h", a, glob_read(l1_glob, a), ref_glob[a]));
     end
 
-    $display("requests %0d, replays %0d, MRF writes %0d, killed in flight %0d", requests, replays(),
-             mrf_writes, kills);
+    $display("requests %0d, replays %0d, MRF writes %0d, killed in flight %0d, stalled pairs %0d", requests,
+             replays(), mrf_writes, kills, stalled_pairs);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_lsu");
     $finish;

@@ -15,7 +15,8 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
                        --x-assign unique --x-initial unique -j $(JOBS) -O2 -Iinclude \
                        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-.PHONY: all lint elab test test-unit test-top unit model mutants lane-timing clean
+.PHONY: all lint elab test test-unit test-top unit model mutants lane-timing synth synth-table \
+        gate-sim gate-saxpy gate-reset clean
 
 all: lint elab test
 
@@ -71,6 +72,66 @@ mutants:
 # Slow-corner timing of the FP lane modules at 2.5 ns (outside CI)
 lane-timing:
 	syn/lane_timing.sh $(BUILD_DIR)/lane_timing
+
+# Synthesis with the stock flow and slow-corner timing (outside CI). The small
+# build is synthesized whole, the large build unit by unit, one run at a time.
+SYN_UNITS   := aby_sched aby_rfc aby_mrf aby_fetch aby_simt aby_alu aby_fpu aby_div aby_lsu \
+               aby_l1d aby_ctrl
+SYN_SMALL   ?= aby_sm
+SYN_LARGE   ?= $(SYN_UNITS)
+SYN_DIR     := $(BUILD_DIR)/synth
+SYN_REPORTS := $(foreach t,$(SYN_SMALL),$(SYN_DIR)/small/$(t)/timing.rpt) \
+               $(foreach t,$(SYN_LARGE),$(SYN_DIR)/large/$(t)/timing.rpt)
+
+synth:
+	@failed=; \
+	for t in $(SYN_SMALL); do syn/synth.sh $(SYN_DIR) small $$t || failed="$$failed $$t(small)"; done; \
+	for t in $(SYN_LARGE); do syn/synth.sh $(SYN_DIR) large $$t || failed="$$failed $$t(large)"; done; \
+	$(MAKE) --no-print-directory synth-table || failed="$$failed table"; \
+	[ -z "$$failed" ] || { echo "FAIL synth:$$failed"; exit 1; }
+
+synth-table:
+	@rm -f $(SYN_DIR)/TABLE.txt
+	python3 syn/timing_table.py $(SYN_REPORTS) > $(SYN_DIR)/TABLE.tmp
+	@mv $(SYN_DIR)/TABLE.tmp $(SYN_DIR)/TABLE.txt && cat $(SYN_DIR)/TABLE.txt
+
+# Gate-level runs of the synthesized small build (after make synth): saxpy
+# against the L2 model in Verilator, and reset from unknown state in Icarus
+GATE_DIR     := $(BUILD_DIR)/gate
+GATE_NETLIST ?= $(SYN_DIR)/small/aby_sm/results/asap7/small_aby_sm/base/1_2_yosys.v
+ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_TOP_DIR := $(BUILD_DIR)/small/top
+
+gate-sim: gate-reset gate-saxpy
+
+gate-saxpy:
+	@test -f $(GATE_NETLIST) || { echo "FAIL gate-saxpy: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	$(MAKE) --no-print-directory -f dv/top.mk BUILD=small BUILD_DIR=$(BUILD_DIR) \
+	  $(GATE_TOP_DIR)/libabymodel.a $(GATE_TOP_DIR)/cases/saxpy.elf
+	@mkdir -p $(GATE_DIR)/saxpy
+	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
+	  -j $(JOBS) -O1 -Iinclude -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+	  rtl/cfg/small/aby_cfg_pkg.sv rtl/common/aby_pkg.sv $(GATE_NETLIST) \
+	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v dv/gate/fakeram7_256x32.v \
+	  dv/tb/aby_tb_pkg.sv dv/tb/aby_tb_l2.sv \
+	  dv/tb/aby_tb_host.sv dv/gate/tb_aby_gate.sv dv/gate/aby_gate_dpi.c \
+	  $(abspath $(GATE_TOP_DIR)/libabymodel.a) -LDFLAGS -lm --top-module tb_aby_gate \
+	  -Mdir $(GATE_DIR)/saxpy/obj > $(GATE_DIR)/saxpy/build.log 2>&1 || \
+	  { grep -E "%Error" $(GATE_DIR)/saxpy/build.log | head -n 20; echo "FAIL gate-saxpy: does not build"; exit 1; }
+	@cp $(GATE_TOP_DIR)/cases/saxpy.elf $(GATE_TOP_DIR)/cases/saxpy.cfg $(GATE_DIR)/saxpy/
+	@cd $(GATE_DIR)/saxpy && ./obj/Vtb_aby_gate +case=saxpy.cfg +elf=saxpy.elf +verilator+rand+reset+2 \
+	  > sim.log 2>&1 || { tail -n 20 sim.log; echo "FAIL gate-saxpy"; exit 1; }
+	@grep "^PASS" $(GATE_DIR)/saxpy/sim.log || { tail -n 20 $(GATE_DIR)/saxpy/sim.log; echo "FAIL gate-saxpy: no PASS line"; exit 1; }
+
+gate-reset:
+	@test -f $(GATE_NETLIST) || { echo "FAIL gate-reset: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@mkdir -p $(GATE_DIR)/reset
+	iverilog -g2012 -o $(GATE_DIR)/reset/sim -s tb_aby_gate_reset $(GATE_NETLIST) \
+	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v dv/gate/fakeram7_256x32.v \
+	  dv/gate/tb_aby_gate_reset.v > $(GATE_DIR)/reset/build.log 2>&1 || \
+	  { tail -n 20 $(GATE_DIR)/reset/build.log; echo "FAIL gate-reset: does not build"; exit 1; }
+	@vvp -n $(GATE_DIR)/reset/sim > $(GATE_DIR)/reset/sim.log 2>&1 || { tail -n 20 $(GATE_DIR)/reset/sim.log; echo "FAIL gate-reset"; exit 1; }
+	@grep "^PASS" $(GATE_DIR)/reset/sim.log || { tail -n 20 $(GATE_DIR)/reset/sim.log; echo "FAIL gate-reset"; exit 1; }
 
 # Model checking of the L1's same-line ordering and MSHR rules (outside CI)
 MODELS := $(wildcard dv/model_check/*.m)

@@ -35,8 +35,10 @@ module aby_sram_1p #(
       assign row_sel = '0;
     end
 
+    // The row is taken on reads only, so that read data holds through writes
+    // as in the flop model below.
     always_ff @(posedge clk) begin
-      if (en) begin
+      if (en && !we) begin
         row_sel_q <= row_sel;
       end
     end

@@ -1,0 +1,48 @@
+# OpenROAD flow configuration for one build (BUILD) and one top module (SYN_TOP)
+SYN_DIR   := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+REPO_DIR  := $(abspath $(SYN_DIR)/..)
+BUILD     ?= small
+SYN_TOP   ?= aby_sm
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(SYN_TOP)
+export DESIGN_NICKNAME = $(BUILD)_$(SYN_TOP)
+
+export VERILOG_FILES   = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/aby_$(BUILD).f))
+export VERILOG_DEFINES = -D ABY_ASAP7
+export SDC_FILE        = $(SYN_DIR)/constraints.sdc
+
+# Frontend and mapping. Yosys 0.69 crashes in fsm_extract on the whole SM,
+# so FSM recoding is left out (-nofsm). Our state machines keep their own
+# encodings.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc -nofsm
+export ADDER_MAP_FILE     :=
+
+# Lanes and other large submodules are kept as their own modules through
+# mapping. ABC then works on one lane at a time, which is many times faster
+# than on a whole unit of 32 lanes and gives it a smaller problem to time.
+export SYNTH_HIERARCHICAL = 1
+
+# ABC maps for delay against the SDC clock. The flow's speed script makes
+# five restructuring passes and took about a minute per integer lane, so we
+# map with the single-pass script (ABC_AREA = 1) unless ABC_AREA=0 is given.
+export ABC_CLOCK_PERIOD_IN_PS = 2500
+export ABC_AREA ?= 1
+
+# A unit synthesized on its own keeps its interface ports. The frontend
+# flattens each one into a port per signal (ctx.kparam), which the SDC
+# constrains like any other port.
+export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+
+# Slow corner first, so that synthesis maps against it
+export CORNER         = WC
+export CORNERS        = WC BC
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*

@@ -1,0 +1,68 @@
+# Slow-corner timing of one synthesized netlist, written as a sectioned report
+set platform $::env(FLOW_HOME)/platforms/asap7
+set netlist $::env(NETLIST)
+set top $::env(SYN_TOP)
+set report $::env(REPORT)
+set path_count 10
+
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+read_lef $platform/lef/fakeram7_256x32.lef
+foreach lib [split $::env(WC_LIBS)] {
+  read_liberty $lib
+}
+read_verilog $netlist
+link_design $top
+read_sdc $::env(SDC)
+
+# Counts as synthesized, before any buffering
+set cells 0
+set flops 0
+set macros 0
+foreach inst [get_cells -hierarchical *] {
+  set master [get_property $inst ref_name]
+  if {[string match TAPCELL* $master] || [string match FILLER* $master]} {
+    continue
+  }
+  incr cells
+  if {[string match fakeram* $master]} {
+    incr macros
+  } elseif {[string match DFF* $master] || [string match SDF* $master]} {
+    incr flops
+  }
+}
+
+# The flow drops the buffers that ABC inserted once the floorplan is made,
+# because ABC chains them on wide nets. We do the same, then buffer the ports
+# and the wide nets (reset among them) by gain. There is no placement, so the
+# slack has no wire delay in it.
+initialize_floorplan -utilization 30 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+remove_buffers
+buffer_ports
+repair_design -pre_placement -buffer_gain 4.0
+
+set fh [open $report w]
+puts $fh "=== summary"
+puts $fh "build $::env(BUILD)"
+puts $fh "top $top"
+puts $fh "cells $cells"
+puts $fh "flops $flops"
+puts $fh "macros $macros"
+puts $fh [format "worst_setup_slack %.1f" [sta::worst_slack -max]]
+puts $fh [format "worst_hold_slack %.1f" [sta::worst_slack -min]]
+
+# Ten worst endpoints, one path each
+puts $fh "=== paths"
+set paths [find_timing_paths -path_delay max -group_path_count $path_count \
+  -endpoint_path_count 1 -sort_by_slack]
+foreach path $paths {
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  puts $fh [format "%.1f %s %s" [get_property $path slack] $start $end]
+}
+puts $fh "=== end"
+close $fh
+
+report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
+  -fields {fanout} -digits 1 > [file rootname $report].paths

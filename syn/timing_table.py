@@ -1,0 +1,119 @@
+#!/usr/bin/env python3
+"""Collect the sectioned timing reports of syn/sta.tcl into one table."""
+import argparse
+import sys
+
+CELL_LIMIT = 40000
+SUMMARY_KEYS = ("build", "top", "cells", "flops", "macros", "worst_setup_slack",
+                "worst_hold_slack")
+SECTIONS = ("summary", "paths", "end")
+
+
+class ReportError(Exception):
+    pass
+
+
+def read_report(path):
+    try:
+        with open(path, encoding="utf-8") as handle:
+            lines = handle.read().splitlines()
+    except OSError as error:
+        raise ReportError(f"{path}: cannot be read ({error.strerror})") from error
+
+    sections = {}
+    current = None
+    for number, line in enumerate(lines, 1):
+        if line.startswith("=== "):
+            current = line[4:].strip()
+            sections[current] = []
+        elif current is None:
+            raise ReportError(f"{path}:{number}: text before the first section")
+        elif line.strip():
+            sections[current].append((number, line))
+    for name in SECTIONS:
+        if name not in sections:
+            raise ReportError(f"{path}: section '{name}' is missing")
+
+    summary = {}
+    for number, line in sections["summary"]:
+        fields = line.split()
+        if len(fields) != 2 or fields[0] not in SUMMARY_KEYS:
+            raise ReportError(f"{path}:{number}: unexpected summary line '{line}'")
+        summary[fields[0]] = fields[1]
+    for key in SUMMARY_KEYS:
+        if key not in summary:
+            raise ReportError(f"{path}: summary has no '{key}'")
+    try:
+        for key in ("cells", "flops", "macros"):
+            summary[key] = int(summary[key])
+        for key in ("worst_setup_slack", "worst_hold_slack"):
+            summary[key] = float(summary[key])
+    except ValueError as error:
+        raise ReportError(f"{path}: summary value does not parse ({error})") from error
+
+    paths = []
+    for number, line in sections["paths"]:
+        fields = line.split()
+        if len(fields) != 3:
+            raise ReportError(f"{path}:{number}: unexpected path line '{line}'")
+        try:
+            slack = float(fields[0])
+        except ValueError as error:
+            raise ReportError(f"{path}:{number}: slack does not parse") from error
+        paths.append((slack, summary["build"], summary["top"], fields[1], fields[2]))
+    if not paths:
+        raise ReportError(f"{path}: section 'paths' lists no path")
+    return summary, paths
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("reports", nargs="+", help="reports written by syn/sta.tcl")
+    parser.add_argument("--worst", type=int, default=10, help="paths listed for the design")
+    args = parser.parse_args()
+
+    summaries = []
+    all_paths = []
+    try:
+        for path in args.reports:
+            summary, paths = read_report(path)
+            summaries.append(summary)
+            all_paths.extend(paths)
+    except ReportError as error:
+        print(f"FAIL timing table: {error}", file=sys.stderr)
+        return 1
+
+    print("| build | unit | cells | flops | macros | worst setup slack (ps) | worst hold slack (ps) |")
+    print("|---|---|---:|---:|---:|---:|---:|")
+    for summary in summaries:
+        unit = summary["top"]
+        if summary["cells"] > CELL_LIMIT:
+            unit += " (over 40,000 cells)"
+        print(f"| {summary['build']} | {unit} | {summary['cells']:,} | {summary['flops']:,} "
+              f"| {summary['macros']} | {summary['worst_setup_slack']:.1f} "
+              f"| {summary['worst_hold_slack']:.1f} |")
+
+    large = [s for s in summaries if s["cells"] > CELL_LIMIT]
+    print()
+    if large:
+        names = ", ".join(f"{s['top']} ({s['build']})" for s in large)
+        print(f"Past {CELL_LIMIT:,} cells: {names}.")
+    else:
+        print(f"No unit is past {CELL_LIMIT:,} cells.")
+
+    print()
+    print(f"Worst {args.worst} paths of the design")
+    print()
+    print("| slack (ps) | build | unit | startpoint | endpoint |")
+    print("|---:|---|---|---|---|")
+    for slack, build, unit, start, end in sorted(all_paths)[:args.worst]:
+        print(f"| {slack:.1f} | {build} | {unit} | {start} | {end} |")
+
+    failing = sum(1 for s in summaries if s["worst_setup_slack"] < 0)
+    print()
+    print(f"{failing} of {len(summaries)} units have negative setup slack.")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

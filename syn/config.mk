@@ -12,9 +12,9 @@ export VERILOG_FILES   = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/ab
 export VERILOG_DEFINES = -D ABY_ASAP7
 export SDC_FILE        = $(SYN_DIR)/constraints.sdc
 
-# Frontend and mapping. Yosys 0.69 crashes in fsm_extract on the whole SM,
-# so FSM recoding is left out (-nofsm). Our state machines keep their own
-# encodings.
+# Frontend and mapping. Yosys 0.69 crashed in fsm_extract on the whole SM
+# synthesized flat, so the flattened pass runs with -nofsm. The hierarchical
+# pass before it still extracts FSMs module by module.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc -nofsm
 export ADDER_MAP_FILE     :=
@@ -34,6 +34,11 @@ export ABC_AREA ?= 1
 # flattens each one into a port per signal (ctx.kparam), which the SDC
 # constrains like any other port.
 export SYNTH_SLANG_ARGS = --allow-toplevel-iface-ports
+
+# The SFU lanes hold a 1024 x 74 table of constants, which Yosys infers as a
+# ROM and builds from logic. The flow's memory limit is raised to that size,
+# and syn/check_memories.py then fails any writable array over 4,096 bits.
+export SYNTH_MEMORY_MAX_BITS = 75776
 
 # Slow corner first, so that synthesis maps against it
 export CORNER         = WC

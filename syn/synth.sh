@@ -18,13 +18,15 @@ make -C "$run_dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" 
   synth >"$run_dir/synth.log" 2>&1 ||
   { tail -n 30 "$run_dir/synth.log"; echo "FAIL synth $top ($build)"; exit 1; }
 
+results=$run_dir/results/asap7/${build}_$top/base
+python3 "$root/syn/check_memories.py" "$results/mem.json"
+
 # Slow-corner libraries as the flow lists them
 platform=$FLOW_HOME/platforms/asap7
 libs=$(make -s -C "$run_dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
   BUILD="$build" SYN_TOP="$top" WORK_HOME="$run_dir" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: *//')
 [ -n "$libs" ] || { echo "FAIL synth $top ($build): no slow-corner libraries"; exit 1; }
 
-results=$run_dir/results/asap7/${build}_$top/base
 cp "$run_dir/reports/asap7/${build}_$top/base/synth_stat.txt" "$run_dir/synth_stat.txt"
 (cd "$run_dir" && NETLIST=$results/1_2_yosys.v SDC=$root/syn/constraints.sdc BUILD=$build \
   SYN_TOP=$top WC_LIBS="$libs" REPORT=$run_dir/timing.rpt \

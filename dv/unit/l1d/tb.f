@@ -16,8 +16,11 @@ rtl/l1d/aby_l1d_reader.sv
 rtl/l1d/aby_l1d_wq.sv
 rtl/l1d/aby_l1d_atomic.sv
 rtl/l1d/aby_l1d.sv
+rtl/lsu/aby_lsu_pkg.sv
+rtl/lsu/aby_lsu_agen.sv
 rtl/lsu/aby_lsu_smem.sv
 rtl/lsu/aby_lsu_coalesce.sv
+rtl/lsu/aby_lsu_return.sv
 rtl/lsu/aby_lsu.sv
 rtl/l1d/aby_l1d_checker.sv
 rtl/l1d/aby_l1d_atomic_checker.sv
@@ -25,5 +28,9 @@ rtl/l1d/aby_l1d_fill_checker.sv
 rtl/l1d/aby_l1d_mshr_checker.sv
 rtl/l1d/aby_l1d_reader_checker.sv
 rtl/l1d/aby_l1d_wq_checker.sv
+rtl/lsu/aby_lsu_agen_checker.sv
+rtl/lsu/aby_lsu_smem_checker.sv
+rtl/lsu/aby_lsu_coalesce_checker.sv
+rtl/lsu/aby_lsu_return_checker.sv
 rtl/lsu/aby_lsu_checker.sv
 dv/unit/l1d/tb_l1d.sv

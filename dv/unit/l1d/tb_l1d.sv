@@ -164,6 +164,7 @@ module tb_l1d;
   aby_mrfwr_if mrfwr ();
   aby_lsu_sched_if sched ();
   aby_fault_if lsu_fault ();
+  aby_count_if lsu_count ();
 
   aby_lsu u_lsu (
     .clk   (clk),
@@ -174,7 +175,8 @@ module tb_l1d;
     .mrfwr (mrfwr.src),
     .dmem  (lsud.lsu),
     .sched (sched.lsu),
-    .fault (lsu_fault.src)
+    .fault (lsu_fault.src),
+    .count (lsu_count.lsu)
   );
 
   int unsigned errors;

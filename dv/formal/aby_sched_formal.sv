@@ -34,7 +34,8 @@ module aby_sched_formal
     input logic                            check_valid,
     input warp_t                           check_warp,
     input logic                            check_fault,
-    input logic                            check_global,
+    input logic                            check_long,
+    input logic                            done_long,
     input logic                            mark_valid,
     input warp_t                           mark_warp,
     input reg_t                            mark_rd,
@@ -92,7 +93,8 @@ module aby_sched_formal
   assign lsu.check_valid = check_valid;
   assign lsu.check_warp = check_warp;
   assign lsu.check_fault = check_fault;
-  assign lsu.check_global = check_global;
+  assign lsu.check_long = check_long;
+  assign lsu.done_long = done_long;
   assign lsu.mark_valid = mark_valid;
   assign lsu.mark_warp = mark_warp;
   assign lsu.mark_rd = mark_rd;
@@ -223,6 +225,7 @@ module aby_sched_formal
   count_t [WARPS-1:0] lsu_outstanding;
   count_t [WARPS-1:0][3:0] unit_outstanding;
   count_t [WARPS-1:0] unchecked;
+  count_t [WARPS-1:0] long_outstanding;
   logic [WARPS-1:0][2:0] done_count;
 
   always_comb begin
@@ -242,6 +245,7 @@ module aby_sched_formal
       outstanding <= '0;
       lsu_outstanding <= '0;
       unchecked <= '0;
+      long_outstanding <= '0;
       unit_outstanding <= '0;
     end else begin
       for (int w = 0; w < WARPS; w++) begin
@@ -257,8 +261,7 @@ module aby_sched_formal
             if (issue.inst[s].uop.unit == UNIT_LSU) begin
               issued_lsu = issued_lsu + 1'b1;
             end
-            if (issue.inst[s].uop.is_mem && !(issue.inst[s].uop.unit == UNIT_LSU
-                && issue.inst[s].uop.op == 6'(LSU_FENCE))) begin
+            if (issue.inst[s].uop.is_mem) begin
               issued_mem = issued_mem + 1'b1;
             end
           end
@@ -267,6 +270,9 @@ module aby_sched_formal
         lsu_outstanding[w] <= lsu_outstanding[w] + issued_lsu
                             - count_t'(done_valid[3] && done_warp[3] == warp_t'(w));
         unchecked[w] <= unchecked[w] + issued_mem - count_t'(check_valid && check_warp == warp_t'(w));
+        long_outstanding[w] <= long_outstanding[w]
+                             + count_t'(check_valid && check_long && check_warp == warp_t'(w))
+                             - count_t'(done_valid[3] && done_long && done_warp[3] == warp_t'(w));
         for (int p = 0; p < 4; p++) begin
           logic unit_issued;
           unit_issued = 1'b0;
@@ -284,14 +290,25 @@ module aby_sched_formal
   end
 
   // A completion belongs to an accepted instruction, a check to an unchecked
-  // memory instruction, and a memory instruction completes after its check
+  // memory instruction, and a memory instruction completes after its check.
+  // A load-store completion carries done_long exactly when its instruction was
+  // checked with check_long.
+  count_t lsu_checked;
+  count_t lsu_checked_short;
+
+  assign lsu_checked = lsu_outstanding[done_warp[3]] - unchecked[done_warp[3]];
+  assign lsu_checked_short = lsu_checked - long_outstanding[done_warp[3]];
+
   always_comb begin
     if (rst_n) begin
       assume (!check_valid || unchecked[check_warp] != '0);
       for (int p = 0; p < 4; p++) begin
         assume (!done_valid[p] || unit_outstanding[done_warp[p]][p] != '0);
       end
+      assume (!done_long || done_valid[3]);
       assume (!done_valid[3] || lsu_outstanding[done_warp[3]] > unchecked[done_warp[3]]);
+      assume (!(done_valid[3] && done_long) || long_outstanding[done_warp[3]] != '0);
+      assume (!(done_valid[3] && !done_long) || lsu_checked_short != '0);
       for (int w = 0; w < WARPS; w++) begin
         assume (outstanding[w] != '1);
       end
@@ -327,7 +344,17 @@ module aby_sched_formal
     end
   end
 
+// The pool task proves these facts. The bound tasks assume them, which is
+// sound because their environment only narrows that of the pool task.
 `ifdef ABY_FORMAL_POOL
+`define ABY_POOL_FACT assert
+`elsif ABY_FORMAL_ISSUE
+`define ABY_POOL_FACT assume
+`elsif ABY_FORMAL_PROGRESS
+`define ABY_POOL_FACT assume
+`endif
+
+`ifdef ABY_POOL_FACT
   // Pool conservation
   for (genvar w = 0; w < WARPS; w++) begin : g_pool
     logic launched;
@@ -348,57 +375,54 @@ module aby_sched_formal
     wire in_pool = u_sched.pool[w] != FREE;
     wire moved = rst_q && pool_q[w] != u_sched.pool[w];
 
-    launched_in_one_pool: assert property (@(posedge clk) disable iff (!rst_n)
+    launched_in_one_pool: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       launched == in_pool);
 
-    launched_is_resident: assert property (@(posedge clk) disable iff (!rst_n)
+    launched_is_resident: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !launched || resident[w]);
 
-    enters_by_launch: assert property (@(posedge clk) disable iff (!rst_n)
+    enters_by_launch: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !(moved && pool_q[w] == FREE) || launch_q[w]);
 
-    active_by_promotion: assert property (@(posedge clk) disable iff (!rst_n)
+    active_by_promotion: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !(moved && u_sched.pool[w] == ACTIVE) || (pool_q[w] == PENDING && promote_q[w]));
 
-    pending_by_demotion: assert property (@(posedge clk) disable iff (!rst_n)
+    pending_by_demotion: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !(moved && u_sched.pool[w] == PENDING) || pool_q[w] == FREE
       || (pool_q[w] == ACTIVE && back_q[w]));
 
-    exiting_by_exit_or_kill: assert property (@(posedge clk) disable iff (!rst_n)
+    exiting_by_exit_or_kill: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !(moved && u_sched.pool[w] == EXITING) || leave_q[w]);
 
-    leaves_by_finish: assert property (@(posedge clk) disable iff (!rst_n)
+    leaves_by_finish: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !(moved && u_sched.pool[w] == FREE) || (pool_q[w] == EXITING && finish_q[w]));
 
-    finish_drained: assert property (@(posedge clk) disable iff (!rst_n)
+    finish_drained: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !(u_sched.finish_valid && u_sched.finish_warp == warp_t'(w))
       || (u_sched.pool[w] == EXITING && !u_sched.has_slot[w] && u_sched.inflight[w] == '0
           && !wq_busy[w]));
 
-    flushing_holds_slot: assert property (@(posedge clk) disable iff (!rst_n)
+    flushing_holds_slot: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !u_sched.flush_busy[w] || u_sched.has_slot[w]);
 
-    slot_only_when_active: assert property (@(posedge clk) disable iff (!rst_n)
+    slot_only_when_active: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !u_sched.has_slot[w] || u_sched.pool[w] == ACTIVE || u_sched.pool[w] == EXITING);
 
-    slot_in_use: assert property (@(posedge clk) disable iff (!rst_n)
+    slot_in_use: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !u_sched.has_slot[w] || (u_sched.slot_used[u_sched.slot_of[w]]
                                && u_sched.slot_owner[u_sched.slot_of[w]] == warp_t'(w)));
 
-    issue_from_active: assert property (@(posedge clk) disable iff (!rst_n)
+    issue_from_active: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !u_sched.picked[w] || (u_sched.pool[w] == ACTIVE && !u_sched.demoting[w]));
-
-    global_within_inflight: assert property (@(posedge clk) disable iff (!rst_n)
-      u_sched.global_est[w] <= u_sched.inflight[w]);
 
     // The scheduler's counts agree with the instructions it handed out
     wire held = issue.valid[0] && issue.inst[0].warp == warp_t'(w);
     wire held_lsu = held && issue.inst[0].uop.unit == UNIT_LSU;
 
-    inflight_counts_issued: assert property (@(posedge clk) disable iff (!rst_n)
+    inflight_counts_issued: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       u_sched.inflight[w] == outstanding[w] + count_t'(held));
 
-    lsu_counts_issued: assert property (@(posedge clk) disable iff (!rst_n)
+    lsu_counts_issued: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       u_sched.lsu_inflight[w] == lsu_outstanding[w] + count_t'(held_lsu));
 
     wire [COUNT_W+1:0] unit_sum = (COUNT_W + 2)'(unit_outstanding[w][0])
@@ -406,12 +430,13 @@ module aby_sched_formal
                                 + (COUNT_W + 2)'(unit_outstanding[w][2])
                                 + (COUNT_W + 2)'(unit_outstanding[w][3]);
 
-    unit_counts_add_up: assert property (@(posedge clk) disable iff (!rst_n)
+    unit_counts_add_up: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       unit_sum == (COUNT_W + 2)'(outstanding[w]) && lsu_outstanding[w] == unit_outstanding[w][3]);
 
-    global_counts_checked: assert property (@(posedge clk) disable iff (!rst_n)
+    long_counts_checked: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       unchecked[w] <= lsu_outstanding[w]
-      && u_sched.global_est[w] <= lsu_outstanding[w] - unchecked[w]);
+      && long_outstanding[w] <= lsu_outstanding[w] - unchecked[w]
+      && u_sched.long_inflight[w] == long_outstanding[w]);
   end
 
   // One owner per RFC slot in use
@@ -425,11 +450,11 @@ module aby_sched_formal
       end
     end
 
-    slot_one_owner: assert property (@(posedge clk) disable iff (!rst_n)
+    slot_one_owner: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       owners == 3'(u_sched.slot_used[s]));
   end
 
-  active_within_limit: assert property (@(posedge clk) disable iff (!rst_n)
+  active_within_limit: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
     u_sched.active_count <= u_sched.active_limit);
 
   // A flush in any of its three phases (requested, walking, done) names a
@@ -442,20 +467,20 @@ module aby_sched_formal
   assign walk_owner = u_sched.slot_owner[flush_slot];
   assign done_owner = u_sched.slot_owner[flush_done_slot_q];
 
-  flush_request_owned: assert property (@(posedge clk) disable iff (!rst_n)
+  flush_request_owned: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
     !u_sched.flush_valid_q || (u_sched.has_slot[request_owner]
                                && u_sched.slot_of[request_owner] == u_sched.flush_slot_q
                                && u_sched.flush_busy[request_owner]));
 
-  flush_walk_owned: assert property (@(posedge clk) disable iff (!rst_n)
+  flush_walk_owned: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
     !flush_busy || (u_sched.has_slot[walk_owner] && u_sched.slot_of[walk_owner] == flush_slot
                     && u_sched.flush_busy[walk_owner]));
 
-  flush_done_owned: assert property (@(posedge clk) disable iff (!rst_n)
+  flush_done_owned: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
     !flush_done_q || (u_sched.has_slot[done_owner] && u_sched.slot_of[done_owner] == flush_done_slot_q
                       && u_sched.flush_busy[done_owner]));
 
-  issue_decoded: assert property (@(posedge clk) disable iff (!rst_n)
+  issue_decoded: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
     !issue.valid[0] || (issue.inst[0].uop.unit inside {UNIT_ALU, UNIT_FPU, UNIT_DIV, UNIT_LSU}
                         && (!issue.inst[0].uop.is_mem || issue.inst[0].uop.unit == UNIT_LSU)));
 
@@ -468,11 +493,12 @@ module aby_sched_formal
       for (int j = 0; j < WARPS; j++) begin
         if (i == j) begin
           ages_ordered &= !u_sched.launch_older[i][j] && !u_sched.active_older[i][j]
-                        && !u_sched.ready_older[i][j];
+                        && !u_sched.ready_older[i][j] && !u_sched.issue_older[i][j];
         end else begin
           ages_ordered &= (u_sched.launch_older[i][j] != u_sched.launch_older[j][i])
                         && (u_sched.active_older[i][j] != u_sched.active_older[j][i])
-                        && (u_sched.ready_older[i][j] != u_sched.ready_older[j][i]);
+                        && (u_sched.ready_older[i][j] != u_sched.ready_older[j][i])
+                        && (u_sched.issue_older[i][j] != u_sched.issue_older[j][i]);
         end
         for (int k = 0; k < WARPS; k++) begin
           ages_ordered &= !(u_sched.launch_older[i][j] && u_sched.launch_older[j][k]
@@ -480,24 +506,32 @@ module aby_sched_formal
                         && !(u_sched.active_older[i][j] && u_sched.active_older[j][k]
                              && !u_sched.active_older[i][k])
                         && !(u_sched.ready_older[i][j] && u_sched.ready_older[j][k]
-                             && !u_sched.ready_older[i][k]);
+                             && !u_sched.ready_older[i][k])
+                        && !(u_sched.issue_older[i][j] && u_sched.issue_older[j][k]
+                             && !u_sched.issue_older[i][k]);
         end
       end
     end
   end
 
-  age_orders_strict: assert property (@(posedge clk) disable iff (!rst_n) ages_ordered);
+  age_orders_strict: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n) ages_ordered);
 
-  flush_phases_apart: assert property (@(posedge clk) disable iff (!rst_n)
+  flush_phases_apart: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
     !(flush_busy && u_sched.flush_valid_q && flush_slot == u_sched.flush_slot_q)
     && !(flush_busy && flush_done_q && flush_slot == flush_done_slot_q)
     && !(flush_done_q && u_sched.flush_valid_q && flush_done_slot_q == u_sched.flush_slot_q));
 `endif
 
-  // Issue bound: a ready active warp is picked within ISSUE_BOUND cycles in
-  // which its issue slot could take it
-  localparam int unsigned ISSUE_BOUND = 64 + 2 * WARPS;
-  localparam int unsigned PROMOTE_BOUND = 512 * WARPS;
+  // Progress bounds as in the checker, with T = 64 and A the active limit in
+  // force. Drain cycles are left out of the promotion wait.
+  localparam int unsigned STARVE_CYCLES = 64;
+
+  timer_t issue_bound;
+  timer_t promote_bound;
+
+  assign issue_bound = timer_t'(STARVE_CYCLES + 32'(u_sched.active_limit) - 1);
+  assign promote_bound = timer_t'(STARVE_CYCLES * (WARPS + 1) + 8 * WARPS
+                                  + 3 * 32'(u_sched.active_limit));
 
   for (genvar w = 0; w < WARPS; w++) begin : g_bound
     timer_t ready_cycles;
@@ -521,43 +555,39 @@ module aby_sched_formal
 
 `ifdef ABY_FORMAL_ISSUE
     issue_within_bound: assert property (@(posedge clk) disable iff (!rst_n)
-      ready_cycles <= timer_t'(ISSUE_BOUND));
+      ready_cycles <= issue_bound);
 
     // Before the starvation limit a warp has waited no longer than it has
     // gone without issuing
     ready_within_since_issue: assert property (@(posedge clk) disable iff (!rst_n)
-      32'(u_sched.since_issue[w]) >= 64 || ready_cycles <= timer_t'(u_sched.since_issue[w]));
+      32'(u_sched.since_issue[w]) >= STARVE_CYCLES
+      || ready_cycles <= timer_t'(u_sched.since_issue[w]));
+
+    since_issue_saturates: assert property (@(posedge clk) disable iff (!rst_n)
+      32'(u_sched.since_issue[w]) <= STARVE_CYCLES);
+
+    // Once overdue, a warp waits only for the overdue warps that issued less
+    // recently. Each of them is active and leaves that set when it is picked,
+    // and no warp joins it without the warp itself being picked.
+    timer_t older_active;
+
+    always_comb begin
+      older_active = '0;
+      for (int x = 0; x < WARPS; x++) begin
+        older_active += timer_t'(u_sched.issue_older[w][x] && u_sched.pool[x] == ACTIVE);
+      end
+    end
+
+    overdue_wait_counts_older: assert property (@(posedge clk) disable iff (!rst_n)
+      u_sched.pool[w] != ACTIVE || ready_cycles + older_active <= issue_bound);
 `endif
 
 `ifdef ABY_FORMAL_PROGRESS
     promote_within_bound: assert property (@(posedge clk) disable iff (!rst_n)
-      pending_cycles <= timer_t'(PROMOTE_BOUND));
+      pending_cycles <= promote_bound);
 `endif
   end
 
-`ifdef ABY_FORMAL_ISSUE
-  // The register path takes a held instruction within ISSUE_HOLD cycles.
-  // Without this an older warp that becomes overdue again during every long
-  // stall is picked ahead of a younger overdue warp each time, and the
-  // younger warp's count of cycles it could have issued grows without bound.
-  localparam int unsigned ISSUE_HOLD = 32;
-
-  timer_t issue_hold;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !issue.valid[0] || issue.ready[0]) begin
-      issue_hold <= '0;
-    end else begin
-      issue_hold <= issue_hold + 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      assume (issue_hold < timer_t'(ISSUE_HOLD));
-    end
-  end
-`endif
 
 `ifdef ABY_FORMAL_PROGRESS
   // Fair environment for the promotion bound: every warp with work in flight

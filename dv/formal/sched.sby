@@ -6,10 +6,11 @@ progress
 [options]
 mode prove
 pool: depth 12
+issue: depth 4
 
 [engines]
 pool: smtbmc yices
-issue: abc pdr
+issue: smtbmc yices
 progress: abc pdr
 
 [script]

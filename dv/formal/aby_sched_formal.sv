@@ -522,8 +522,9 @@ module aby_sched_formal
     && !(flush_done_q && u_sched.flush_valid_q && flush_done_slot_q == u_sched.flush_slot_q));
 `endif
 
-  // Progress bounds as in the checker, with T = 64 and A the active limit in
-  // force. Drain cycles are left out of the promotion wait.
+  // Progress bounds of the checker, with T = 64 and A the active limit in
+  // force. The promotion wait here counts drain cycles too, which the checker
+  // leaves out, because the fair environment bounds every drain.
   localparam int unsigned STARVE_CYCLES = 64;
 
   timer_t issue_bound;

@@ -644,6 +644,15 @@ module tb_l1d;
               && exclusive_line_writes[int'(tags[t].line)] != 0) begin
             fail($sformatf("tag %0d atomic answered with its exclusive write to line %h unacknowledged", t, tags[t].line));
           end
+          // A fence waits for every older write, and an atomic's write is acknowledged
+          // before its old values are returned
+          if (tags[t].kind == DMEM_FENCE) begin
+            foreach (tags[o]) begin
+              if (tags[o].busy && tags[o].kind == DMEM_ATOMIC && tags[o].sent < tags[t].sent) begin
+                fail($sformatf("fence tag %0d answered before the older atomic tag %0d", t, o));
+              end
+            end
+          end
           if (tags[t].kind == DMEM_LOAD) begin
             loads_done++;
             bytes_returned += 4 * $countones(tags[t].mask);

@@ -21,7 +21,7 @@ README's known-issues list carries it.
      - An older shared load of a warp allocates the RFC entry that a younger ``ADDI x5, x5, 1`` matched at R, so the ADDI's result lands in the entry now tagged x9 and x5's new value is lost.
      - critical
      - Destinations are matched at write-back against the tags as they are then. Two allocations in one cycle take different victims.
-     - ``dv/unit/regpath`` out-of-order completion across units; top-level random programs (``random_N``, failing, see the known issues)
+     - ``dv/unit/regpath`` out-of-order completion across units; top-level random programs (``random_N``)
    * - R2
      - A store to a line with a load miss in flight, then a load of the stored word, returns the value from before the store when the fill installs old data.
      - critical
@@ -31,7 +31,7 @@ README's known-issues list carries it.
      - A global AMO that reads with one ID and writes exclusively with another never pairs in the slave's monitor, and the histogram hangs. A slave without a monitor would apply each retry again.
      - critical
      - The exclusive write uses the read's ID, address, size and length. OKAY to the exclusive read is a bus error, OKAY to the exclusive write retries.
-     - ``dv/unit/l1d`` atomics with forced exclusive failures and with a slave without a monitor; top-level ``histogram_excl`` and ``amo_no_monitor`` (both failing, see the known issues)
+     - ``dv/unit/l1d`` atomics with forced exclusive failures and with a slave without a monitor; top-level ``histogram_excl`` and ``amo_no_monitor``
    * - R4
      - The second of two queued bitonic stages starts while the first still writes the array, and its start invalidates the caches under it.
      - major
@@ -41,7 +41,7 @@ README's known-issues list carries it.
      - A fixed register chunk per warp caps the small build at 16 registers a warp and leaves 15 usable registers at 48 warps in the large build.
      - critical
      - The MRF is carved into equal per-warp ranges at kernel start, up to 64 registers a warp.
-     - ``dv/unit/ctrl`` carve-out at 64 registers (both builds) and 48 warps of 20 registers; top-level ``regs_max`` (failing, see the known issues) and ``warps48``
+     - ``dv/unit/ctrl`` carve-out at 64 registers (both builds) and 48 warps of 20 registers; top-level ``regs_max`` and ``warps48``
    * - R6
      - A descriptor whose CTA can never fit blocks the dispatcher forever.
      - major
@@ -51,7 +51,7 @@ README's known-issues list carries it.
      - A CTA killed by a fault is freed while its warps still have a divide, a queued eviction and a load miss in flight, and the late writes land in the next CTA's registers.
      - critical
      - A killed CTA's RFC slots are dropped, late results are discarded, and its slots are freed only when none of its warps has an unfinished instruction or a write-queue entry. Warp exit uses the same condition.
-     - ``dv/unit/sched`` exit and kill only after drain; top-level ``fault_barrier`` (failing on a testbench fault, see the known issues)
+     - ``dv/unit/sched`` exit and kill only after drain; top-level ``fault_barrier``
    * - R8
      - Load data reaches the MRF on a path separate from RFC write-backs and lands before an older write-back of the same register when a warp is demoted with a load in flight.
      - major
@@ -66,17 +66,17 @@ README's known-issues list carries it.
      - Two older warps cover each other's stalls under greedy-then-oldest, and a younger ready warp never issues.
      - major
      - A ready warp that has not issued for 64 cycles goes first.
-     - ``dv/unit/sched`` issue-bound assertion, starvation case and a rarely free issue slot; top-level ``issue_starve``; the bound checker runs in every top-level test
+     - ``dv/unit/sched`` issue-bound assertion, starvation case and a rarely free issue slot; top-level ``issue_starve``; the bound checker runs in every top-level test; ``make formal`` proves the issue bound at 4 warps
    * - B1
      - SGEMM with a large register tile under write-allocate FIFO misses on every accumulator, so MRF traffic barely falls and the banks leave no room for 85% FMA issue.
      - critical
      - An FMA whose addend is its destination and that missed at R writes the MRF without allocating. The suite's SGEMM uses a small tile with DEAD hints.
-     - target 1 and target 3 runs (not measured yet)
+     - target 1 and target 3 runs of ``make measure`` (both missed, see the known issues)
    * - B2
      - Four collectors held three cycles each carry at most 1.33 instructions a cycle, below what dual issue at 85% FMA needs.
      - critical
      - Instructions whose sources are all RFC hits, x0, immediates or unwritten registers go to dispatch without a collector when no older instruction of their warp holds one.
-     - target 3 run with collector occupancy (not measured yet)
+     - target 3 run of ``make measure`` (missed, see the known issues); collector occupancy is not reported
    * - B3
      - The L1 array takes a cycle for every R beat, so fills and replays cap the fill rate at 25.6 bytes a cycle, below the 32 the MSHRs are sized for.
      - major
@@ -86,12 +86,12 @@ README's known-issues list carries it.
      - Fetch of two instructions a cycle for one warp is below the 1.6 a cycle that the dual-issue SGEMM loop needs. No failure was shown.
      - minor
      - Fetch serves two warps a cycle from two I-cache data banks.
-     - target 3 run with fetch-starved slots counted (not measured yet)
+     - target 3 run of ``make measure`` (missed, see the known issues); fetch-starved slots are not counted
    * - P1
      - With single issue an RV32F SGEMM loop is at most 69% FMAs, so 85% FMA issue is out of reach.
      - critical
      - The large build issues two instructions a cycle, at most one to the FP lanes.
-     - target 3 run (not measured yet)
+     - target 3 run of ``make measure`` (missed, see the known issues)
    * - S1
      - With an active limit of 8, eight active warps spin on a shared-memory flag that a ninth, pending and ready, will set. None of them is ever demoted, so the CTA hangs.
      - major
@@ -176,7 +176,7 @@ The rows below are the faults shown, with the rows of the L1 changes last.
      - ``AMOADD.W x6, x7, (a)`` then ``SW x8, 0(a)``: the store is sent once the exclusive read is in, the L2 performs it ahead of the exclusive write on the other ID, and the retried atomic leaves x8 + x7 in memory and returns x8. A younger load of the line that merges into the atomic's MSHR reads the value from before the atomic.
      - critical
      - None needed. The atomic's MSHR stays valid until its old values are returned after EXOKAY, the store queue holds a store while any MSHR of its line is valid, a younger load of the line waits at the request head, and the atomic's MSHR is no-install and takes no merges. Requests are accepted in order, so a load behind an atomic waiting for a slot waits too.
-     - ``dv/unit/l1d`` AMO then SW and AMO then LW of one word from four warps, with the L2 holding exclusive writes back while later stores pass them, and a load behind an atomic waiting for a slot; top-level ``amo_order`` and ``amo_order_excl`` (failing on the small build, see the known issues)
+     - ``dv/unit/l1d`` AMO then SW and AMO then LW of one word from four warps, with the L2 holding exclusive writes back while later stores pass them, and a load behind an atomic waiting for a slot; top-level ``amo_order`` and ``amo_order_excl``
    * - L8
      - Slot 1 is freed when its exclusive write is sent and takes an atomic of line Y on the same ID. An OKAY for the first write then loses the add or retries on line Y, and a retry after the old value went back returns a second old value, so an AMOCAS lock is taken twice.
      - critical

@@ -104,10 +104,12 @@ def draw(args):
     data = [entry for entry in data if tuple(entry.split(":")) not in taken]
     with tempfile.NamedTemporaryFile("w", delete=False) as seed:
         seed.write(str(args.seed) * 4096)
-    picks = [("control", e) for e in shuf(control, args.count // 2, seed.name)]
-    picks += [("data", e) for e in shuf(data, args.count - args.count // 2, seed.name)]
+    # A later draw that replaces removed rows names the class it restores
+    control_count = {"both": args.count // 2, "control": args.count, "data": 0}[args.kind]
+    picks = [("control", e) for e in shuf(control, control_count, seed.name)]
+    picks += [("data", e) for e in shuf(data, args.count - control_count, seed.name)]
     os.unlink(seed.name)
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for kind, entry in picks:
         path, number = entry.split(":")
         with open(os.path.join(ROOT, path)) as handle:
@@ -132,7 +134,7 @@ def save_table(rows):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
         handle.write("# Deliberate test bugs: each row is applied to a copy of the RTL, never to the product.\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -201,6 +203,7 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--kind", choices=("both", "control", "data"), default="both")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--tests", default="")
     run_parser.add_argument("--build", default="large")

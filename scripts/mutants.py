@@ -178,7 +178,8 @@ def run_one(row, build):
 
 
 def run(args):
-    rows = [row for row in load_table() if not args.tests or row["test"] in args.tests.split(",")]
+    rows = [row for row in load_table() if (not args.tests or row["test"] in args.tests.split(","))
+            and (not args.ids or row["id"] in args.ids.split(","))]
     if not rows:
         print("no mutants selected")
         return 1
@@ -206,6 +207,7 @@ def main():
     draw_parser.add_argument("--kind", choices=("both", "control", "data"), default="both")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--tests", default="")
+    run_parser.add_argument("--ids", default="")
     run_parser.add_argument("--build", default="large")
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--waived", default="")

@@ -154,6 +154,7 @@ module tb_regpath;
   int burst_src_pct;
   int burst_regs;
   bit burst_same_bank;
+  bit burst_fill;
   int issue_pct;
   int burst_rd[TW];
   int budget[TW];
@@ -295,6 +296,18 @@ module tb_regpath;
     end
     ti = make_inst(($urandom % 2 == 0) ? K_ALU : K_FPU, burst_rd[w], source, -1, -1, '1);
 
+    // Queue-full stream: writes and one read each in the stream's bank, from
+    // disjoint registers so that no read waits on the queue and reads keep
+    // going first
+    if (burst_fill) begin
+      int half;
+      half = NREG / NB / 2;
+      ti.rd = 1 + NB * int'($urandom % half);
+      ti.rs[0] = 1 + NB * (half + int'($urandom % half));
+      ti.en[0] = 1'b1;
+      return ti;
+    end
+
     // Three reads of the destination's bank, one of them sometimes the
     // destination itself, so that writes wait behind reads. Half of the
     // stream is stores, which add reads of that bank but no writes.
@@ -416,6 +429,54 @@ module tb_regpath;
   int rl_beat;
 
   bit assigned;
+
+  // Queue-full stimulus. A port is ready only while the queue has room for it
+  // and every lower port, so the queue fills only when all four ports push
+  // into four entries held behind reads. At the falling edge, in cycles where
+  // nothing retires, we add LSU and control writes that either keep the queue
+  // at half full or complete a four-port push. The writes go to an idle warp
+  // whose hidden register and one other register share the stream's bank.
+  bit fill_on;
+  bit fill_pulse;
+  int fill_warp;
+  int fill_reg;
+  longint fill_pushes;
+  longint fill_cycles;
+
+  always @(negedge clk) begin
+    int fill_total;
+    if (fill_pulse) begin
+      mrfwr_lsu.valid  = 1'b0;
+      mrfwr_ctrl.valid = 1'b0;
+      fill_pulse = 1'b0;
+    end
+    fill_total = int'(u_mrf.wq_count) + 2 + int'(mrfwr_rfc0.valid) + int'(mrfwr_rfc1.valid);
+    if (fill_on && rst_n && u_mrf.write_grant == '0 && u_mrf.read_any[(fill_warp + fill_reg) % NB] &&
+        (fill_total == $size(u_mrf.wq_entry_valid) ||
+         fill_total <= $size(u_mrf.wq_entry_valid) / 2)) begin
+      mrfwr_lsu.warp = warp_t'(fill_warp);
+      mrfwr_lsu.rd = reg_t'(fill_reg);
+      mrfwr_lsu.beat = '0;
+      mrfwr_lsu.mask = '1;
+      mrfwr_lsu.seq = '0;
+      for (int l = 0; l < n_lanes; l++) begin
+        mrfwr_lsu.data[l] = mix(32'(fill_pushes * 131 + l));
+        ref_value[fill_warp][fill_reg][l] = mrfwr_lsu.data[l];
+        ref_def[fill_warp][fill_reg][l] = 1'b1;
+      end
+      mrfwr_ctrl.warp = warp_t'(fill_warp);
+      mrfwr_ctrl.rd = reg_t'(HIDDEN_REG);
+      mrfwr_ctrl.beat = '0;
+      mrfwr_ctrl.mask = '1;
+      mrfwr_ctrl.seq = '0;
+      for (int l = 0; l < n_lanes; l++) mrfwr_ctrl.data[l] = ref_value[fill_warp][HIDDEN_REG][l];
+      mrfwr_lsu.valid = 1'b1;
+      mrfwr_ctrl.valid = 1'b1;
+      fill_pulse = 1'b1;
+      fill_pushes++;
+      if (stat_on) stat_results += 2;
+    end
+  end
 
   function automatic bit [31:0] result_value(rec_t rc, int t);
     int unsigned h;
@@ -860,7 +921,8 @@ module tb_regpath;
       end
 
       // Global load data through the LSU write port, then completion
-      if (mrfwr_lsu.valid && mrfwr_lsu.ready) begin
+      if (fill_on && u_mrf.wq_count == $size(u_mrf.wq_entry_valid)) fill_cycles++;
+      if (mrfwr_lsu.valid && mrfwr_lsu.ready && gld_busy) begin
         apply_beat(gld_key, gld_beat, recs[gld_key].ti.mask);
         gld_beat++;
         if (gld_beat == BEATS) begin
@@ -1315,7 +1377,7 @@ module tb_regpath;
     // their reads and writes meet on one bank and the queue stays at most
     // half full, where reads go first
     for (int w = 0; w < n_warps; w++) begin
-      budget[w] = (!same_bank || (w % NB == 0 && w < 2 * NB)) ? per_warp : 0;
+      budget[w] = (!same_bank || (w % NB == 0 && w < (burst_fill ? n_warps : 2 * NB))) ? per_warp : 0;
     end
     gen_random = 1'b1;
     drain();
@@ -1340,7 +1402,7 @@ module tb_regpath;
       fail($sformatf("%s: write-back ports stalled %0d of %0d cycles", phase, stat_stalls, window));
     if (src_pct == 0 && ISSUE_W > 1 && stat_drained <= longint'(window))
       fail($sformatf("%s: the write queue drained no more than one write a cycle", phase));
-    if (same_bank && (stat_pairs == 0 || stat_blocked == 0))
+    if (same_bank && !burst_fill && (stat_pairs == 0 || stat_blocked == 0))
       fail($sformatf("%s: no register was queued twice or no read waited on the queue", phase));
   endtask
 
@@ -1475,6 +1537,18 @@ module tb_regpath;
     run_burst("burst writes", 200, 0, NREG - 1, 1'b0);
     run_burst("burst mixed", 200, 50, NREG - 1, 1'b0);
     run_burst("burst order", 800, 100, 1, 1'b1);
+
+    // The same stream with the LSU and control ports filling the queue
+    fill_warp = 2 * NB + 1;
+    fill_reg = NB;
+    fill_on = 1'b1;
+    burst_fill = 1'b1;
+    run_burst("burst full", 400, 100, 1, 1'b1);
+    burst_fill = 1'b0;
+    fill_on = 1'b0;
+    $display("burst full: %0d four-port pushes, %0d cycles with the write queue full", fill_pushes,
+             fill_cycles);
+    if (fill_cycles == 0) fail("the write queue never filled");
     check_mrf();
     report_counters("burst");
     ctx.rfc_bypass = 1'b0;

@@ -169,9 +169,9 @@ formal:
 	dv/formal/run_formal.sh $(BUILD_DIR)/formal "$(FORMAL_TASKS)" $(FORMAL_TIMEOUT)
 
 # Line, branch and cover-point coverage over the unit testbenches and the
-# chosen top-level tests of both builds
-COVERAGE_TOP_TESTS ?= saxpy sgemm reduction stencil bitonic histogram demote_inflight \
-                      fault_barrier bank_conflict reset_traffic simt_rules random_1
+# top-level tests of make test on both builds
+COVERAGE_TOP_TESTS ?= $(basename $(notdir $(wildcard dv/tests/cases/*.cfg))) \
+                      $(addprefix random_,$(shell seq 1 8))
 
 coverage:
 	sh dv/coverage/run_coverage.sh $(BUILD_DIR)/coverage $(JOBS) "$(BUILDS)" "$(UNIT_TESTS)" \

@@ -19,6 +19,7 @@ typedef struct {
   uint32_t seen_mask;
   uint32_t seen[ABY_THREADS];
   uint64_t issue_cycle;
+  int smem_replays[2];
 } entry_t;
 
 static aby_case_t cs;
@@ -43,6 +44,13 @@ static int fault_checked;
 static uint64_t fma_issued;
 static uint64_t first_start_cycle;
 static uint64_t last_done_cycle;
+
+/* Counter cross-checks: shared-memory replays of issued and of retired accesses, for 16 and
+   32 banks, and registers that became dead in every lane, each of which allows at most one
+   elided write */
+static uint64_t smem_issued[2];
+static uint64_t smem_retired[2];
+static uint64_t dead_registers;
 
 /* Faults the model met at issue, and the model as it stood at the first CTA kill. A fault
    found before issue (decode, SIMT control) is checked by stepping the copy, because the
@@ -151,6 +159,9 @@ int tb_case_load(const char *cfg, const char *elf) {
   debug_reads = 0;
   drop_kill_view();
   fma_issued = first_start_cycle = last_done_cycle = 0;
+  memset(smem_issued, 0, sizeof(smem_issued));
+  memset(smem_retired, 0, sizeof(smem_retired));
+  dead_registers = 0;
   l2_mem = aby_mem_new();
   model_mem = aby_mem_new();
   initial_mem = aby_mem_new();
@@ -280,6 +291,35 @@ void tb_warp_launch(int warp, int cta, int pc, int mask, int index, int id_x, in
   aby_model_launch_warp(&model, warp, cta, index, (uint32_t)pc, (uint32_t)mask);
 }
 
+/* Passes beyond the first of a shared access. A pass serves one word per bank and every lane
+   on that word, except that an atomic serves one lane per bank, because lanes on one word
+   apply in lane order. */
+static int smem_replays(const aby_result_t *x, int banks) {
+  int passes = 0;
+  for (int bank = 0; bank < banks; bank++) {
+    uint32_t word[ABY_THREADS];
+    int words = 0;
+    for (int lane = 0; lane < ABY_THREADS; lane++) {
+      if (!(x->shared_lanes >> lane & 1)) continue;
+      uint32_t w = x->mem_addr[lane] >> 2;
+      if ((int)(w % (uint32_t)banks) != bank) continue;
+      int seen = 0;
+      for (int i = 0; i < words && !x->is_amo; i++) seen |= word[i] == w;
+      if (!seen) word[words++] = w;
+    }
+    if (words > passes) passes = words;
+  }
+  return passes > 0 ? passes - 1 : 0;
+}
+
+void tb_smem_replays(int banks, long long *issued_replays, long long *retired_replays) {
+  int i = banks == 32;
+  *issued_replays = (long long)smem_issued[i];
+  *retired_replays = (long long)smem_retired[i];
+}
+
+long long tb_dead_registers(void) { return (long long)dead_registers; }
+
 void tb_issue(int warp, int seq, int pc, int mask) {
   entry_t *e = &entry[warp][seq & (SEQS - 1)];
   issued++;
@@ -309,7 +349,17 @@ void tb_issue(int warp, int seq, int pc, int mask) {
     e->killed = 1;
     return;
   }
+  uint32_t dead_before[ABY_CORE_REGS];
+  memcpy(dead_before, w->dead, sizeof(dead_before));
   aby_model_step(&model, warp, &e->expect);
+  for (int r = 0; r < ABY_CORE_REGS; r++)
+    if (dead_before[r] != 0xFFFFFFFFu && w->dead[r] == 0xFFFFFFFFu) dead_registers++;
+  if (e->expect.status == ABY_STEP_OK) {
+    e->smem_replays[0] = smem_replays(&e->expect, 16);
+    e->smem_replays[1] = smem_replays(&e->expect, 32);
+    smem_issued[0] += (uint64_t)e->smem_replays[0];
+    smem_issued[1] += (uint64_t)e->smem_replays[1];
+  }
   uint32_t opcode = e->expect.insn & 0x7F;
   if (opcode == 0x43 || opcode == 0x47 || opcode == 0x4B || opcode == 0x4F) fma_issued++;
   switch (e->expect.status) {
@@ -395,6 +445,8 @@ static void check_amo_order(entry_t *e, int warp, int seq, uint32_t lanes) {
 static void finish(entry_t *e, int warp, int seq) {
   const aby_result_t *x = &e->expect;
   retired++;
+  smem_retired[0] += (uint64_t)e->smem_replays[0];
+  smem_retired[1] += (uint64_t)e->smem_replays[1];
   if (x->has_rd) {
     uint32_t missing = x->wr_mask & ~e->seen_mask;
     uint32_t extra = e->seen_mask & ~x->wr_mask;

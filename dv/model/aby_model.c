@@ -444,12 +444,13 @@ static void exec_load_store(ctx_t *c, int is_store, int is_fp) {
   }
   for (int lane = 0; lane < ABY_THREADS; lane++) {
     if (!(c->active >> lane & 1)) continue;
+    c->r->mem_addr[lane] = a[lane].addr;
+    if (a[lane].shared) c->r->shared_lanes |= 1u << lane;
     if (is_store) {
       uint32_t v = is_fp ? rf(c, c->rs2, lane) : rx(c, c->rs2, lane);
       mem_store(c, a[lane], size, v);
     } else {
       uint32_t v = mem_load(c, a[lane], size, lane);
-      c->r->mem_addr[lane] = a[lane].addr;
       if (!a[lane].shared) c->r->global_lanes |= 1u << lane;
       if (f3 == 0) v = (uint32_t)sext(v, 8);
       if (f3 == 1) v = (uint32_t)sext(v, 16);
@@ -507,6 +508,7 @@ static void exec_amo(ctx_t *c) {
     if (was_undefined && f5 != 0x01) memset(&c->cta->smem_written[a[lane].addr], 0, 4);
     if (!a[lane].shared) c->r->is_global_amo = 1;
     else c->r->amo_shared |= 1u << lane;
+    if (a[lane].shared) c->r->shared_lanes |= 1u << lane;
     c->r->amo_addr[lane] = a[lane].addr;
     c->r->mem_addr[lane] = a[lane].addr;
     if (!a[lane].shared) c->r->global_lanes |= 1u << lane;

@@ -77,6 +77,7 @@ typedef struct {
   int is_mem;
   uint32_t global_lanes; /* lanes of a load or AMO that read global memory */
   uint32_t mem_addr[ABY_THREADS];
+  uint32_t shared_lanes; /* lanes of a memory access in shared memory */
   int fault_cause;
   int fault_lane;
   char message[160];

@@ -11,7 +11,10 @@ module aby_tb_counts
   input logic [AXIL_ADDR_W-1:0] s_axil_araddr,
   aby_issue_if issue,
   aby_operand_if operand,
-  aby_dmem_if dmem
+  aby_dmem_if dmem,
+  aby_ibuf_if ibuf,
+  aby_simt_if simt,
+  aby_ctx_if ctx
 );
 
   longint count[COUNTERS];
@@ -21,6 +24,14 @@ module aby_tb_counts
   longint fp_issued;
   longint l1_requests;
   longint l1_stores;
+
+  // Warps leaving the active pool, seen on the scheduler's active vector to fetch: to pending,
+  // to pending while a halt drains, and to exiting on an exit or a kill
+  logic [WARPS-1:0] active_q;
+  logic [WARPS-1:0] ending_q;
+  longint left_active;
+  longint left_halting;
+  longint left_ending;
 
   function automatic bit is_fma(input uop_t uop);
     return uop.unit == UNIT_FPU && uop.rs3_en && uop.op inside {FPU_FMADD, FPU_FMSUB, FPU_FNMSUB,
@@ -35,6 +46,11 @@ module aby_tb_counts
       fp_issued <= 0;
       l1_requests <= 0;
       l1_stores <= 0;
+      active_q <= '0;
+      ending_q <= '0;
+      left_active <= 0;
+      left_halting <= 0;
+      left_ending <= 0;
     end else begin
       int used;
       int hits;
@@ -84,6 +100,29 @@ module aby_tb_counts
         l1_stores <= l1_stores + 1;
       if (dmem.miss_valid) count[CNT_L1_MISSES] <= count[CNT_L1_MISSES] + 1;
       count[CNT_L1_HITS] <= l1_requests - count[CNT_L1_MISSES];
+
+      // pool exits
+      begin
+        int to_pending;
+        int to_halt;
+        int to_end;
+        to_pending = 0;
+        to_halt = 0;
+        to_end = 0;
+        for (int w = 0; w < WARPS; w++) begin
+          ending_q[w] <= (simt.exit_valid && simt.exit_warp == warp_t'(w)) ||
+                         (ctx.kill_valid && ctx.warp_cta[w] == ctx.kill_cta);
+          if (active_q[w] && !ibuf.active[w]) begin
+            if (ending_q[w]) to_end++;
+            else if (ctx.halt_req) to_halt++;
+            else to_pending++;
+          end
+        end
+        active_q <= ibuf.active;
+        left_active <= left_active + to_pending;
+        left_halting <= left_halting + to_halt;
+        left_ending <= left_ending + to_end;
+      end
     end
   end
 
@@ -116,6 +155,8 @@ module aby_tb_counts
   function automatic void compare(input longint sm[COUNTERS], input int bypass);
     longint macro_reads;
     longint macro_writes;
+    longint smem_issued;
+    longint smem_retired;
     macro_reads  = aby_tb_count_pkg::mrf_macro_reads;
     macro_writes = aby_tb_count_pkg::mrf_macro_writes;
     expect_count("cycles", sm[CNT_CYCLES], at_read[CNT_CYCLES], 4);
@@ -136,6 +177,20 @@ module aby_tb_counts
     expect_count("L1 hits and misses", sm[CNT_L1_HITS] + sm[CNT_L1_MISSES],
                  at_read[CNT_L1_HITS] + at_read[CNT_L1_MISSES] + stores_at_read, 0);
     expect_count("FMA issues", sm[CNT_FMA_ISSUE], fma_issued, 0);
+
+    // Shared-memory replays from the model's addresses and the bank rule. A killed CTA may
+    // leave issued accesses undone, so without kills the two bounds meet.
+    tb_smem_replays(SMEM_BANKS, smem_issued, smem_retired);
+    expect_range("shared-memory replays", sm[CNT_SMEM_REPLAYS], smem_retired, smem_issued);
+
+    // Every warp that left the active pool for the pending pool was demoted. A demotion that
+    // a halt drains or that an exit or a kill cuts short leaves it otherwise.
+    expect_range("demotions", sm[CNT_DEMOTIONS], left_active,
+                 left_active + left_halting + left_ending);
+
+    // An elided write needs an RFC entry dead in every lane, and each register that became
+    // dead in every lane in the model allows at most one
+    expect_range("elided writes", sm[CNT_ELIDED], 0, tb_dead_registers());
     if (bypass != 0) begin
       expect_count("RFC read hits under bypass", sm[CNT_RFC_HITS], 0, 0);
       expect_count("elided writes under bypass", sm[CNT_ELIDED], 0, 0);
@@ -146,6 +201,9 @@ module aby_tb_counts
              stores_at_read);
     $display("counters tb: mrf ram reads %0d writes %0d, fp issued %0d, fma issued %0d", macro_reads,
              macro_writes, fp_issued, fma_issued);
+    $display("counters tb: smem replays %0d to %0d, demotions %0d to %0d, registers dead in every lane %0d",
+             smem_retired, smem_issued, left_active, left_active + left_halting + left_ending,
+             tb_dead_registers());
   endfunction
 
 endmodule
@@ -158,5 +216,8 @@ bind aby_sm aby_tb_counts u_tb_counts (
   .s_axil_araddr (s_axil_araddr),
   .issue         (issue),
   .operand       (operand),
-  .dmem          (dmem)
+  .dmem          (dmem),
+  .ibuf          (ibuf),
+  .simt          (simt_sched),
+  .ctx           (ctx)
 );

@@ -117,5 +117,11 @@ package aby_tb_pkg;
     input int where_
   );
   import "DPI-C" function int tb_final_check();
+  import "DPI-C" function void tb_smem_replays(
+    input int banks,
+    output longint issued,
+    output longint retired
+  );
+  import "DPI-C" function longint tb_dead_registers();
 
 endpackage

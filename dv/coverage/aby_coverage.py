@@ -29,27 +29,26 @@ def read_points(path):
 
 
 def read_exclusions(path):
-    """Each line: path glob, optional line range, then the reason."""
+    """Each line: path glob, optional line range, optional kind (line or branch), then the reason."""
     rules = []
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
             if not line or line.startswith("#"):
                 continue
-            parts = line.split(None, 2)
-            if len(parts) < 2:
-                sys.exit(f"FAIL coverage: {path}:{number} has no reason")
-            glob = parts[0]
+            words = line.split()
+            glob = words.pop(0)
             first, last = 0, 1 << 30
-            reason = " ".join(parts[1:])
-            if re.fullmatch(r"\d+(-\d+)?", parts[1]):
-                if len(parts) < 3:
-                    sys.exit(f"FAIL coverage: {path}:{number} has no reason")
-                bounds = parts[1].split("-")
+            kind = None
+            if words and re.fullmatch(r"\d+(-\d+)?", words[0]):
+                bounds = words.pop(0).split("-")
                 first, last = int(bounds[0]), int(bounds[-1])
-                reason = parts[2]
-            rules.append({"glob": glob, "first": first, "last": last,
-                          "reason": reason, "points": 0})
+            if words and words[0] in ("line", "branch"):
+                kind = words.pop(0)
+            if not words:
+                sys.exit(f"FAIL coverage: {path}:{number} has no reason")
+            rules.append({"glob": glob, "first": first, "last": last, "kind": kind,
+                          "reason": " ".join(words), "points": 0})
     return rules
 
 
@@ -103,7 +102,7 @@ def main():
     holes = []
     for (source, line, _, kind, what), count in sorted(merged.items()):
         rule = next((r for r in rules if fnmatch.fnmatch(source, r["glob"])
-                     and r["first"] <= line <= r["last"]), None)
+                     and r["first"] <= line <= r["last"] and r["kind"] in (None, kind)), None)
         if rule is not None:
             rule["points"] += 1
             continue
@@ -144,7 +143,11 @@ def main():
     print("\nexclusions")
     for rule in rules:
         span = "" if rule["first"] == 0 else f":{rule['first']}-{rule['last']}"
-        print(f"  {rule['glob']}{span} ({rule['points']} points): {rule['reason']}")
+        kind = f" {rule['kind']}" if rule["kind"] else ""
+        print(f"  {rule['glob']}{span}{kind} ({rule['points']} points): {rule['reason']}")
+        if rule["points"] == 0:
+            print(f"FAIL coverage: exclusion {rule['glob']}{span} removes no point")
+            status = 1
 
     print("\ncover points")
     for point in cover:

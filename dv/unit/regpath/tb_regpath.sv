@@ -445,15 +445,17 @@ module tb_regpath;
 
   always @(negedge clk) begin
     int fill_total;
+    int depth;
+    bit held;
     if (fill_pulse) begin
       mrfwr_lsu.valid  = 1'b0;
       mrfwr_ctrl.valid = 1'b0;
       fill_pulse = 1'b0;
     end
+    depth = $size(u_mrf.wq_entry_valid);
     fill_total = int'(u_mrf.wq_count) + 2 + int'(mrfwr_rfc0.valid) + int'(mrfwr_rfc1.valid);
-    if (fill_on && rst_n && u_mrf.write_grant == '0 && u_mrf.read_any[(fill_warp + fill_reg) % NB] &&
-        (fill_total == $size(u_mrf.wq_entry_valid) ||
-         fill_total <= $size(u_mrf.wq_entry_valid) / 2)) begin
+    held = u_mrf.write_grant == '0 && u_mrf.read_any[(fill_warp+fill_reg)%NB];
+    if (fill_on && rst_n && held && (fill_total == depth || fill_total <= depth / 2)) begin
       mrfwr_lsu.warp = warp_t'(fill_warp);
       mrfwr_lsu.rd = reg_t'(fill_reg);
       mrfwr_lsu.beat = '0;

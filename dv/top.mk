@@ -21,7 +21,7 @@ RANDOMS     := $(addprefix random_,$(shell seq 1 $(RANDOM_PROGRAMS)))
 else
 RANDOMS     := $(addprefix random_,$(shell seq $(subst -, ,$(SEEDS))))
 endif
-MODEL_TESTS ?= fp decode rules $(CASES) $(RANDOMS)
+MODEL_TESTS ?= fp decode rules liveness $(CASES) $(RANDOMS)
 TOP_TESTS   ?= $(CASES) $(RANDOMS)
 
 MODEL_SRC   := dv/model/aby_model.c dv/model/aby_fp.c dv/model/aby_mem.c dv/model/aby_case.c \
@@ -37,6 +37,10 @@ SIM_CXX_OPT ?= -O1
 SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
                -j $(JOBS) -O2 -Iinclude \
                -MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=-O0" $(SIM_EXTRA)
+
+# Kernels of the suite whose DEAD hints the liveness pass checks
+LIVENESS_KERNELS ?= saxpy stencil reduction bitonic histogram sgemm
+export LIVENESS_KERNELS
 
 KNOWN       := dv/tests/known_failures.txt
 TEST_TIMEOUT ?= 900

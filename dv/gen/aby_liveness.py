@@ -1,8 +1,8 @@
 #!/usr/bin/env python3
 """Liveness pass over a kernel: lists last uses that no DEAD hint covers, and hints on live registers.
 
-A register that dies at an instruction needs a DEAD hint on every path before its RFC entry can
-be evicted. A path is covered by a DEAD of the register or by a write of it within WINDOW
+A register that dies at an instruction, or on one side of a branch while the other side still
+reads it, needs a DEAD hint on every path from there before its RFC entry can be evicted. A path is covered by a DEAD of the register or by a write of it within WINDOW
 instructions (the entry is then overwritten in place). EXIT does not cover a path, because an
 exiting warp may still have dirty entries written back. The CFG is that of one lane:
 a divergent branch goes to both sides and SYNC falls through.
@@ -112,7 +112,7 @@ def liveness(program):
             if out != live_out[i] or new_in != live_in[i]:
                 live_out[i], live_in[i] = out, new_in
                 changed = True
-    return live_out
+    return live_in, live_out
 
 
 def covered(program, start, register):
@@ -146,7 +146,7 @@ def main():
     problems = 0
     for elf in args.elf:
         program = load(elf)
-        live_out = liveness(program)
+        live_in, live_out = liveness(program)
         for i, inst in enumerate(program):
             for register in sorted(inst.dead & live_out[i]):
                 print(f"{elf}: 0x{inst.pc:08x} {inst.text}: {register} is still live")
@@ -155,6 +155,16 @@ def main():
                 if not covered(program, inst.succ, register):
                     print(f"{elf}: 0x{inst.pc:08x} {inst.text}: last use of {register} has no DEAD hint")
                     problems += 1
+
+            # registers that one side of a branch still reads and the other never does
+            if len(inst.succ) < 2:
+                continue
+            for side in inst.succ:
+                for register in sorted(live_out[i] - live_in[side]):
+                    if not covered(program, [side], register):
+                        print(f"{elf}: 0x{inst.pc:08x} {inst.text}: {register} dies on the way to "
+                              f"0x{program[side].pc:08x} and has no DEAD hint there")
+                        problems += 1
     print(f"liveness: {len(args.elf)} programs, {problems} problems")
     return 1 if problems else 0
 

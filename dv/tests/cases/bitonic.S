@@ -12,7 +12,9 @@ _start:
   lw x9, 0(x5)
   lw x10, 4(x5)
   lw x11, 8(x5)
+  dead x5, x8, x0, 0
   and x12, x6, x10
+  dead x10, x0, x0, 0
   slli x20, x6, 2
   add x20, x20, x9
 
@@ -39,11 +41,15 @@ swap:
 swap_done:
   sync
   dead x14, x15, x16, 0
+  dead x21, x0, x0, 0
 step_done:
   sync
+  dead x13, x0, x0, 0
   bar
   bgeu x11, x7, finish
   srli x11, x11, 1
   bnez x11, step
 finish:
+  dead x6, x7, x9, 0
+  dead x11, x12, x20, 0
   exit

@@ -12,8 +12,9 @@ _start:
   lw x9, 0(x5)
   dead x7, x8, x0, 0
   ssy done
-  bgeu x6, x9, done
+  bgeu x6, x9, skip
   slli x10, x6, 2
+  dead x6, x9, x0, 0
   lw x11, 4(x5)
   add x11, x11, x10
   flw f0, 0(x11)
@@ -27,6 +28,11 @@ _start:
   lw x13, 12(x5)
   add x13, x13, x10
   fsw f3, 0(x13)
+  dead x5, x10, x13, 0
+  dead f3, x0, x0, 1
+  j done
+skip:
+  dead x5, x6, x9, 0
 done:
   sync
   exit

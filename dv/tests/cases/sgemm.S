@@ -12,10 +12,12 @@ _start:
   lw x11, 8(x5)
   lw x12, 12(x5)
   lw x13, 16(x5)
+  dead x5, x0, x0, 0
   srli x14, x6, 2
   andi x15, x6, 3
   slli x15, x15, 2
   li x16, 0
+  li x24, 4
 
 tile:
   li x17, 0
@@ -44,8 +46,9 @@ load:
   lw x22, 0(x21)
   sw x22, 1024(x23)
   addi x17, x17, 1
-  li x24, 4
   blt x17, x24, load
+  dead x17, x18, x19, 0
+  dead x23, x0, x0, 0
   bar
 
   slli x20, x14, 6
@@ -68,9 +71,12 @@ kloop:
   addi x21, x21, 64
   addi x22, x22, -1
   bnez x22, kloop
+  dead x20, x21, x22, 0
   bar
   addi x16, x16, 16
   blt x16, x12, tile
+  dead x6, x9, x10, 0
+  dead x12, x16, x24, 0
 
   slli x21, x8, 4
   add x21, x21, x14
@@ -80,8 +86,13 @@ kloop:
   add x21, x21, x15
   slli x21, x21, 2
   add x21, x21, x11
+  dead x7, x8, x13, 0
+  dead x11, x14, x15, 0
+  dead x22, x0, x0, 0
   fsw f0, 0(x21)
   fsw f1, 4(x21)
   fsw f2, 8(x21)
   fsw f3, 12(x21)
+  dead f0, f1, f2, 7
+  dead f3, x21, x0, 1
   exit

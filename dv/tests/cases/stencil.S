@@ -23,6 +23,7 @@ _start:
   add x13, x13, x12
   lw x14, 12(x5)
   add x14, x14, x12
+  dead x12, x0, x0, 0
   flw f0, 0(x13)
 
   # interior when 1 <= gx < W-1 and 1 <= gy < H-1
@@ -33,9 +34,12 @@ _start:
   addi x8, x11, -2
   sltu x9, x9, x8
   and x15, x15, x9
+  dead x6, x7, x11, 0
+  dead x8, x9, x0, 0
   ssy done
-  beqz x15, store
+  beqz x15, border
 
+  dead x15, x0, x0, 0
   slli x8, x10, 2
   sub x9, x13, x8
   flw f1, 0(x9)
@@ -43,16 +47,25 @@ _start:
   flw f2, 0(x9)
   flw f3, -4(x13)
   flw f4, 4(x13)
-  dead x8, x9, x0, 0
+  dead x8, x9, x10, 0
+  dead x13, x0, x0, 0
   fadd.s f1, f1, f2
   fadd.s f1, f1, f3
   fadd.s f1, f1, f4
+  dead f2, f3, f4, 7
   flw f5, 20(x5)
   fmul.s f1, f1, f5
   flw f6, 16(x5)
+  dead x5, f5, x0, 2
   fmadd.s f0, f6, f0, f1
+  dead f1, f6, x0, 3
+  j store
+border:
+  dead x5, x10, x13, 0
+  dead x15, x0, x0, 0
 store:
   fsw f0, 0(x14)
+  dead f0, x14, x0, 1
 done:
   sync
   exit

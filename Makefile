@@ -125,7 +125,7 @@ gate-saxpy:
 	  $(GATE_TOP_DIR)/libabymodel.a $(GATE_TOP_DIR)/cases/saxpy.elf
 	@mkdir -p $(GATE_DIR)/saxpy
 	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
-	  -j $(JOBS) -O1 -Iinclude -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+	  -j $(JOBS) -O1 -Iinclude -Idv/tb -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
 	  rtl/cfg/small/aby_cfg_pkg.sv rtl/common/aby_pkg.sv $(GATE_NETLIST) \
 	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v dv/gate/fakeram7_256x32.v \
 	  dv/tb/aby_tb_pkg.sv dv/tb/aby_tb_l2.sv \

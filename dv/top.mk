@@ -35,7 +35,7 @@ VLT_INCLUDE := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 # The whole SM is tens of megabytes of C++, so it is compiled at a low optimization level
 SIM_CXX_OPT ?= -O1
 SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-               -j $(JOBS) -O2 -Iinclude \
+               -j $(JOBS) -O2 -Iinclude -Idv/tb \
                -MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=-O0" $(SIM_EXTRA)
 
 KNOWN       := dv/tests/known_failures.txt

@@ -114,7 +114,7 @@ module tb_aby_gate_reset;
   integer cycle;
   integer errors;
 
-  // Checked just before each rising edge, from the last reset cycle on
+  // Sampled shortly after each rising edge, from the last reset cycle on
   initial begin
     errors = 0;
     for (cycle = 0; cycle < RESET_CYCLES + CHECK_CYCLES; cycle = cycle + 1) begin

@@ -106,9 +106,9 @@ synth:
 	[ -z "$$failed" ] || { echo "FAIL synth:$$failed"; exit 1; }
 
 synth-table:
-	@rm -f $(SYN_DIR)/TABLE.txt
-	python3 syn/timing_table.py $(SYN_REPORTS) > $(SYN_DIR)/TABLE.tmp
-	@mv $(SYN_DIR)/TABLE.tmp $(SYN_DIR)/TABLE.txt && cat $(SYN_DIR)/TABLE.txt
+	@mkdir -p $(SYN_DIR)
+	@python3 syn/timing_table.py $(SYN_REPORTS) > $(SYN_DIR)/TABLE.txt; status=$$?; \
+	  cat $(SYN_DIR)/TABLE.txt; exit $$status
 
 # Gate-level runs of the synthesized small build (after make synth): saxpy
 # against the L2 model in Verilator, and reset from unknown state in Icarus

@@ -52,6 +52,24 @@ puts $fh "macros $macros"
 puts $fh [format "worst_setup_slack %.1f" [sta::worst_slack -max]]
 puts $fh [format "worst_hold_slack %.1f" [sta::worst_slack -min]]
 
+# Combinational cells between the launching and capturing flop or port
+proc logic_depth {path_end} {
+  set depth 0
+  foreach pin [[$path_end path] pins] {
+    if {[get_property $pin direction] != "output"} {
+      continue
+    }
+    set cell [get_cells -quiet -of_objects $pin]
+    if {$cell == ""} {
+      continue
+    }
+    if {![regexp {^(DFF|SDF|DHL|DLL|ICG|fakeram)} [get_property $cell ref_name]]} {
+      incr depth
+    }
+  }
+  return $depth
+}
+
 # Ten worst endpoints, one path each
 puts $fh "=== paths"
 set paths [find_timing_paths -path_delay max -group_path_count $path_count \
@@ -59,7 +77,7 @@ set paths [find_timing_paths -path_delay max -group_path_count $path_count \
 foreach path $paths {
   set start [get_full_name [get_property $path startpoint]]
   set end [get_full_name [get_property $path endpoint]]
-  puts $fh [format "%.1f %s %s" [get_property $path slack] $start $end]
+  puts $fh [format "%.1f %d %s %s" [get_property $path slack] [logic_depth $path] $start $end]
 }
 puts $fh "=== end"
 close $fh

@@ -54,13 +54,14 @@ def read_report(path):
     paths = []
     for number, line in sections["paths"]:
         fields = line.split()
-        if len(fields) != 3:
+        if len(fields) != 4:
             raise ReportError(f"{path}:{number}: unexpected path line '{line}'")
         try:
             slack = float(fields[0])
+            depth = int(fields[1])
         except ValueError as error:
-            raise ReportError(f"{path}:{number}: slack does not parse") from error
-        paths.append((slack, summary["build"], summary["top"], fields[1], fields[2]))
+            raise ReportError(f"{path}:{number}: slack or depth does not parse") from error
+        paths.append((slack, summary["build"], summary["top"], depth, fields[2], fields[3]))
     if not paths:
         raise ReportError(f"{path}: section 'paths' lists no path")
     return summary, paths
@@ -72,16 +73,18 @@ def main():
     parser.add_argument("--worst", type=int, default=10, help="paths listed for the design")
     args = parser.parse_args()
 
+    # Every report that reads goes into the table, and any that does not fails the run
     summaries = []
     all_paths = []
-    try:
-        for path in args.reports:
+    errors = []
+    for path in args.reports:
+        try:
             summary, paths = read_report(path)
-            summaries.append(summary)
-            all_paths.extend(paths)
-    except ReportError as error:
-        print(f"FAIL timing table: {error}", file=sys.stderr)
-        return 1
+        except ReportError as error:
+            errors.append(str(error))
+            continue
+        summaries.append(summary)
+        all_paths.extend(paths)
 
     print("| build | unit | cells | flops | macros | worst setup slack (ps) | worst hold slack (ps) |")
     print("|---|---|---:|---:|---:|---:|---:|")
@@ -104,15 +107,22 @@ def main():
     print()
     print(f"Worst {args.worst} paths of the design")
     print()
-    print("| slack (ps) | build | unit | startpoint | endpoint |")
-    print("|---:|---|---|---|---|")
-    for slack, build, unit, start, end in sorted(all_paths)[:args.worst]:
-        print(f"| {slack:.1f} | {build} | {unit} | {start} | {end} |")
+    print("| slack (ps) | build | unit | logic depth | startpoint | endpoint |")
+    print("|---:|---|---|---:|---|---|")
+    for slack, build, unit, depth, start, end in sorted(all_paths)[:args.worst]:
+        print(f"| {slack:.1f} | {build} | {unit} | {depth} | {start} | {end} |")
 
     failing = sum(1 for s in summaries if s["worst_setup_slack"] < 0)
     print()
     print(f"{failing} of {len(summaries)} units have negative setup slack.")
-    return 0
+
+    if errors:
+        print()
+        print("Not in the table:")
+        for error in errors:
+            print(f"- {error}")
+            print(f"FAIL timing table: {error}", file=sys.stderr)
+    return 1 if errors else 0
 
 
 if __name__ == "__main__":

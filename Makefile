@@ -106,9 +106,9 @@ synth:
 	[ -z "$$failed" ] || { echo "FAIL synth:$$failed"; exit 1; }
 
 synth-table:
-	@rm -f $(SYN_DIR)/TABLE.txt
-	python3 syn/timing_table.py $(SYN_REPORTS) > $(SYN_DIR)/TABLE.tmp
-	@mv $(SYN_DIR)/TABLE.tmp $(SYN_DIR)/TABLE.txt && cat $(SYN_DIR)/TABLE.txt
+	@mkdir -p $(SYN_DIR)
+	@python3 syn/timing_table.py $(SYN_REPORTS) > $(SYN_DIR)/TABLE.txt; status=$$?; \
+	  cat $(SYN_DIR)/TABLE.txt; exit $$status
 
 # Gate-level runs of the synthesized small build (after make synth): saxpy
 # against the L2 model in Verilator, and reset from unknown state in Icarus
@@ -125,7 +125,7 @@ gate-saxpy:
 	  $(GATE_TOP_DIR)/libabymodel.a $(GATE_TOP_DIR)/cases/saxpy.elf
 	@mkdir -p $(GATE_DIR)/saxpy
 	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
-	  -j $(JOBS) -O1 -Iinclude -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+	  -j $(JOBS) -O1 -Iinclude -Idv/tb -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
 	  rtl/cfg/small/aby_cfg_pkg.sv rtl/common/aby_pkg.sv $(GATE_NETLIST) \
 	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v dv/gate/fakeram7_256x32.v \
 	  dv/tb/aby_tb_pkg.sv dv/tb/aby_tb_l2.sv \

@@ -237,6 +237,30 @@ head is valid, its sources and destination are free in the scoreboard, it has
 no unresolved control instruction or unchecked memory instruction, and it is
 not behind a CSR access or a FENCE.
 
+Issue timing
+~~~~~~~~~~~~
+
+No path runs from the buffer heads through a 48-warp picker to the pop. Every
+cycle we compute each warp's ready bit from its head and the scoreboard and
+register it per issue slot. The oldest and overdue pickers choose from that
+registered set, less the warps that have since left the active pool, started a
+demotion or stopped, and less those with an instruction in the other slot's
+output register. Only the greedy warp of each slot is checked against its
+current head, so the greedy warp still issues in back-to-back cycles, while a
+warp that becomes ready is taken by the oldest picker a cycle later.
+
+A warp in the registered set is still ready one cycle later, because
+everything that blocks issue (a scoreboard bit, an unresolved control
+instruction, an unchecked memory instruction, a CSR access, a FENCE, a new
+head) comes from the warp's own issue, and an issue clears the warp's
+registered bit. A kill is the exception, since ``warp_killed`` rises without
+notice. The chosen warp is therefore checked against ``warp_killed``, and a
+killed winner drops its slot's pick for that cycle. The halt request and the
+register path's ``ready`` gate the pick last.
+
+Demotion and promotion
+~~~~~~~~~~~~~~~~~~~~~~
+
 A warp is demoted when its head waits on a register marked long-latency, at a
 barrier or on a FENCE. Demotion waits until the warp has no short-latency work
 in flight, then flushes the warp's RFC slot and moves the warp to pending. A
@@ -314,9 +338,12 @@ active limit in force, S the number of RFC slots and T = ``STARVE_CYCLES``.
 
 A ready active warp issues within the issue bound, counting only the cycles
 in which its issue slot can take an instruction (the register path is ready
-and the warp has no instruction held in the other slot). Within T such cycles
-it is overdue, and after that at most A - 1 overdue warps that issued less
-recently can go first, each once.
+and the warp has no instruction in the other slot's output register). Within
+T such cycles it is overdue, and after that at most A - 1 overdue warps that
+issued less recently can go first, each once. The registered ready set holds
+a warp back only in the first cycle of its readiness, which lies within those
+T cycles, so it adds nothing to the bound. A killed winner is one of the A - 1
+warps and leaves the active pool in the next cycle.
 
 A ready pending warp is promoted within the promotion bound, counting every
 cycle except drain cycles. A drain cycle is one in which the pool is full, no

@@ -204,7 +204,16 @@ module aby_sched_formal
     cta_q <= warp_cta;
   end
 
-  assign ctx.warp_killed = killed;
+  // The control unit raises warp_killed in the cycle of kill_valid
+  logic [WARPS-1:0] kill_now;
+
+  always_comb begin
+    for (int w = 0; w < WARPS; w++) begin
+      kill_now[w] = kill_valid && warp_cta[w] == kill_cta && resident[w];
+    end
+  end
+
+  assign ctx.warp_killed = killed | kill_now;
 
   // Launch into a free slot. Limit, bypass and CTA numbers change only while
   // nothing is resident.
@@ -323,6 +332,34 @@ module aby_sched_formal
     end
   end
 
+  // A buffer head stays until it is popped. Only a launch or a redirect after
+  // a control instruction replaces it.
+  logic [WARPS-1:0] head_valid_q;
+  uop_t [WARPS-1:0] head_q;
+  logic [WARPS-1:0] head_free_q;
+
+  always_ff @(posedge clk) begin
+    head_valid_q <= head_valid;
+    head_q <= head;
+    for (int w = 0; w < WARPS; w++) begin
+      head_free_q[w] <= !rst_n || (launch_valid && launch_warp == warp_t'(w))
+                      || u_sched.ctrl_pending[w];
+      for (int s = 0; s < ISSUE_W; s++) begin
+        if (ibuf.pop_valid[s] && ibuf.pop_warp[s] == warp_t'(w)) begin
+          head_free_q[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !first_cycle) begin
+      for (int w = 0; w < WARPS; w++) begin
+        assume (!head_valid_q[w] || head_free_q[w] || (head_valid[w] && head[w] == head_q[w]));
+      end
+    end
+  end
+
   // Pools one cycle ago
   logic [WARPS-1:0][1:0] pool_q;
   logic [WARPS-1:0] launch_q;
@@ -414,6 +451,11 @@ module aby_sched_formal
 
     issue_from_active: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !u_sched.picked[w] || (u_sched.pool[w] == ACTIVE && !u_sched.demoting[w]));
+
+    // The registered ready set holds only warps that are still ready
+    registered_ready_sound: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
+      !u_sched.candidate[0][w] || ctx.warp_killed[w] || u_sched.halting
+      || u_sched.issuable[0][w]);
 
     // The scheduler's counts agree with the instructions it handed out
     wire held = issue.valid[0] && issue.inst[0].warp == warp_t'(w);
@@ -566,6 +608,10 @@ module aby_sched_formal
 
     since_issue_saturates: assert property (@(posedge clk) disable iff (!rst_n)
       32'(u_sched.since_issue[w]) <= STARVE_CYCLES);
+
+    // From the second cycle of readiness the warp is in the registered set
+    ready_run_registered: assert property (@(posedge clk) disable iff (!rst_n)
+      ready_cycles == '0 || u_sched.u_issue.ready_q[0][w]);
 
     // Once overdue, a warp waits only for the overdue warps that issued less
     // recently. Each of them is active and leaves that set when it is picked,

@@ -58,6 +58,16 @@ module aby_sched
     return index;
   endfunction
 
+  // Index of a one-hot vector, an OR per bit rather than a priority chain
+  function automatic warp_t onehot_index(logic [WARPS-1:0] bits);
+    warp_t index;
+    index = '0;
+    for (int w = 0; w < WARPS; w++) begin
+      index |= bits[w] ? warp_t'(w) : '0;
+    end
+    return index;
+  endfunction
+
   // Per-warp state
   pool_e     [  WARPS-1:0] pool;
   logic      [  WARPS-1:0] demoting;
@@ -206,14 +216,18 @@ module aby_sched
 
   // Issue
   logic [WARPS-1:0] overdue;
-  // Only the bound checker reads the ready set
+  logic [WARPS-1:0] eligible;
+  // Only the bound checker reads the ready sets
   // verilator lint_off UNUSEDSIGNAL
   logic [WARPS-1:0] waiting;
+  logic [ISSUE_W-1:0][WARPS-1:0] issuable;
+  logic [ISSUE_W-1:0][WARPS-1:0] candidate;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int w = 0; w < WARPS; w++) begin
-      overdue[w] = 32'(since_issue[w]) >= STARVE_CYCLES;
+      overdue[w]  = 32'(since_issue[w]) >= STARVE_CYCLES;
+      eligible[w] = is_active[w] && !demoting[w] && !stopped[w];
     end
   end
 
@@ -222,6 +236,9 @@ module aby_sched
       .rst_n       (rst_n),
       .head        (ibuf.head),
       .can_issue   (can_issue),
+      .eligible    (eligible),
+      .killed      (ctx.warp_killed),
+      .halting     (halting),
       .overdue     (overdue),
       .launch_older(launch_older),
       .issue_older (issue_older),
@@ -234,6 +251,8 @@ module aby_sched
       .pick_uop    (pick_uop),
       .picked      (picked),
       .waiting     (waiting),
+      .issuable    (issuable),
+      .candidate   (candidate),
       .issue       (issue)
   );
 
@@ -317,7 +336,7 @@ module aby_sched
 
   assign promote_request = promotable & promotable_q;
   assign promote_valid = (promote_request != '0) && pool_room && !halting;
-  assign promote_warp = first_warp(promote_oldest);
+  assign promote_warp = onehot_index(promote_oldest);
   assign promote_touch = promote_valid ? promote_oldest : '0;
 
   always_comb begin
@@ -376,7 +395,7 @@ module aby_sched
   assign force_demote = (starved_count > demoting_count) && !pool_room && !halting
                       && (victim != '0);
   assign demote_valid = (demote_want != '0) || force_demote;
-  assign demote_warp = (demote_want != '0) ? first_warp(demote_want) : first_warp(victim);
+  assign demote_warp = (demote_want != '0) ? first_warp(demote_want) : onehot_index(victim);
 
   // Slot flushes: demotion and halt write back, exit and kill drop
   logic      [WARPS-1:0] flush_request;

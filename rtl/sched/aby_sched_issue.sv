@@ -1,8 +1,8 @@
 // Greedy-then-oldest issue pickers and the issue output registers. Slot 0 takes
 // integer, divide and memory instructions and slot 1 the FP lanes in the large
-// build, and the small build has slot 0 for every unit. A ready warp that has
-// gone STARVE_CYCLES without issuing is taken ahead of the greedy choice, and
-// among such warps the one that issued least recently goes first.
+// build, and the small build has slot 0 for every unit. The oldest and the
+// overdue pickers work on the ready set registered a cycle earlier, so only
+// the greedy warp of each slot is checked against the current head.
 module aby_sched_issue
   import aby_pkg::*;
 (
@@ -10,6 +10,9 @@ module aby_sched_issue
     input  logic                                     rst_n,
     input  uop_t            [  WARPS-1:0]            head,
     input  logic            [  WARPS-1:0]            can_issue,
+    input  logic            [  WARPS-1:0]            eligible,
+    input  logic            [  WARPS-1:0]            killed,
+    input  logic                                     halting,
     input  logic            [  WARPS-1:0]            overdue,
     input  logic            [  WARPS-1:0][WARPS-1:0] launch_older,
     input  logic            [  WARPS-1:0][WARPS-1:0] issue_older,
@@ -22,16 +25,18 @@ module aby_sched_issue
     output uop_t            [ISSUE_W-1:0]            pick_uop,
     output logic            [  WARPS-1:0]            picked,
     output logic            [  WARPS-1:0]            waiting,
+    output logic            [ISSUE_W-1:0][WARPS-1:0] issuable,
+    output logic            [ISSUE_W-1:0][WARPS-1:0] candidate,
            aby_issue_if.src                          issue
 );
 
-  function automatic warp_t first_warp(logic [WARPS-1:0] bits);
+  // Index of a one-hot vector as an OR per bit, which is shallower than a
+  // priority chain
+  function automatic warp_t onehot_index(logic [WARPS-1:0] bits);
     warp_t index;
     index = '0;
-    for (int w = WARPS - 1; w >= 0; w--) begin
-      if (bits[w]) begin
-        index = warp_t'(w);
-      end
+    for (int w = 0; w < WARPS; w++) begin
+      index |= bits[w] ? warp_t'(w) : '0;
     end
     return index;
   endfunction
@@ -43,45 +48,95 @@ module aby_sched_issue
 
   assign pick_enable = ~out_valid | issue.ready;
 
-  // A warp whose instruction is held in one slot does not issue into the
-  // other, so that the instructions of a warp leave in issue order.
-  logic [WARPS-1:0] held;
+  // A warp whose instruction waits in one slot's output register does not
+  // issue into the other, so that the instructions of a warp leave in issue
+  // order. The registered pickers take the output register as it stands,
+  // which keeps issue.ready off their path. The greedy check also knows
+  // whether the waiting instruction leaves in this cycle.
+  logic [ISSUE_W-1:0][WARPS-1:0] held_any;
+  logic [ISSUE_W-1:0][WARPS-1:0] held_now;
 
   always_comb begin
-    held = '0;
+    held_any = '0;
+    held_now = '0;
     for (int s = 0; s < ISSUE_W; s++) begin
-      if (out_valid[s] && !issue.ready[s]) begin
-        held[out_inst[s].warp] = 1'b1;
+      for (int other = 0; other < ISSUE_W; other++) begin
+        if (other != s && out_valid[other]) begin
+          held_any[s][out_inst[other].warp] = 1'b1;
+          if (!issue.ready[other]) begin
+            held_now[s][out_inst[other].warp] = 1'b1;
+          end
+        end
       end
     end
   end
 
-  // Candidates per slot
-  logic  [ISSUE_W-1:0][WARPS-1:0] candidate;
-  logic  [ISSUE_W-1:0][WARPS-1:0] starving;
-  logic  [ISSUE_W-1:0][WARPS-1:0] oldest;
-  logic  [ISSUE_W-1:0][WARPS-1:0] longest_idle;
-  logic  [ISSUE_W-1:0][WARPS-1:0] grant;
-  logic  [ISSUE_W-1:0]            last_valid;
-  warp_t [ISSUE_W-1:0]            last_warp;
+  // Ready per slot, now and registered
+  logic [ISSUE_W-1:0][WARPS-1:0] ready_q;
 
   always_comb begin
     for (int s = 0; s < ISSUE_W; s++) begin
       for (int w = 0; w < WARPS; w++) begin
         if (ISSUE_W == 1) begin
-          candidate[s][w] = can_issue[w] && pick_enable[s];
+          issuable[s][w] = can_issue[w];
         end else begin
-          candidate[s][w] = can_issue[w] && pick_enable[s] && !held[w]
-                          && ((head[w].unit == UNIT_FPU) == (s == 1));
+          issuable[s][w] = can_issue[w] && ((head[w].unit == UNIT_FPU) == (s == 1));
         end
-        starving[s][w] = candidate[s][w] && overdue[w];
       end
     end
   end
 
-  // Pick and select the head. Ordering the starving warps by launch would let
-  // older warps that are all overdue keep the youngest one out for good.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= '0;
+    end else begin
+      for (int s = 0; s < ISSUE_W; s++) begin
+        ready_q[s] <= issuable[s] & ~picked;
+      end
+    end
+  end
+
+  // A registered ready warp can have changed only through its pool, a
+  // demotion start or a stop, which eligible gives from flops, or through a
+  // kill, which is checked on the winner
+  always_comb begin
+    for (int s = 0; s < ISSUE_W; s++) begin
+      candidate[s] = ready_q[s] & eligible & ~held_any[s];
+    end
+    waiting = '0;
+    for (int s = 0; s < ISSUE_W; s++) begin
+      waiting |= issuable[s] & ~held_any[s] & {WARPS{pick_enable[s]}};
+    end
+  end
+
+  // Pickers
+  logic      [ISSUE_W-1:0][WARPS-1:0] starving;
+  logic      [ISSUE_W-1:0][WARPS-1:0] oldest;
+  logic      [ISSUE_W-1:0][WARPS-1:0] longest_idle;
+  logic      [ISSUE_W-1:0][WARPS-1:0] grant;
+  logic      [ISSUE_W-1:0]            last_valid;
+  warp_t     [ISSUE_W-1:0]            last_warp;
+  seq_t      [ISSUE_W-1:0]            pick_seq;
+  mask_t     [ISSUE_W-1:0]            pick_mask;
+  logic      [ISSUE_W-1:0]            pick_has_slot;
+  rfc_slot_t [ISSUE_W-1:0]            pick_slot;
+
+  always_comb begin
+    for (int s = 0; s < ISSUE_W; s++) begin
+      starving[s] = candidate[s] & overdue;
+    end
+  end
+
+  // Ordering the overdue warps by launch would let older warps that are all
+  // overdue keep the youngest one out for good
   for (genvar s = 0; s < ISSUE_W; s++) begin : g_pick
+    logic  greedy;
+    logic  use_starving;
+    logic  use_oldest;
+    logic  winner_killed;
+    warp_t oldest_warp;
+    warp_t idle_warp;
+
     aby_sched_oldest #(
         .N(WARPS)
     ) u_oldest (
@@ -98,31 +153,57 @@ module aby_sched_issue
         .grant     (longest_idle[s])
     );
 
+    assign oldest_warp = onehot_index(oldest[s]);
+    assign idle_warp = onehot_index(longest_idle[s]);
+
+    // Same-cycle check of the greedy warp
+    assign greedy = last_valid[s] && issuable[s][last_warp[s]] && !held_now[s][last_warp[s]];
+
+    assign use_starving = starving[s] != '0;
+    assign use_oldest = !use_starving && !greedy && (candidate[s] != '0);
+
+    // A warp killed in this cycle may still sit in the registered set
+    assign winner_killed = (use_starving && ((longest_idle[s] & killed) != '0))
+                         || (use_oldest && ((oldest[s] & killed) != '0));
+
     always_comb begin
-      grant[s] = oldest[s];
-      if (starving[s] != '0) begin
+      pick_valid[s] = (use_starving || greedy || use_oldest) && pick_enable[s] && !halting
+                    && !winner_killed;
+      if (use_starving) begin
         grant[s] = longest_idle[s];
-      end else if (last_valid[s] && candidate[s][last_warp[s]]) begin
+        pick_warp[s] = idle_warp;
+      end else if (greedy) begin
         grant[s] = '0;
         grant[s][last_warp[s]] = 1'b1;
+        pick_warp[s] = last_warp[s];
+      end else begin
+        grant[s] = oldest[s];
+        pick_warp[s] = oldest_warp;
       end
-      pick_valid[s] = grant[s] != '0;
-      pick_warp[s]  = first_warp(grant[s]);
-      pick_uop[s]   = '0;
+      if (!pick_valid[s]) begin
+        grant[s] = '0;
+      end
+      pick_uop[s] = '0;
+      pick_seq[s] = '0;
+      pick_mask[s] = '0;
+      pick_has_slot[s] = 1'b0;
+      pick_slot[s] = '0;
       for (int w = 0; w < WARPS; w++) begin
         if (grant[s][w]) begin
           pick_uop[s] |= head[w];
+          pick_seq[s] |= seq[w];
+          pick_mask[s] |= active_mask[w];
+          pick_has_slot[s] |= has_slot[w];
+          pick_slot[s] |= slot_of[w];
         end
       end
     end
   end
 
   always_comb begin
-    picked  = '0;
-    waiting = '0;
+    picked = '0;
     for (int s = 0; s < ISSUE_W; s++) begin
       picked |= grant[s];
-      waiting |= candidate[s];
     end
   end
 
@@ -150,10 +231,10 @@ module aby_sched_issue
         out_inst[s] <= '{
             uop: pick_uop[s],
             warp: pick_warp[s],
-            seq: seq[pick_warp[s]],
-            mask: active_mask[pick_warp[s]],
-            has_slot: has_slot[pick_warp[s]],
-            slot: slot_of[pick_warp[s]]
+            seq: pick_seq[s],
+            mask: pick_mask[s],
+            has_slot: pick_has_slot[s],
+            slot: pick_slot[s]
         };
       end
     end

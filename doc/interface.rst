@@ -570,7 +570,7 @@ value. Each counter has its own captured high word.
    * - RFC read hits, misses
      - enabled source operands of instructions leaving R, by whether they hit the RFC
    * - elided writes
-     - RFC victims dropped because every lane is dead
+     - RFC entries dropped without a write-back because a DEAD hint has left none of their threads live
    * - bank conflicts
      - losing bank requests, once per request per cycle
    * - issue slots used, idle

@@ -242,7 +242,12 @@ barrier or on a FENCE. Demotion waits until the warp has no short-latency work
 in flight, then flushes the warp's RFC slot and moves the warp to pending. A
 pending warp that no longer waits is promoted when the pool has room, the warp
 that has been ready longest going first, and it takes a free RFC slot if there
-is one. A warp takes part in promotion from the second cycle of its
+is one. An active warp that found no free slot (every slot still draining an
+exiting warp, say) takes the next slot that frees, so that it does not run
+from the MRF until its next demotion. It takes it in a cycle in which no warp
+is promoted, it cannot issue and no issue register holds an instruction of
+it. Everything it wrote before then is in the MRF or the write queue, and an
+instruction issued before the assignment reads the MRF only. A warp takes part in promotion from the second cycle of its
 readiness, when its ready age has been updated. Without that delay a
 forced-out warp that is ready again in the cycle it reaches pending would
 still carry its old age, win the place it has just freed, and leave the
@@ -483,6 +488,54 @@ to the dispatch register of its issue slot. At W the RFC matches each result
 against the current tags and either updates an entry or sends the write to
 the MRF write queue, together with evictions and demotion flushes.
 
+RFC entries
+~~~~~~~~~~~
+
+An entry holds one warp register for the threads written since it was
+allocated. Besides its tag it keeps two masks of one bit per thread: the
+filled mask (threads whose latest value is in the entry) and the dead mask
+(threads a DEAD hint has marked). Every filled thread is dirty, because only
+results allocate. The threads an entry does not hold keep their latest value
+in the MRF or the write queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - entry
+     - MRF write queue
+   * - result that hits at W
+     - written threads updated, added to filled, cleared in dead
+     - nothing
+   * - result that misses at W (first beat, slot held, not an FMA accumulator)
+     - FIFO victim replaced, filled set to the written threads
+     - the victim's filled and live threads
+   * - source at R whose entry holds every active thread
+     - read (a hit)
+     - nothing
+   * - source at R whose entry lacks an active thread (a merge)
+     - removed, and the instruction waits at R for that cycle
+     - the entry's filled and live threads, which the source's MRF read then waits for
+   * - global load or atomic at R
+     - its destination entry removed
+     - the entry's live threads first, if some of them lie outside the load's mask
+   * - DEAD at R that leaves no filled thread live
+     - removed, counted as an elided write
+     - nothing
+   * - demotion or halt flush
+     - every entry removed
+     - each entry's filled and live threads
+
+Divergent code is the reason for the filled mask. In a reduction level the
+threads below the stride compute ``x7`` and ``x10`` under a partial mask,
+read them under the same mask and mark them dead before the branch
+reconverges, so neither value ever reaches the MRF. A register written on one
+side of a branch and read after the reconvergence is merged once, at its first
+full-mask read. That costs the same MRF write and read as sending the partial
+result to the MRF directly would have. Each issue lane sends at most one entry
+a cycle to the queue at R (a load's own destination first, then the lowest
+merging entry), after the flush walker and before the write-back ports.
+
 Write queue
 ~~~~~~~~~~~
 
@@ -608,11 +661,11 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - levels
      - plan
    * - RFC source read into a collector
-     - slot select of the tags, 6-bit compares, hit one-hot, 48-entry select of 1,024 bits for each of up to six sources, hit gating, collector data mux
+     - slot select of the tags and filled masks, 6-bit compares beside the filled-mask cover check (a 32-input AND per entry), hit one-hot, 48-entry select of 1,024 bits for each of up to six sources, hit gating, collector data mux
      - about 26, with select nets driving about 6,000 mux inputs
      - Register the hit one-hots at the end of R and read the RFC data in the next cycle, straight into the collector or dispatch register. Victim selection must then also exclude the entries matched in the previous cycle, so that an allocation cannot replace an entry between its match and its read. Every instruction takes one more cycle from R to X.
    * - RFC hit to ``issue.ready``
-     - tag match, written-bit lookup (3,072 bits by warp and register), collector need, free-collector check, ``operand.ready``, R-stage fire, then the scheduler's issue logic
+     - tag match and cover check, merge decision, written-bit lookup (3,072 bits by warp and register), collector need, free-collector check, ``operand.ready``, R-stage fire, then the scheduler's issue logic
      - about 20 in the register path alone
      - Give the R stage a second entry, so that ``issue.ready`` depends only on R-stage occupancy and the collector decision moves off the scheduler's path.
    * - MRF write row

@@ -1,9 +1,11 @@
-// Register file cache, R and W stages. At R we match the sources of each
-// issued instruction against its warp's slot, apply DEAD hints and remove the
-// destination entry of a load. At W every result is matched against the tags
-// as they are in that cycle. A hit updates the entry, a full-mask miss takes a
-// FIFO victim and writes it back when it is dirty and live, and any other
-// result goes to the MRF write queue, as do demotion flushes.
+// Register file cache, R and W stages. An entry holds the threads of one warp
+// register that were written since it was allocated (its filled mask). At R we
+// match the sources of each issued instruction against its warp's slot, send
+// an entry to the MRF write queue when a source needs threads it does not hold,
+// apply DEAD hints and remove the destination entry of a load. At W every
+// result is matched against the tags as they are in that cycle. A hit updates
+// the entry, a miss takes a FIFO victim and writes back its live threads, and
+// any other result goes to the write queue, as do demotion flushes.
 module aby_rfc
   import aby_pkg::*;
 (
@@ -40,6 +42,17 @@ module aby_rfc
     WB_DIRECT
   } wb_kind_e;
 
+  function automatic entry_t lowest_entry(entry_mask_t entries);
+    entry_t index;
+    index = '0;
+    for (int e = ENTRIES - 1; e >= 0; e--) begin
+      if (entries[e]) begin
+        index = entry_t'(e);
+      end
+    end
+    return index;
+  endfunction
+
   function automatic entry_t entry_index(entry_mask_t onehot);
     entry_t index;
     index = '0;
@@ -59,6 +72,7 @@ module aby_rfc
   entry_mask_t [RFC_SLOTS-1:0] pending;
   reg_t [RFC_SLOTS-1:0][ENTRIES-1:0] tag;
   mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] dead;
+  mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] filled;
   warp_data_t [RFC_SLOTS-1:0][ENTRIES-1:0] data;
   entry_t [RFC_SLOTS-1:0] fifo;
 
@@ -87,12 +101,16 @@ module aby_rfc
   logic [ISSUE_W-1:0] r_flush_wait;
   logic [ISSUE_W-1:0][SOURCES-1:0] r_hit;
   entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r_hit_entry;
+  entry_mask_t [ISSUE_W-1:0] r_cover;
+  entry_mask_t [ISSUE_W-1:0] r_merge_entry;
   logic [ISSUE_W-1:0] r_load;
   entry_mask_t [ISSUE_W-1:0] r_load_entry;
-  logic [ISSUE_W-1:0] r_load_full;
-  logic [ISSUE_W-1:0] r_spill_need;
-  logic [ISSUE_W-1:0] r_spill_grant;
-  logic [ISSUE_W-1:0] r_load_elide;
+  logic [ISSUE_W-1:0] r_load_spill;
+  logic [ISSUE_W-1:0] r_wb_need;
+  entry_t [ISSUE_W-1:0] r_wb_entry;
+  logic [ISSUE_W-1:0] r_wb_grant;
+  entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r_dead_entry;
+  entry_mask_t [ISSUE_W-1:0] r_dead_free;
   logic [ISSUE_W-1:0] r_fire;
   logic [ISSUE_W-1:0] r_behind;
   reg_t [ISSUE_W-1:0][SOURCES-1:0] r_src;
@@ -109,33 +127,65 @@ module aby_rfc
     for (int i = 0; i < ISSUE_W; i++) begin
       rfc_slot_t s;
       entry_t e;
+      mask_t dead_threads;
       s = r_inst[i].slot;
       r_flush_wait[i] = r_inst[i].has_slot && flush_busy && flush_slot == s;
       r_slot_ok[i] = r_inst[i].has_slot && owner_valid[s] && owner[s] == r_inst[i].warp &&
                      !ctx.rfc_bypass && !r_flush_wait[i];
 
-      // Source tag match
+      // Source tag match. A source hits only when its entry holds every active
+      // thread, and an entry that holds some of them is merged into the MRF first.
+      r_merge_entry[i] = '0;
+      for (int k = 0; k < ENTRIES; k++) begin
+        r_cover[i][k] = (r_inst[i].mask & ~filled[s][k]) == '0;
+      end
       for (int j = 0; j < SOURCES; j++) begin
         for (int k = 0; k < ENTRIES; k++) begin
-          r_hit_entry[i][j][k] = r_slot_ok[i] && valid[s][k] && tag[s][k] == r_src[i][j];
+          logic match;
+          match = r_slot_ok[i] && valid[s][k] && tag[s][k] == r_src[i][j];
+          r_hit_entry[i][j][k] = match && r_cover[i][k];
+          if (r_src_en[i][j] && match && !r_cover[i][k]) begin
+            r_merge_entry[i][k] = 1'b1;
+          end
         end
         r_hit[i][j] = r_src_en[i][j] && (|r_hit_entry[i][j]);
         operand.data[i][j] = data[s][entry_index(r_hit_entry[i][j])];
         operand.hit[i][j] = r_hit[i][j];
       end
 
-      // A load's destination entry leaves the RFC at R
+      // A load's destination entry leaves the RFC at R, written back first
+      // when it holds live threads that the load does not overwrite
       r_load[i] = r_valid[i] && r_slot_ok[i] && r_inst[i].uop.unit == UNIT_LSU && r_inst[i].uop.rd_en;
       for (int k = 0; k < ENTRIES; k++) begin
         r_load_entry[i][k] = r_load[i] && valid[s][k] && tag[s][k] == r_inst[i].uop.rd;
       end
       e = entry_index(r_load_entry[i]);
-      r_load_full[i] = &r_inst[i].mask;
-      r_spill_need[i] = r_valid[i] && (|r_load_entry[i]) && !r_load_full[i] && dirty[s][e] &&
-                        !(&dead[s][e]);
-      r_load_elide[i] = (|r_load_entry[i]) && !r_load_full[i] && dirty[s][e] && (&dead[s][e]);
+      r_load_spill[i] = (|r_load_entry[i]) && ((filled[s][e] & ~dead[s][e] & ~r_inst[i].mask) != '0);
 
-      operand.valid[i] = r_valid[i] && !r_behind[i] && !r_flush_wait[i] && !r_spill_need[i];
+      // One write-back a cycle per lane, the load's entry first. A lane behind
+      // an older instruction of its warp leaves the RFC alone until that fires.
+      r_wb_need[i] = r_valid[i] && !r_behind[i] && (r_load_spill[i] || (|r_merge_entry[i]));
+      r_wb_entry[i] = r_load_spill[i] ? e : lowest_entry(r_merge_entry[i]);
+
+      // DEAD frees an entry whose filled threads are then all dead
+      r_dead_free[i] = '0;
+      for (int j = 0; j < SOURCES; j++) begin
+        for (int k = 0; k < ENTRIES; k++) begin
+          r_dead_entry[i][j][k] = r_slot_ok[i] && r_inst[i].uop.dead && r_inst[i].uop.dead_en[j] &&
+                                  valid[s][k] && tag[s][k] == r_src[i][j];
+        end
+      end
+      for (int k = 0; k < ENTRIES; k++) begin
+        logic named;
+        named = 1'b0;
+        for (int j = 0; j < SOURCES; j++) begin
+          named = named | r_dead_entry[i][j][k];
+        end
+        dead_threads = dead[s][k] | r_inst[i].mask;
+        r_dead_free[i][k] = named && !pending[s][k] && ((filled[s][k] & ~dead_threads) == '0);
+      end
+
+      operand.valid[i] = r_valid[i] && !r_behind[i] && !r_flush_wait[i] && !r_wb_need[i];
       r_fire[i] = operand.valid[i] && operand.ready[i];
       issue.ready[i] = !r_valid[i] || r_fire[i];
     end
@@ -233,7 +283,7 @@ module aby_rfc
         w_kind[p] = WB_NONE;
       end else if (|w_hit_entry[p]) begin
         w_kind[p] = WB_HIT;
-      end else if (w_slot_ok[p] && (&w_mask[p]) && !w_fma_acc[p] && w_beat[p] == '0) begin
+      end else if (w_slot_ok[p] && !w_fma_acc[p] && w_beat[p] == '0) begin
         // Only a first beat allocates. A later beat that misses is queued
         // behind the write-back of its evicted entry, so the register stays whole.
         w_kind[p] = WB_ALLOC;
@@ -244,7 +294,9 @@ module aby_rfc
   end
 
   // Victims never include an entry that another write or the R stage uses
-  // this cycle, nor one whose later beats are still to come.
+  // this cycle, nor one whose later beats are still to come. An R lane holds
+  // back one entry, the one it writes back or else its load's destination,
+  // so that four allocations and two lanes always leave a victim.
   entry_mask_t [RFC_SLOTS-1:0] excluded;
 
   always_comb begin
@@ -257,24 +309,30 @@ module aby_rfc
       end
       for (int i = 0; i < ISSUE_W; i++) begin
         if (r_inst[i].slot == rfc_slot_t'(s)) begin
-          excluded[s] = excluded[s] | r_load_entry[i];
+          if (r_wb_need[i]) begin
+            excluded[s][r_wb_entry[i]] = 1'b1;
+          end else begin
+            excluded[s] = excluded[s] | r_load_entry[i];
+          end
         end
       end
     end
   end
 
-  // Write-queue arbitration: flush walker, load spills at R, then the ports
+  function automatic mask_t live_threads(rfc_slot_t s, entry_t e);
+    return filled[s][e] & ~dead[s][e];
+  endfunction
+
+  // Write-queue arbitration: flush walker, write-backs at R, then the ports
   logic flush_active;
   entry_t flush_entry;
   logic flush_need;
   logic flush_grant;
-  logic flush_elide;
   logic flush_step;
   logic [PORTS-1:0] w_grant;
   logic [PORTS-1:0] w_victim_found;
   entry_t [PORTS-1:0] w_victim;
   logic [PORTS-1:0] w_victim_valid;
-  logic [PORTS-1:0] w_victim_elide;
   entry_mask_t [RFC_SLOTS-1:0] taken;
 
   always_comb begin
@@ -296,10 +354,7 @@ module aby_rfc
     // Flush walker, one entry per cycle
     flush_active = flush_busy && !flush_drop;
     flush_entry = flush_index;
-    flush_need = flush_active && valid[flush_slot][flush_entry] &&
-                 dirty[flush_slot][flush_entry] && !(&dead[flush_slot][flush_entry]);
-    flush_elide = flush_active && valid[flush_slot][flush_entry] &&
-                  dirty[flush_slot][flush_entry] && (&dead[flush_slot][flush_entry]);
+    flush_need = flush_active && valid[flush_slot][flush_entry] && dirty[flush_slot][flush_entry];
     flush_grant = 1'b0;
     if (flush_need && (used + BEATS) <= int'(write_capacity)) begin
       flush_grant = 1'b1;
@@ -308,29 +363,27 @@ module aby_rfc
         wr_warp[used[0]] = owner[flush_slot];
         wr_rd[used[0]] = tag[flush_slot][flush_entry];
         wr_beat[used[0]] = beat_t'(b);
-        wr_mask[used[0]] = ~beat_mask_slice(dead[flush_slot][flush_entry], beat_t'(b));
+        wr_mask[used[0]] = beat_mask_slice(live_threads(flush_slot, flush_entry), beat_t'(b));
         wr_data[used[0]] = beat_data_slice(data[flush_slot][flush_entry], beat_t'(b));
         used = used + 1;
       end
     end
     flush_step = flush_active && (!flush_need || flush_grant);
 
-    // Dirty entries leaving at R under a partial-mask load
-    r_spill_grant = '0;
+    // Entries leaving at R for a load or a merge
+    r_wb_grant = '0;
     for (int i = 0; i < ISSUE_W; i++) begin
       rfc_slot_t s;
-      entry_t spill_entry;
       s = r_inst[i].slot;
-      spill_entry = entry_index(r_load_entry[i]);
-      if (r_spill_need[i] && (used + BEATS) <= int'(write_capacity)) begin
-        r_spill_grant[i] = 1'b1;
+      if (r_wb_need[i] && (used + BEATS) <= int'(write_capacity)) begin
+        r_wb_grant[i] = 1'b1;
         for (int b = 0; b < BEATS; b++) begin
           wr_valid[used[0]] = 1'b1;
           wr_warp[used[0]] = r_inst[i].warp;
-          wr_rd[used[0]] = tag[s][spill_entry];
+          wr_rd[used[0]] = tag[s][r_wb_entry[i]];
           wr_beat[used[0]] = beat_t'(b);
-          wr_mask[used[0]] = ~beat_mask_slice(dead[s][spill_entry], beat_t'(b));
-          wr_data[used[0]] = beat_data_slice(data[s][spill_entry], beat_t'(b));
+          wr_mask[used[0]] = beat_mask_slice(live_threads(s, r_wb_entry[i]), beat_t'(b));
+          wr_data[used[0]] = beat_data_slice(data[s][r_wb_entry[i]], beat_t'(b));
           used = used + 1;
         end
       end
@@ -344,7 +397,6 @@ module aby_rfc
       w_victim[p] = '0;
       w_victim_found[p] = 1'b0;
       w_victim_valid[p] = 1'b0;
-      w_victim_elide[p] = 1'b0;
       demand = 0;
       if (w_kind[p] == WB_ALLOC) begin
         // Free entries first, then the oldest in FIFO order
@@ -363,11 +415,7 @@ module aby_rfc
         end
         w_victim_valid[p] = valid[s][w_victim[p]];
         if (w_victim_valid[p] && dirty[s][w_victim[p]]) begin
-          if (&dead[s][w_victim[p]]) begin
-            w_victim_elide[p] = 1'b1;
-          end else begin
-            demand = BEATS;
-          end
+          demand = BEATS;
         end
       end else if (w_kind[p] == WB_DIRECT) begin
         demand = 1;
@@ -383,7 +431,7 @@ module aby_rfc
               wr_warp[used[0]] = w_warp[p];
               wr_rd[used[0]] = tag[s][w_victim[p]];
               wr_beat[used[0]] = beat_t'(b);
-              wr_mask[used[0]] = ~beat_mask_slice(dead[s][w_victim[p]], beat_t'(b));
+              wr_mask[used[0]] = beat_mask_slice(live_threads(s, w_victim[p]), beat_t'(b));
               wr_data[used[0]] = beat_data_slice(data[s][w_victim[p]], beat_t'(b));
               used = used + 1;
             end
@@ -483,16 +531,15 @@ module aby_rfc
 
       for (int i = 0; i < ISSUE_W; i++) begin
         if (r_inst[i].slot == rfc_slot_t'(s)) begin
-          if (r_spill_grant[i] || r_fire[i]) begin
-            entry_clear[s] = entry_clear[s] | r_load_entry[i];
+          if (r_wb_grant[i]) begin
+            entry_clear[s][r_wb_entry[i]] = 1'b1;
           end
-          if (r_fire[i] && r_inst[i].uop.dead && r_slot_ok[i]) begin
+          if (r_fire[i]) begin
+            entry_clear[s] = entry_clear[s] | r_load_entry[i] | r_dead_free[i];
             for (int j = 0; j < SOURCES; j++) begin
-              if (r_inst[i].uop.dead_en[j]) begin
-                for (int k = 0; k < ENTRIES; k++) begin
-                  if (valid[s][k] && tag[s][k] == r_src[i][j]) begin
-                    dead_set[s][k] = dead_set[s][k] | r_inst[i].mask;
-                  end
+              for (int k = 0; k < ENTRIES; k++) begin
+                if (r_dead_entry[i][j][k]) begin
+                  dead_set[s][k] = dead_set[s][k] | r_inst[i].mask;
                 end
               end
             end
@@ -563,9 +610,11 @@ module aby_rfc
           end
         end
         if (entry_alloc[s][k]) begin
-          dead[s][k] <= '0;
+          dead[s][k]   <= '0;
+          filled[s][k] <= written_threads;
         end else begin
-          dead[s][k] <= (dead[s][k] & ~written_threads) | dead_set[s][k];
+          dead[s][k]   <= (dead[s][k] & ~written_threads) | dead_set[s][k];
+          filled[s][k] <= filled[s][k] | written_threads;
         end
       end
     end
@@ -607,8 +656,8 @@ module aby_rfc
   assign slot.flush_ready = !flush_busy;
 
   // Counters. Every enabled source is one hit or one miss, and reads of warps
-  // without a slot or under bypass are misses. An elided write is a dirty
-  // entry that leaves with all of its lanes dead and is not written back.
+  // without a slot or under bypass are misses. An elided write is an entry
+  // freed by a DEAD hint, unless a result takes it as a victim in that cycle.
   always_comb begin
     count.rfc_hits = '0;
     count.rfc_misses = '0;
@@ -623,17 +672,11 @@ module aby_rfc
           end
         end
       end
-      if (r_fire[i] && r_load_elide[i]) begin
-        count.elided = count.elided + 1'b1;
+      for (int k = 0; k < ENTRIES; k++) begin
+        if (r_fire[i] && r_dead_free[i][k] && !taken[r_inst[i].slot][k]) begin
+          count.elided = count.elided + 1'b1;
+        end
       end
-    end
-    for (int p = 0; p < PORTS; p++) begin
-      if (w_grant[p] && w_victim_elide[p]) begin
-        count.elided = count.elided + 1'b1;
-      end
-    end
-    if (flush_step && flush_elide) begin
-      count.elided = count.elided + 1'b1;
     end
   end
 

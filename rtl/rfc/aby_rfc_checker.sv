@@ -26,6 +26,8 @@ module aby_rfc_checker
   input issue_t    [  ISSUE_W-1:0]              issue_inst,
   input logic      [RFC_SLOTS-1:0][ENTRIES-1:0] dirty,
   input mask_t     [RFC_SLOTS-1:0][ENTRIES-1:0] dead,
+  input mask_t     [RFC_SLOTS-1:0][ENTRIES-1:0] filled,
+  input logic      [RFC_SLOTS-1:0][ENTRIES-1:0] pending,
   input logic                                   flush_start,
   input rfc_slot_t                              flush_start_slot,
   input logic                                   flush_start_drop,
@@ -33,8 +35,13 @@ module aby_rfc_checker
   input logic      [ENTRY_W-1:0]                flush_entry,
   input logic      [  ISSUE_W-1:0]              r_fire,
   input logic      [  ISSUE_W-1:0]              r_load,
-  input logic      [  ISSUE_W-1:0]              r_load_full,
+  input logic      [  ISSUE_W-1:0]              r_load_spill,
   input logic      [  ISSUE_W-1:0][ENTRIES-1:0] r_load_entry,
+  input logic      [  ISSUE_W-1:0][ENTRIES-1:0] r_merge_entry,
+  input logic      [  ISSUE_W-1:0]              r_wb_grant,
+  input logic      [  ISSUE_W-1:0]              r_behind,
+  input logic      [  ISSUE_W-1:0][ENTRIES-1:0] r_dead_free,
+  input logic      [  ISSUE_W-1:0][2:0][ENTRIES-1:0] r_hit_entry,
   input issue_t    [  ISSUE_W-1:0]              r_inst,
   input logic      [    PORTS-1:0]              w_grant,
   input rfc_slot_t [    PORTS-1:0]              w_slot,
@@ -62,6 +69,33 @@ module aby_rfc_checker
         !(owner_valid[s] && owner_valid[t] && owner[s] == owner[t]))
       else $error("aby_rfc: warp %0d owns two slots", owner[s]);
     end
+  end
+
+  // An entry holds live threads unless later beats of its write are still to come
+  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_live
+    for (genvar k = 0; k < ENTRIES; k++) begin : g_entry
+      assert property (@(posedge clk) disable iff (!rst_n)
+        valid[s][k] && !pending[s][k] |-> (filled[s][k] & ~dead[s][k]) != '0)
+      else $error("aby_rfc: slot %0d entry %0d valid with no live thread", s, k);
+    end
+  end
+
+  // A source hit holds every active thread of its instruction
+  for (genvar i = 0; i < ISSUE_W; i++) begin : g_hit
+    for (genvar j = 0; j < 3; j++) begin : g_source
+      for (genvar k = 0; k < ENTRIES; k++) begin : g_entry
+        assert property (@(posedge clk) disable iff (!rst_n)
+          r_fire[i] && r_hit_entry[i][j][k] |-> (r_inst[i].mask & ~filled[r_inst[i].slot][k]) == '0)
+        else $error("aby_rfc: lane %0d source %0d hit an entry missing active threads", i, j);
+      end
+    end
+  end
+
+  // A lane behind an older instruction of its warp neither fires nor writes back
+  for (genvar i = 0; i < ISSUE_W; i++) begin : g_behind
+    assert property (@(posedge clk) disable iff (!rst_n)
+      r_behind[i] |-> !r_fire[i] && !r_wb_grant[i])
+    else $error("aby_rfc: lane %0d acted ahead of an older instruction of its warp", i);
   end
 
   // Write-queue ports are raised only with room, in port order
@@ -117,6 +151,8 @@ module aby_rfc_checker
   logic demote_dirty_load;
   logic load_hits_dirty;
   logic load_full;
+  logic merge;
+  logic dead_free;
   logic partly_dead_writeback;
   logic hit_with_alloc;
 
@@ -125,10 +161,21 @@ module aby_rfc_checker
                       && dirty[flush_start_slot] != '0 && loads[owner[flush_start_slot]] != '0;
     load_hits_dirty = 1'b0;
     load_full = 1'b0;
+    merge = 1'b0;
+    dead_free = 1'b0;
     for (int i = 0; i < ISSUE_W; i++) begin
+      if (r_wb_grant[i] && r_load_spill[i]) begin
+        load_hits_dirty = 1'b1;
+      end
       if (r_fire[i] && r_load[i] && (r_load_entry[i] & dirty[r_inst[i].slot]) != '0) begin
         load_hits_dirty = 1'b1;
-        load_full = r_load_full[i];
+        load_full = 1'b1;
+      end
+      if (r_wb_grant[i] && !r_load_spill[i] && r_merge_entry[i] != '0) begin
+        merge = 1'b1;
+      end
+      if (r_fire[i] && r_dead_free[i] != '0) begin
+        dead_free = 1'b1;
       end
     end
     partly_dead_writeback = flush_grant && dead[flush_slot][flush_entry] != '0;
@@ -156,6 +203,8 @@ module aby_rfc_checker
       bins partial = {1'b0};
       bins full = {1'b1};
     }
+    merge: coverpoint merge iff (rst_n) {bins hit = {1'b1};}
+    dead_free: coverpoint dead_free iff (rst_n) {bins hit = {1'b1};}
     dead_one_side: coverpoint partly_dead_writeback iff (rst_n) {bins hit = {1'b1};}
     hit_with_alloc: coverpoint hit_with_alloc iff (rst_n) {bins hit = {1'b1};}
     bypass_write: coverpoint bypass iff (rst_n && w_valid != '0) {bins hit = {1'b1};}
@@ -187,6 +236,8 @@ bind aby_rfc aby_rfc_checker u_checker (
   .issue_inst    (issue.inst),
   .dirty         (dirty),
   .dead          (dead),
+  .filled        (filled),
+  .pending       (pending),
   .flush_start   (slot.flush_valid && slot.flush_ready),
   .flush_start_slot(slot.flush_slot),
   .flush_start_drop(slot.flush_drop),
@@ -194,8 +245,13 @@ bind aby_rfc aby_rfc_checker u_checker (
   .flush_entry   (flush_entry),
   .r_fire        (r_fire),
   .r_load        (r_load),
-  .r_load_full   (r_load_full),
+  .r_load_spill  (r_load_spill),
   .r_load_entry  (r_load_entry),
+  .r_merge_entry (r_merge_entry),
+  .r_wb_grant    (r_wb_grant),
+  .r_behind      (r_behind),
+  .r_dead_free   (r_dead_free),
+  .r_hit_entry   (r_hit_entry),
   .r_inst        (r_inst),
   .w_grant       (w_grant),
   .w_slot        (w_slot),

@@ -331,9 +331,32 @@ module aby_sched
     end
   end
 
-  logic take_slot;
+  // A warp promoted while every slot was still held (behind an exiting warp's
+  // drop, say) takes the next slot that frees, so that it does not run from
+  // the MRF until its next demotion. It takes it only in a cycle in which it
+  // can neither be picked nor sits in an issue register, so that every
+  // instruction picked before the assignment has reached R without a slot.
+  logic              take_slot;
+  logic  [WARPS-1:0] slotless;
+  logic  [WARPS-1:0] in_issue;
+  warp_t             slot_warp;
 
-  assign take_slot = promote_valid && slot_free && !ctx.rfc_bypass;
+  always_comb begin
+    in_issue = '0;
+    for (int s = 0; s < ISSUE_W; s++) begin
+      if (issue.valid[s]) begin
+        in_issue[issue.inst[s].warp] = 1'b1;
+      end
+    end
+    for (int w = 0; w < WARPS; w++) begin
+      slotless[w] = is_active[w] && !has_slot[w] && !demoting[w] && !ctx.warp_killed[w]
+                  && !can_issue[w] && !in_issue[w];
+    end
+  end
+
+  assign take_slot = (promote_valid || (slotless != '0 && !halting)) && slot_free
+                   && !ctx.rfc_bypass;
+  assign slot_warp = promote_valid ? promote_warp : first_warp(slotless);
 
   // Demotion, one start a cycle. A pending warp that has been ready for
   // STARVE_CYCLES while the pool is full forces out the longest-active warp,
@@ -441,8 +464,8 @@ module aby_sched
   always_ff @(posedge clk) begin
     if (take_slot) begin
       assign_slot_q <= free_slot;
-      assign_warp_q <= promote_warp;
-      slot_owner[free_slot] <= promote_warp;
+      assign_warp_q <= slot_warp;
+      slot_owner[free_slot] <= slot_warp;
     end
   end
 
@@ -691,8 +714,8 @@ module aby_sched
         demoting[promote_warp] <= 1'b0;
       end
       if (take_slot) begin
-        has_slot[promote_warp] <= 1'b1;
-        slot_of[promote_warp]  <= free_slot;
+        has_slot[slot_warp] <= 1'b1;
+        slot_of[slot_warp]  <= free_slot;
       end
 
       // Demotion start

@@ -1290,6 +1290,61 @@ module tb_regpath;
     run_program(w);
   endtask
 
+  // Directed: entries that hold part of a register. A partial result
+  // allocates and is read back under its own mask, a full-mask read merges
+  // it through the write queue, and a register made dead on both sides of a
+  // branch leaves without a write.
+  task automatic expect_delta(string what, longint now, longint was, longint expected);
+    if (now - was != expected)
+      fail($sformatf("partial entries: %s moved by %0d, expected %0d", what, now - was, expected));
+  endtask
+
+  task automatic directed_partial();
+    int w;
+    tinst_t ti;
+    longint hits, misses, reads, writes, elided;
+    w = 3;
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    run_program(w);
+    drain();
+
+    hits = cnt_hits;
+    writes = cnt_writes;
+    prog[w].push_back(make_inst(K_ALU, 5, -1, -1, -1, 32'h0000_ffff));
+    prog[w].push_back(make_inst(K_FPU, 6, 5, -1, -1, 32'h0000_00ff));
+    run_program(w);
+    drain();
+    expect_delta("hits under the partial mask", cnt_hits, hits, 1);
+    expect_delta("MRF writes of partial results", cnt_writes, writes, 0);
+
+    hits = cnt_hits;
+    misses = cnt_misses;
+    reads = cnt_reads;
+    writes = cnt_writes;
+    prog[w].push_back(make_inst(K_ALU, 7, 5, -1, -1, '1));
+    run_program(w);
+    drain();
+    expect_delta("hits of the merged read", cnt_hits, hits, 0);
+    expect_delta("misses of the merged read", cnt_misses, misses, 1);
+    expect_delta("MRF writes of the merge", cnt_writes, writes, 1);
+    expect_delta("MRF reads of the merge", cnt_reads, reads, 1);
+
+    writes = cnt_writes;
+    elided = cnt_elided;
+    prog[w].push_back(make_inst(K_ALU, 8, 7, -1, -1, '1));
+    for (int side = 0; side < 2; side++) begin
+      ti = make_inst(K_DEAD, -1, -1, -1, -1, side == 0 ? 32'h0f0f_0f0f : 32'hf0f0_f0f0);
+      ti.rs[1] = 8;
+      ti.dead_en = 3'b010;
+      prog[w].push_back(ti);
+    end
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    run_program(w);
+    drain();
+    expect_delta("elided writes", cnt_elided, elided, 1);
+    expect_delta("MRF writes of the flush (x6, x7)", cnt_writes, writes, 2);
+  endtask
+
   // Two results a cycle under bypass, every unit ready. We report the
   // write-back stalls and the rate at which the write queue drains.
   task automatic run_burst(string phase, int per_warp, int src_pct, int regs, bit same_bank);
@@ -1429,6 +1484,7 @@ module tb_regpath;
     directed_demotion('1);
     directed_demotion(32'h00ff_0f0f);
     directed_victim();
+    directed_partial();
     flush_all();
     check_mrf();
     report_counters("directed");

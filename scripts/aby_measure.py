@@ -19,6 +19,10 @@ WRITE_FALL = 45.0
 CYCLE_SLACK = 5.0
 FMA_ISSUE = 85.0
 
+# Target 3 cases with the register count of a 4 x 4 tile, so fewer resident warps than the build
+# holds. They run only at the default active limit and stay out of targets 1 and 2.
+TARGET3_ONLY = {"msgemm4x4", "msgemm4x4_small"}
+
 MEASURE_LINE = re.compile(
     r"^measure: (\S+) (\S+) limit (\d+) bypass (\d+) mrf_reads (\d+) mrf_writes (\d+) "
     r"cycles (\d+) issue_used (\d+) issue_idle (\d+) fma (\d+)$")
@@ -114,8 +118,11 @@ def main():
                         continue
                     if subprocess.run([sys.executable, "dv/gen/aby_liveness.py", str(elf)]).returncode:
                         errors.append(f"FAIL measure {case} ({build}): DEAD hints missing or wrong")
-                for variant, plusargs in (("base", []), ("bypass", ["+rfc_bypass=1"]),
-                                          ("all", [f"+active_limit={warps}"])):
+                variants = (("base", []), ("bypass", ["+rfc_bypass=1"]),
+                            ("all", [f"+active_limit={warps}"]))
+                if case in TARGET3_ONLY:
+                    variants = variants[:1]
+                for variant, plusargs in variants:
                     jobs.append((build, pool.submit(run, top, case, variant, plusargs, args.seed,
                                                     args.timeout, not args.table_only)))
         for build, job in jobs:
@@ -150,7 +157,10 @@ def main():
             if not ran and (case, build) not in known:
                 continue
             row = f"{case:<16}{build:<7}"
-            if base and bypass:
+            if case in TARGET3_ONLY:
+                row += f"{'':>11}{'':>11}{'':>8}{'':>12}{'':>11}{'':>8}"
+                row += f"{(base[4] if base else 'failed'):>10}{'':>12}{'':>8}"
+            elif base and bypass:
                 reads = fall(bypass[2], base[2])
                 writes = fall(bypass[3], base[3])
                 row += (f"{base[2]:>11}{bypass[2]:>11}{reads:>7.1f}%"
@@ -170,7 +180,7 @@ def main():
                 if slower > CYCLE_SLACK:
                     misses.append(f"MISS target 2 {case} ({build}): {base[4]} cycles at {base[0]} active, "
                                   f"{slower:.1f}% over {everyone[4]} at {everyone[0]}")
-            else:
+            elif case not in TARGET3_ONLY:
                 row += f"{(base[4] if base else ''):>10}{'failed':>12}{'':>8}"
             if case.startswith("msgemm") and base:
                 fma = 100.0 * base[7] / base[4]

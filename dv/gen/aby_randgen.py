@@ -57,6 +57,7 @@ PROGRAM_FEATURES = {
     "bus_error": 12,
     "early_exit": 50,
     "debug_halt": 25,
+    "partial": 0,
 }
 FAULT_KINDS = ["misaligned", "global_window", "shared_window", "illegal"]
 ILLEGAL_FORMS = [
@@ -68,18 +69,30 @@ ILLEGAL_FORMS = [
 ]
 
 
+# Two stack entries per nesting level, so eight levels fill the 16-entry stack
+MAX_DEPTH = 8
+# Shared slots of a CTA must fit the small build's 16 KB
+MAX_WARPS = 7
+# SSY and branch offsets reach 4 KB, and the assembler turns a longer SSY into a jump over an
+# inverted one, which decodes as an illegal SYNC. A region stops nesting at this many lines.
+REGION_LINES = 500
+
+
 class Generator:
-    def __init__(self, rng, weights, warps_per_cta, single_thread):
+    def __init__(self, rng, weights, warps_per_cta, single_thread, depth=3, trips=8):
         self.rng = rng
         self.weights = weights
         self.warps_per_cta = warps_per_cta
         self.single = single_thread
+        self.depth = depth
+        self.trip_masks = [trips // 2 - 1, trips - 1]
         self.lines = []
         self.label_count = 0
         self.in_loop = False
         self.xdata = list(XDATA)
         # registers that are dead in at least one of the lanes active here
         self.dead = set()
+        self.regions = []
 
     def emit(self, text):
         self.lines.append("  " + text)
@@ -281,6 +294,14 @@ class Generator:
         b = r.choice(live + ["x0"])
         return r.choice(BRANCHES), a, b
 
+    def region(self, construct, level):
+        self.regions.append(len(self.lines))
+        construct(level)
+        self.regions.pop()
+
+    def room(self):
+        return not self.regions or len(self.lines) - self.regions[0] < REGION_LINES
+
     def if_else(self, level):
         end, other = self.new_label(), self.new_label()
         branch, a, b = self.lane_condition()
@@ -305,7 +326,7 @@ class Generator:
         end, top = self.new_label(), self.new_label()
         source = self.live(self.xdata) if self.rng.random() < 0.4 else None
         source = source or (LANE if not self.single else "x0")
-        self.emit(f"andi {LOOP_TRIPS}, {source}, {self.rng.choice([3, 7])}")
+        self.emit(f"andi {LOOP_TRIPS}, {source}, {self.rng.choice(self.trip_masks)}")
         self.emit(f"addi {LOOP_TRIPS}, {LOOP_TRIPS}, 1")
         self.emit(f"li {LOOP_COUNTER}, 0")
         self.written(LOOP_COUNTER)
@@ -405,14 +426,15 @@ class Generator:
                 kinds["dead"] = self.dead_hint
             if not self.single:
                 kinds["shared_atomic"] = self.shared_atomic
-            if level < 3:
-                kinds["divergence"] = lambda: self.if_else(level)
+            nest = level < self.depth and self.room()
+            if nest:
+                kinds["divergence"] = lambda: self.region(self.if_else, level)
                 if not self.single:
-                    kinds["pred"] = lambda: self.predicated(level)
-            if level < 3 and not self.in_loop:
-                kinds["loop"] = lambda: self.loop(level)
+                    kinds["pred"] = lambda: self.region(self.predicated, level)
+            if nest and not self.in_loop:
+                kinds["loop"] = lambda: self.region(self.loop, level)
             if level < 2 and not self.in_loop and not self.single:
-                kinds["indirect"] = lambda: self.indirect(level)
+                kinds["indirect"] = lambda: self.region(self.indirect, level)
             if level == 0 and not self.single:
                 kinds["barrier"] = self.exchange
             self.pick(kinds)()
@@ -471,13 +493,17 @@ def inject_fault(gen, rng, threads, ctas):
     return f"fault {cause} {lane} fault_site"
 
 
-def generate(seed, name, out_dir, weights):
+def generate(seed, name, out_dir, weights, options):
     rng = random.Random(seed)
-    warps_per_cta = rng.choice([1, 2, 3, 4])
-    # a partial warp only in one-warp CTAs, where the barrier exchange reads the warp's own slots
+    warps_per_cta = rng.choice(list(range(options.warps[0], options.warps[1] + 1)))
+    # A partial last warp of a larger CTA makes the barrier exchange read slots that no thread
+    # wrote, which the model takes from the SM as undefined loads
     threads = 32 * warps_per_cta - (rng.choice([0, 0, 0, 7]) if warps_per_cta == 1 else 0)
-    ctas = rng.randint(2, 4)
-    gen = Generator(rng, weights, warps_per_cta, single_thread=False)
+    if warps_per_cta > 1 and weights["partial"] and rng.randrange(100) < weights["partial"]:
+        threads -= rng.randint(1, 31)
+    ctas = rng.randint(options.ctas[0], options.ctas[1])
+    gen = Generator(rng, weights, warps_per_cta, single_thread=False, depth=options.depth,
+                    trips=options.trips)
     shared_atomics = gen.shared_atomic_base()
 
     # Prologue: identities, the thread's slots and data registers
@@ -522,7 +548,7 @@ def generate(seed, name, out_dir, weights):
     fault_line = None
     sim_line = None
     roll = rng.randrange(100)
-    if warps_per_cta == 1 and roll < weights["fault"]:
+    if roll < weights["fault"]:
         fault_at = rng.randrange(statements)
     else:
         fault_at = None
@@ -654,6 +680,11 @@ def generate_single(seed, name, out_dir, weights):
         f.write("\n".join(program) + "\n")
 
 
+def span(text):
+    low, _, high = text.partition("-")
+    return int(low), int(high or low)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, required=True)
@@ -664,12 +695,26 @@ def main():
     parser.add_argument("--weight", action="append", default=[], metavar="FEATURE=N",
                         help="weight of a statement kind, or percentage of a program feature; "
                              "0 or an empty value switches it off")
+    parser.add_argument("--warps", type=span, default=(1, 4), metavar="LOW-HIGH",
+                        help=f"warps per CTA, at most {MAX_WARPS}")
+    parser.add_argument("--ctas", type=span, default=(2, 4), metavar="LOW-HIGH",
+                        help="CTAs in the grid")
+    parser.add_argument("--depth", type=int, default=3,
+                        help=f"nesting depth of divergence, loops and PRED, at most {MAX_DEPTH}")
+    parser.add_argument("--trips", type=int, default=8, choices=[8, 16, 32, 64],
+                        help="largest trip count of a loop in one lane")
     args = parser.parse_args()
+    if not 1 <= args.warps[0] <= args.warps[1] <= MAX_WARPS:
+        parser.error(f"--warps must lie in 1-{MAX_WARPS}")
+    if not 1 <= args.ctas[0] <= args.ctas[1]:
+        parser.error("--ctas must be a range of at least one CTA")
+    if not 1 <= args.depth <= MAX_DEPTH:
+        parser.error(f"--depth must lie in 1-{MAX_DEPTH}")
     weights = parse_weights(args.weight)
     if args.single_thread:
         generate_single(args.seed, args.name, args.out, weights)
     else:
-        generate(args.seed, args.name, args.out, weights)
+        generate(args.seed, args.name, args.out, weights, args)
 
 
 if __name__ == "__main__":

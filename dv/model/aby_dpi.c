@@ -62,6 +62,23 @@ static int kill_view_valid;
 static int kills;
 static uint64_t debug_reads;
 
+/* A fault the model meets at issue does not stop the other warps of the CTA, because the SM
+   goes on issuing them until its kill. They are stepped until then, and each store or atomic
+   of the CTA that is still in flight at the kill may or may not reach memory, so its bytes are
+   left out of the memory comparison. Those of the warp in the fault record are kept, because
+   its older stores must be performed. */
+static int warp_faulted[ABY_MAX_WARPS];
+static int cta_killed[ABY_MAX_CTAS];
+typedef struct {
+  int warp;
+  uint32_t addr;
+  int size;
+} racy_store_t;
+static racy_store_t *racy;
+static int racy_count;
+static int racy_size;
+static int record_warp = -1;
+
 static void error(const char *format, ...) __attribute__((format(printf, 1, 2)));
 
 #include <stdarg.h>
@@ -149,6 +166,10 @@ int tb_case_load(const char *cfg, const char *elf) {
   bus_errors = 0;
   kills = 0;
   debug_reads = 0;
+  memset(warp_faulted, 0, sizeof(warp_faulted));
+  memset(cta_killed, 0, sizeof(cta_killed));
+  racy_count = 0;
+  record_warp = -1;
   drop_kill_view();
   fma_issued = first_start_cycle = last_done_cycle = 0;
   l2_mem = aby_mem_new();
@@ -208,6 +229,24 @@ void tb_progress(void) {
 
 void tb_error(const char *message) { error("%s", message); }
 
+/* Bytes of the stores in flight at a kill, except those of warp keep */
+static aby_mem_t *racy_bytes(int keep) {
+  aby_mem_t *skip = aby_mem_new();
+  for (int i = 0; i < racy_count; i++) {
+    if (racy[i].warp == keep) continue;
+    for (int b = 0; b < racy[i].size; b++) aby_mem_write8(skip, racy[i].addr + (uint32_t)b, 1);
+  }
+  return skip;
+}
+
+static void add_racy(int warp, uint32_t addr, int size) {
+  if (racy_count == racy_size) {
+    racy_size = racy_size ? 2 * racy_size : 256;
+    racy = realloc(racy, (size_t)racy_size * sizeof(*racy));
+  }
+  racy[racy_count++] = (racy_store_t){warp, addr, size};
+}
+
 /* Kernels and warps */
 /* A launch is queued for the model before its K_LAUNCH write, because the kernel can start
    before the host has read the launch status back; a refused launch is then withdrawn. */
@@ -232,7 +271,9 @@ void tb_kernel_start(void) {
   /* the previous kernel is done with every write acknowledged, and nothing of this one has
      issued, so the L2 must hold exactly what the model wrote */
   if (kernels_started > 0 && cs.memory_check) {
-    int differences = aby_mem_compare(model_mem, l2_mem, 5);
+    aby_mem_t *skip = racy_bytes(-1);
+    int differences = aby_mem_compare_except(model_mem, l2_mem, skip, 5);
+    aby_mem_free(skip);
     if (differences)
       error("memory at the start of kernel %d: %d words differ from the model", kernels_started,
             differences);
@@ -266,6 +307,7 @@ void tb_warp_launch(int warp, int cta, int pc, int mask, int index, int id_x, in
     cta_seen[linear] = 1;
     kernel_cta_count[kernel_index]++;
     aby_model_start_cta(&model, cta, id);
+    cta_killed[cta] = 0;
   }
   uint32_t threads = d->cta[0] * d->cta[1] * d->cta[2];
   uint32_t left = threads - 32u * (uint32_t)index;
@@ -278,6 +320,7 @@ void tb_warp_launch(int warp, int cta, int pc, int mask, int index, int id_x, in
   for (int s = 0; s < SEQS; s++)
     if (entry[warp][s].valid) error("warp %d relaunched with seq %d outstanding", warp, s);
   aby_model_launch_warp(&model, warp, cta, index, (uint32_t)pc, (uint32_t)mask);
+  warp_faulted[warp] = 0;
 }
 
 void tb_issue(int warp, int seq, int pc, int mask) {
@@ -299,7 +342,12 @@ void tb_issue(int warp, int seq, int pc, int mask) {
     e->killed = 1;
     return;
   }
-  if (model.cta[w->cta].killed) {
+  if (cta_killed[w->cta]) {
+    e->killed = 1;
+    return;
+  }
+  if (warp_faulted[warp]) {
+    error("warp %d seq %d issued pc 0x%08x after its own fault", warp, seq, pc);
     e->killed = 1;
     return;
   }
@@ -325,6 +373,8 @@ void tb_issue(int warp, int seq, int pc, int mask) {
       if (model_faults < MODEL_FAULTS)
         model_fault[model_faults++] = (fault_t){e->expect.fault_cause, e->expect.fault_lane, warp,
                                                 (uint32_t)pc};
+      warp_faulted[warp] = 1;
+      model.cta[w->cta].killed = 0;
       break;
     default: break;
   }
@@ -465,7 +515,18 @@ void tb_cta_kill(int cta) {
   if (cta < 0 || cta >= ABY_MAX_CTAS) return;
   if (!kill_view_valid) take_kill_view();
   model.cta[cta].killed = 1;
+  cta_killed[cta] = 1;
   kills++;
+  for (int w = 0; w < ABY_MAX_WARPS; w++) {
+    if (!model.warp[w].valid || model.warp[w].cta != cta) continue;
+    for (int s = 0; s < SEQS; s++) {
+      const entry_t *e = &entry[w][s];
+      if (!e->valid || e->killed || e->expect.status != ABY_STEP_OK) continue;
+      for (int lane = 0; lane < ABY_THREADS; lane++)
+        if (e->expect.global_stores >> lane & 1)
+          add_racy(w, e->expect.mem_addr[lane], e->expect.mem_size);
+    }
+  }
 }
 
 int tb_kills(void) { return kills; }
@@ -528,6 +589,7 @@ int tb_check_fault(int cause, int pc, int where) {
   int warp = (where >> 8) & 0x3F;
   int warp_valid = (where >> 31) & 1;
   int before = errors;
+  if (cause && warp_valid) record_warp = warp;
   if (cs.expect_fault && cause != cs.expect_fault)
     error("fault cause %d, the case expects %d", cause, cs.expect_fault);
   if (!cs.expect_fault && cause)
@@ -603,8 +665,16 @@ int tb_final_check(void) {
   if (cs.expect_fault && !fault_checked) error("the case expects a fault, none was read");
   if (retired == 0) error("no instruction retired");
   if (cs.memory_check) {
-    int differences = aby_mem_compare(model_mem, l2_mem, 10);
+    aby_mem_t *skip = racy_bytes(record_warp);
+    int differences = aby_mem_compare_except(model_mem, l2_mem, skip, 10);
+    aby_mem_free(skip);
     if (differences) error("final memory: %d words differ from the model", differences);
+    int left_out = 0;
+    for (int i = 0; i < racy_count; i++) left_out += racy[i].warp != record_warp;
+    if (left_out)
+      printf("monitor: %d lane stores in flight at a CTA kill left out of the memory comparison, "
+             "%d words differ with them\n",
+             left_out, aby_mem_compare(model_mem, l2_mem, 0) - differences);
   }
   if (aby_golden_check(&cs, initial_mem, l2_mem)) error("kernel outputs differ from plain C");
   if (fma_issued && last_done_cycle > first_start_cycle)

@@ -83,9 +83,18 @@ void aby_mem_write32(aby_mem_t *mem, uint32_t addr, uint32_t value) {
   memcpy(&get_page(mem, addr >> PAGE_BITS)->data[addr & (PAGE_BYTES - 4)], &value, 4);
 }
 
+/* Bytes of the word at addr that differ and are not marked in skip */
+static uint32_t counted_bytes(uint32_t va, uint32_t vb, const aby_mem_t *skip, uint32_t addr) {
+  uint32_t bytes = 0;
+  for (int i = 0; i < 4; i++)
+    if (((va ^ vb) >> (8 * i) & 0xFF) && !(skip && aby_mem_read8(skip, addr + (uint32_t)i)))
+      bytes |= 1u << i;
+  return bytes;
+}
+
 /* Pages missing on one side compare as zero */
-static int compare_one_way(const aby_mem_t *a, const aby_mem_t *b, int max_report, int *reported,
-                           int skip_present_in_b) {
+static int compare_one_way(const aby_mem_t *a, const aby_mem_t *b, const aby_mem_t *skip,
+                           int max_report, int *reported, int skip_present_in_b) {
   int differences = 0;
   for (int i = 0; i < TABLE_SIZE; i++) {
     for (page_t *p = a->bucket[i]; p; p = p->next) {
@@ -96,10 +105,10 @@ static int compare_one_way(const aby_mem_t *a, const aby_mem_t *b, int max_repor
         uint32_t vb = 0;
         memcpy(&va, &p->data[off], 4);
         if (q) memcpy(&vb, &q->data[off], 4);
-        if (va == vb) continue;
+        uint32_t addr = (p->number << PAGE_BITS) | off;
+        if (!counted_bytes(va, vb, skip, addr)) continue;
         differences++;
         if (*reported < max_report) {
-          uint32_t addr = (p->number << PAGE_BITS) | off;
           if (skip_present_in_b)
             printf("memory 0x%08x: expected 0x%08x, seen 0x%08x\n", addr, vb, va);
           else
@@ -112,9 +121,14 @@ static int compare_one_way(const aby_mem_t *a, const aby_mem_t *b, int max_repor
   return differences;
 }
 
-int aby_mem_compare(const aby_mem_t *expect, const aby_mem_t *seen, int max_report) {
+int aby_mem_compare_except(const aby_mem_t *expect, const aby_mem_t *seen, const aby_mem_t *skip,
+                           int max_report) {
   int reported = 0;
-  int differences = compare_one_way(expect, seen, max_report, &reported, 0);
-  differences += compare_one_way(seen, expect, max_report, &reported, 1);
+  int differences = compare_one_way(expect, seen, skip, max_report, &reported, 0);
+  differences += compare_one_way(seen, expect, skip, max_report, &reported, 1);
   return differences;
+}
+
+int aby_mem_compare(const aby_mem_t *expect, const aby_mem_t *seen, int max_report) {
+  return aby_mem_compare_except(expect, seen, NULL, max_report);
 }

@@ -437,6 +437,7 @@ static void exec_load_store(ctx_t *c, int is_store, int is_fp) {
   for (int lane = 0; lane < ABY_THREADS; lane++) addr[lane] = rx(c, c->rs1, lane) + offset;
   lane_addr_t a[ABY_THREADS];
   c->r->is_mem = 1;
+  c->r->mem_size = size;
   if (!check_access(c, c->active, addr, size, a)) return;
   if (!is_store) {
     if (is_fp) dest_f(c, c->rd);
@@ -447,6 +448,8 @@ static void exec_load_store(ctx_t *c, int is_store, int is_fp) {
     if (is_store) {
       uint32_t v = is_fp ? rf(c, c->rs2, lane) : rx(c, c->rs2, lane);
       mem_store(c, a[lane], size, v);
+      c->r->mem_addr[lane] = a[lane].addr;
+      if (!a[lane].shared) c->r->global_stores |= 1u << lane;
     } else {
       uint32_t v = mem_load(c, a[lane], size, lane);
       c->r->mem_addr[lane] = a[lane].addr;
@@ -492,6 +495,7 @@ static void exec_amo(ctx_t *c) {
   for (int lane = 0; lane < ABY_THREADS; lane++) addr[lane] = rx(c, c->rs1, lane);
   lane_addr_t a[ABY_THREADS];
   c->r->is_mem = 1;
+  c->r->mem_size = 4;
   if (!check_access(c, c->active, addr, 4, a)) return;
   c->r->is_amo = 1;
   dest_x(c, c->rd);
@@ -510,6 +514,7 @@ static void exec_amo(ctx_t *c) {
     c->r->amo_addr[lane] = a[lane].addr;
     c->r->mem_addr[lane] = a[lane].addr;
     if (!a[lane].shared) c->r->global_lanes |= 1u << lane;
+    if (!a[lane].shared) c->r->global_stores |= 1u << lane;
     c->r->amo_operand[lane] = b;
     c->r->amo_compare[lane] = compare;
     /* the rd value is also the compare value of later lanes' AMOCAS, so keep it aside */

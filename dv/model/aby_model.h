@@ -23,6 +23,9 @@ void aby_mem_write8(aby_mem_t *mem, uint32_t addr, uint8_t value);
 void aby_mem_write32(aby_mem_t *mem, uint32_t addr, uint32_t value);
 /* Reports up to max_report differing words and returns the number found */
 int aby_mem_compare(const aby_mem_t *expect, const aby_mem_t *seen, int max_report);
+/* The same, leaving out the bytes that are non-zero in skip */
+int aby_mem_compare_except(const aby_mem_t *expect, const aby_mem_t *seen, const aby_mem_t *skip,
+                           int max_report);
 
 /* Kernel descriptor as the host writes it */
 typedef struct {
@@ -76,6 +79,8 @@ typedef struct {
   uint32_t undefined; /* lanes that loaded shared memory the CTA has not written */
   int is_mem;
   uint32_t global_lanes; /* lanes of a load or AMO that read global memory */
+  uint32_t global_stores; /* lanes of a store or AMO that write global memory */
+  int mem_size;
   uint32_t mem_addr[ABY_THREADS];
   int fault_cause;
   int fault_lane;

@@ -50,7 +50,6 @@ module aby_tb_monitor
                        int'(ctx.warp_index[launch.warp]), int'(ctx.cta_id[launch.cta].x),
                        int'(ctx.cta_id[launch.cta].y), int'(ctx.cta_id[launch.cta].z));
       end
-      if (ctx.kill_valid) tb_cta_kill(int'(ctx.kill_cta));
 
       // issue, slot 0 first
       for (int i = 0; i < ISSUE_W; i++) begin
@@ -80,6 +79,10 @@ module aby_tb_monitor
       write_back(3, wb_lsu.valid, wb_lsu.ready, wb_lsu.warp, wb_lsu.seq, wb_lsu.pc, wb_lsu.mask,
                  wb_lsu.rd, wb_lsu.rd_en, wb_lsu.rd_fp, wb_lsu.wr_en, wb_lsu.beat, wb_lsu.last,
                  wb_lsu.data);
+
+      // A kill counts after the issues and completions of its own cycle, so an instruction
+      // issued in that cycle is still stepped and one completing in it is performed
+      if (ctx.kill_valid) tb_cta_kill(int'(ctx.kill_cta));
 
       if (launch.done_valid) begin
         tb_warp_done(int'(launch.done_warp), int'(ctx.warp_killed[launch.done_warp]));

@@ -192,6 +192,9 @@ $(D)/cases/random_%.elf: dv/gen/aby_randgen.py $(CASE_DIR)/simt.inc $(CASE_DIR)/
 	  --out $(D)/cases $(RANDGEN_FLAGS)
 	$(RV_CC) $(RV_FLAGS) -o $@ $(D)/cases/random_$*.S
 
+# Verilator skips its run when no Verilog source changed and does not relink for a newer model
+# library, so the old binary is removed first
 sim: $(D)/libabymodel.a
+	@if [ $(D)/libabymodel.a -nt $(D)/obj/Vtb_aby_sm ]; then rm -f $(D)/obj/Vtb_aby_sm; fi
 	$(VERILATOR) $(SIM_FLAGS) -f rtl/aby_$(BUILD).f -f rtl/aby_checkers.f $(TB_SRC) $(abspath $(D)/libabymodel.a) \
 	  -LDFLAGS -lm --top-module tb_aby_sm -Mdir $(D)/obj

@@ -64,15 +64,18 @@ static uint64_t debug_reads;
 
 /* A fault the model meets at issue does not stop the other warps of the CTA, because the SM
    goes on issuing them until its kill. They are stepped until then, and each store or atomic
-   of the CTA that is still in flight at the kill may or may not reach memory, so its bytes are
-   left out of the memory comparison. Those of the warp in the fault record are kept, because
-   its older stores must be performed. */
+   of the CTA that is still in flight at the kill may or may not reach memory. A byte of such a
+   store must end with the model's value or with a value it held before one of those stores,
+   and an atomic's word is left out, since other CTAs' atomics may have updated it since. The
+   stores of the warp in the fault record are exact, because they are older than its fault. */
 static int warp_faulted[ABY_MAX_WARPS];
 static int cta_killed[ABY_MAX_CTAS];
 typedef struct {
   int warp;
+  int is_amo;
   uint32_t addr;
   int size;
+  uint32_t old;
 } racy_store_t;
 static racy_store_t *racy;
 static int racy_count;
@@ -239,12 +242,23 @@ static aby_mem_t *racy_bytes(int keep) {
   return skip;
 }
 
-static void add_racy(int warp, uint32_t addr, int size) {
+static void add_racy(int warp, int is_amo, uint32_t addr, int size, uint32_t old) {
   if (racy_count == racy_size) {
     racy_size = racy_size ? 2 * racy_size : 256;
     racy = realloc(racy, (size_t)racy_size * sizeof(*racy));
   }
-  racy[racy_count++] = (racy_store_t){warp, addr, size};
+  racy[racy_count++] = (racy_store_t){warp, is_amo, addr, size, old};
+}
+
+/* A byte of a store in flight at a kill must hold the model's value or an older one */
+static int racy_byte_ok(uint32_t addr, uint8_t seen, int keep) {
+  if (seen == aby_mem_read8(model_mem, addr)) return 1;
+  for (int i = 0; i < racy_count; i++) {
+    const racy_store_t *r = &racy[i];
+    if (r->warp == keep || addr < r->addr || addr >= r->addr + (uint32_t)r->size) continue;
+    if (r->is_amo || (uint8_t)(r->old >> (8 * (addr - r->addr))) == seen) return 1;
+  }
+  return 0;
 }
 
 /* Kernels and warps */
@@ -524,7 +538,8 @@ void tb_cta_kill(int cta) {
       if (!e->valid || e->killed || e->expect.status != ABY_STEP_OK) continue;
       for (int lane = 0; lane < ABY_THREADS; lane++)
         if (e->expect.global_stores >> lane & 1)
-          add_racy(w, e->expect.mem_addr[lane], e->expect.mem_size);
+          add_racy(w, e->expect.is_amo, e->expect.mem_addr[lane], e->expect.mem_size,
+                   e->expect.mem_old[lane]);
     }
   }
 }
@@ -669,12 +684,27 @@ int tb_final_check(void) {
     int differences = aby_mem_compare_except(model_mem, l2_mem, skip, 10);
     aby_mem_free(skip);
     if (differences) error("final memory: %d words differ from the model", differences);
-    int left_out = 0;
-    for (int i = 0; i < racy_count; i++) left_out += racy[i].warp != record_warp;
-    if (left_out)
-      printf("monitor: %d lane stores in flight at a CTA kill left out of the memory comparison, "
-             "%d words differ with them\n",
-             left_out, aby_mem_compare(model_mem, l2_mem, 0) - differences);
+    int racy_lanes = 0;
+    int dropped = 0;
+    int wrong = 0;
+    for (int i = 0; i < racy_count; i++) {
+      const racy_store_t *r = &racy[i];
+      if (r->warp == record_warp) continue;
+      racy_lanes++;
+      int lane_dropped = 0;
+      for (uint32_t b = 0; b < (uint32_t)r->size; b++) {
+        uint8_t seen = aby_mem_read8(l2_mem, r->addr + b);
+        lane_dropped |= seen != aby_mem_read8(model_mem, r->addr + b);
+        if (!racy_byte_ok(r->addr + b, seen, record_warp) && wrong++ < 5)
+          error("memory 0x%08x: byte 0x%02x is neither the model's 0x%02x nor a value from before "
+                "a store in flight at the kill", r->addr + b, seen,
+                aby_mem_read8(model_mem, r->addr + b));
+      }
+      dropped += lane_dropped;
+    }
+    if (racy_lanes)
+      printf("monitor: %d lane stores in flight at a CTA kill, %d of them differ from the model\n",
+             racy_lanes, dropped);
   }
   if (aby_golden_check(&cs, initial_mem, l2_mem)) error("kernel outputs differ from plain C");
   if (fma_issued && last_done_cycle > first_start_cycle)

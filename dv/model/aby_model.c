@@ -235,6 +235,14 @@ static uint32_t mem_load(ctx_t *c, lane_addr_t a, int size, int lane) {
   return value;
 }
 
+static uint32_t global_bytes(ctx_t *c, lane_addr_t a, int size) {
+  uint32_t value = 0;
+  if (!a.shared)
+    for (int i = 0; i < size; i++)
+      value |= (uint32_t)aby_mem_read8(c->model->mem, a.addr + (uint32_t)i) << (8 * i);
+  return value;
+}
+
 static void mem_store(ctx_t *c, lane_addr_t a, int size, uint32_t value) {
   for (int i = 0; i < size; i++) {
     uint8_t byte = (uint8_t)(value >> (8 * i));
@@ -447,6 +455,7 @@ static void exec_load_store(ctx_t *c, int is_store, int is_fp) {
     if (!(c->active >> lane & 1)) continue;
     if (is_store) {
       uint32_t v = is_fp ? rf(c, c->rs2, lane) : rx(c, c->rs2, lane);
+      c->r->mem_old[lane] = global_bytes(c, a[lane], size);
       mem_store(c, a[lane], size, v);
       c->r->mem_addr[lane] = a[lane].addr;
       if (!a[lane].shared) c->r->global_stores |= 1u << lane;
@@ -506,6 +515,7 @@ static void exec_amo(ctx_t *c) {
     uint32_t b = rx(c, c->rs2, lane);
     uint32_t compare = rx(c, c->rd, lane);
     int was_undefined = c->r->undefined >> lane & 1;
+    c->r->mem_old[lane] = global_bytes(c, a[lane], 4);
     mem_store(c, a[lane], 4, aby_amo_apply(f5, old, b, compare));
     /* an update of an undefined word stays undefined, except a swap */
     if (was_undefined && f5 != 0x01) memset(&c->cta->smem_written[a[lane].addr], 0, 4);

@@ -81,6 +81,7 @@ typedef struct {
   uint32_t global_lanes; /* lanes of a load or AMO that read global memory */
   uint32_t global_stores; /* lanes of a store or AMO that write global memory */
   int mem_size;
+  uint32_t mem_old[ABY_THREADS]; /* global bytes at mem_addr before a lane's store, low first */
   uint32_t mem_addr[ABY_THREADS];
   int fault_cause;
   int fault_lane;

@@ -24,9 +24,12 @@ export ADDER_MAP_FILE     :=
 # than on a whole unit of 32 lanes and gives it a smaller problem to time.
 export SYNTH_HIERARCHICAL = 1
 
-# ABC maps for delay against the SDC clock. The flow's speed script makes
-# five restructuring passes and took about a minute per integer lane, so we
-# map with the single-pass script (ABC_AREA = 1) unless ABC_AREA=0 is given.
+# ABC maps for delay against the SDC clock. syn/synth.sh hands the flow a
+# script folder in which syn/abc_fast.script stands in for the area script
+# (ABC_AREA = 1). It maps once with &nf and computes no structural choices.
+# The area script's dch took 65 s on an 11,000-node integer lane, where &nf
+# takes 3 s, and did not finish on the RFC's 1.1 million nodes. ABC_AREA=0
+# gives the flow's five-pass speed script.
 export ABC_CLOCK_PERIOD_IN_PS = 2500
 export ABC_AREA ?= 1
 

@@ -12,10 +12,18 @@ export FLOW_HOME TMPDIR=/tmp TERM=${TERM:-xterm}
 run_dir=$work/$build/$top
 mkdir -p "$run_dir"
 
+# The flow's scripts, with syn/abc_fast.script standing in for its ABC area script
+scripts=$run_dir/flow_scripts
+mkdir -p "$scripts"
+for file in "$FLOW_HOME"/scripts/*; do
+  ln -sfn "$file" "$scripts/"
+done
+ln -sfn "$root/syn/abc_fast.script" "$scripts/abc_area.script"
+
 # Synthesis step of the stock flow
 make -C "$run_dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
   BUILD="$build" SYN_TOP="$top" WORK_HOME="$run_dir" NUM_CORES="${NUM_CORES:-2}" \
-  synth >"$run_dir/synth.log" 2>&1 ||
+  SCRIPTS_DIR="$scripts" synth >"$run_dir/synth.log" 2>&1 ||
   { tail -n 30 "$run_dir/synth.log"; echo "FAIL synth $top ($build)"; exit 1; }
 
 results=$run_dir/results/asap7/${build}_$top/base
@@ -24,7 +32,7 @@ python3 "$root/syn/check_memories.py" "$results/mem.json"
 # Slow-corner libraries as the flow lists them
 platform=$FLOW_HOME/platforms/asap7
 libs=$(make -s -C "$run_dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-  BUILD="$build" SYN_TOP="$top" WORK_HOME="$run_dir" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: *//')
+  BUILD="$build" SYN_TOP="$top" WORK_HOME="$run_dir" SCRIPTS_DIR="$scripts" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: *//')
 [ -n "$libs" ] || { echo "FAIL synth $top ($build): no slow-corner libraries"; exit 1; }
 
 cp "$run_dir/reports/asap7/${build}_$top/base/synth_stat.txt" "$run_dir/synth_stat.txt"

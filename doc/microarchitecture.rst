@@ -241,13 +241,17 @@ Issue timing
 ~~~~~~~~~~~~
 
 No path runs from the buffer heads through a 48-warp picker to the pop. Every
-cycle we compute each warp's ready bit from its head and the scoreboard and
-register it per issue slot. The oldest and overdue pickers choose from that
-registered set, less the warps that have since left the active pool, started a
-demotion or stopped, and less those with an instruction in the other slot's
-output register. Only the greedy warp of each slot is checked against its
-current head, so the greedy warp still issues in back-to-back cycles, while a
-warp that becomes ready is taken by the oldest picker a cycle later.
+cycle we compute each warp's ready bit for the next cycle and register it per
+issue slot. The bit takes this cycle's completions and address checks into
+account, so a warp whose scoreboard bit clears is in the set when the old
+check would have found it ready. The oldest and overdue pickers choose from
+that registered set, less the warps that have since left the active pool,
+started a demotion or stopped, and less those with an instruction in the
+other slot's output register. Only the greedy warp of each slot is checked
+against its current head, so the greedy warp still issues in back-to-back
+cycles. A warp whose head arrives from fetch, or whose control instruction
+resolves, reaches the registered set a cycle later. A resolve cannot be taken
+early because the redirect that comes with it replaces the head.
 
 A warp in the registered set is still ready one cycle later, because
 everything that blocks issue (a scoreboard bit, an unresolved control
@@ -291,9 +295,9 @@ Forced demotion
 
 Warps that spin on shared memory never wait on a long-latency register, so
 they never demote themselves. A pending warp that has been ready for
-``STARVE_CYCLES`` (64) cycles while the pool is full is starved, and while
-there are more starved warps than demoting warps, the scheduler starts a
-forced demotion of the longest-active warp that is not already demoting and
+``STARVE_CYCLES`` (64) cycles while the pool is full is starved. When no warp
+has been promoted for ``STARVE_CYCLES`` cycles and there are more starved
+warps than demoting warps, the scheduler starts a forced demotion of the longest-active warp that is not already demoting and
 has been active for at least ``STARVE_CYCLES`` cycles, one start a cycle.
 Each starved warp thus gets a demotion of its own, and a victim that drains
 slowly only delays the warp it was chosen for. The place it frees goes to the
@@ -301,6 +305,12 @@ warp that has been ready longest. The residency rule keeps the pool from
 thrashing. With 46 starved warps at an active limit of 2, for example, every
 warp would otherwise be forced out in the cycle after its promotion, having
 issued at most one instruction.
+
+We force nothing while the pool turns over by itself, because promotion takes
+the warp that has been ready longest, so a starved warp only waits for the
+next promotion. Forcing warps out after a fixed residency regardless made
+most demotions of the barrier-heavy kernels at an active limit of 8 forced
+ones, and kept the RFC's single flush walker busy most of the time.
 
 Issue under starvation
 ~~~~~~~~~~~~~~~~~~~~~~

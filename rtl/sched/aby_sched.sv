@@ -96,6 +96,7 @@ module aby_sched
   logic      [ISSUE_W-1:0] board_set;
   reg_t      [ISSUE_W-1:0] board_rd;
   logic      [  WARPS-1:0] hazard;
+  logic      [  WARPS-1:0] hazard_next;
   logic      [  WARPS-1:0] long_wait;
   logic      [  WARPS-1:0] any_long;
 
@@ -122,6 +123,7 @@ module aby_sched
       .mark_warp  (lsu.mark_warp),
       .mark_rd    (lsu.mark_rd),
       .hazard     (hazard),
+      .hazard_next(hazard_next),
       .long_wait  (long_wait),
       .any_long   (any_long)
   );
@@ -135,6 +137,8 @@ module aby_sched
   logic [WARPS-1:0] promotable;
   logic [WARPS-1:0] demote_want;
   logic [WARPS-1:0] can_issue;
+  logic [WARPS-1:0] ready_next;
+  logic [WARPS-1:0] check_hit;
   logic [WARPS-1:0] illegal_head;
   logic             halting;
 
@@ -159,6 +163,15 @@ module aby_sched
                    && !hazard[w] && !csr_pending[w] && !fence_pending[w]
                    && !ctx.warp_killed[w] && !stopped[w] && !halting
                    && (!ibuf.head[w].is_csr || inflight[w] == '0);
+
+      // Ready in the next cycle unless picked now, taking this cycle's
+      // completions and address checks. A resolve is not taken early,
+      // because the redirect that comes with it replaces the head.
+      ready_next[w] = is_active[w] && !demoting[w] && ibuf.head_valid[w] && !ctrl_pending[w]
+                    && (!check_pending[w] || check_hit[w]) && !ibuf.head[w].illegal
+                    && !hazard_next[w] && !csr_pending[w] && !fence_pending[w]
+                    && !ctx.warp_killed[w] && !stopped[w] && !halting
+                    && (!ibuf.head[w].is_csr || inflight[w] == '0);
     end
   end
 
@@ -236,6 +249,7 @@ module aby_sched
       .rst_n       (rst_n),
       .head        (ibuf.head),
       .can_issue   (can_issue),
+      .ready_next  (ready_next),
       .eligible    (eligible),
       .killed      (ctx.warp_killed),
       .halting     (halting),
@@ -267,7 +281,6 @@ module aby_sched
   logic [WARPS-1:0]                 issue_fence;
   logic [WARPS-1:0][DONE_SUM_W-1:0] done_count;
   logic [WARPS-1:0]                 done_lsu;
-  logic [WARPS-1:0]                 check_hit;
   logic [WARPS-1:0]                 resolve_hit;
   logic [WARPS-1:0]                 exit_hit;
   logic [WARPS-1:0]                 kill_hit;
@@ -363,7 +376,13 @@ module aby_sched
   // warps every warp would be demoted as soon as it is promoted. The starved set
   // is taken from registers only, to keep the counts off the scoreboard
   // path, and a warp that stopped being ready this cycle may count once more.
+  // We force nothing while the pool still turns over by itself. Promotion
+  // takes the longest-ready warp first, so a starved warp only waits for the
+  // next promotion, and forcing warps out at barriers and loads on top of
+  // their own demotions kept the RFC flush busy most of the time.
   logic        [WARPS-1:0] starved_pending;
+  wait_t                   since_promote;
+  logic                    pool_stalled;
   logic        [WARPS-1:0] victim_request;
   logic        [WARPS-1:0] victim;
   warp_count_t             starved_count;
@@ -392,8 +411,17 @@ module aby_sched
       .grant   (victim)
   );
 
-  assign force_demote = (starved_count > demoting_count) && !pool_room && !halting
-                      && (victim != '0);
+  always_ff @(posedge clk) begin
+    if (!rst_n || promote_valid) begin
+      since_promote <= '0;
+    end else if (32'(since_promote) < STARVE_CYCLES) begin
+      since_promote <= since_promote + 1'b1;
+    end
+  end
+
+  assign pool_stalled = 32'(since_promote) >= STARVE_CYCLES;
+  assign force_demote = pool_stalled && (starved_count > demoting_count) && !pool_room
+                      && !halting && (victim != '0);
   assign demote_valid = (demote_want != '0) || force_demote;
   assign demote_warp = (demote_want != '0) ? first_warp(demote_want) : onehot_index(victim);
 

@@ -19,6 +19,7 @@ module aby_sched_board
     input  warp_t                  mark_warp,
     input  reg_t                   mark_rd,
     output logic  [     WARPS-1:0] hazard,
+    output logic  [     WARPS-1:0] hazard_next,
     output logic  [     WARPS-1:0] long_wait,
     output logic  [     WARPS-1:0] any_long
 );
@@ -32,7 +33,13 @@ module aby_sched_board
     return regs_t'(enable) << register;
   endfunction
 
-  // Registers named by each head
+  // Set at issue, clear at completion
+  regs_t [WARPS-1:0] set_bits;
+  regs_t [WARPS-1:0] clear_bits;
+  regs_t [WARPS-1:0] mark_bits;
+
+  // Registers named by each head. The hazard after this cycle's completions
+  // feeds the registered ready set.
   regs_t [WARPS-1:0] uses;
 
   always_comb begin
@@ -42,15 +49,11 @@ module aby_sched_board
           one_hot(head[w].rs3, head[w].rs3_en || (head[w].dead && head[w].dead_en[2])) |
           one_hot(head[w].rd, head[w].rd_en);
       hazard[w] = |(uses[w] & busy[w]);
+      hazard_next[w] = |(uses[w] & busy[w] & ~clear_bits[w]);
       long_wait[w] = |(uses[w] & busy[w] & long_latency[w]);
       any_long[w] = |(busy[w] & long_latency[w]);
     end
   end
-
-  // Set at issue, clear at completion
-  regs_t [WARPS-1:0] set_bits;
-  regs_t [WARPS-1:0] clear_bits;
-  regs_t [WARPS-1:0] mark_bits;
 
   always_comb begin
     for (int w = 0; w < WARPS; w++) begin

@@ -1,8 +1,8 @@
 // Greedy-then-oldest issue pickers and the issue output registers. Slot 0 takes
 // integer, divide and memory instructions and slot 1 the FP lanes in the large
 // build, and the small build has slot 0 for every unit. The oldest and the
-// overdue pickers work on the ready set registered a cycle earlier, so only
-// the greedy warp of each slot is checked against the current head.
+// overdue pickers work on a ready set computed a cycle ahead, so only the
+// greedy warp of each slot is checked against the current head.
 module aby_sched_issue
   import aby_pkg::*;
 (
@@ -10,6 +10,7 @@ module aby_sched_issue
     input  logic                                     rst_n,
     input  uop_t            [  WARPS-1:0]            head,
     input  logic            [  WARPS-1:0]            can_issue,
+    input  logic            [  WARPS-1:0]            ready_next,
     input  logic            [  WARPS-1:0]            eligible,
     input  logic            [  WARPS-1:0]            killed,
     input  logic                                     halting,
@@ -71,7 +72,8 @@ module aby_sched_issue
     end
   end
 
-  // Ready per slot, now and registered
+  // Ready per slot, now and for the next cycle
+  logic [ISSUE_W-1:0][WARPS-1:0] issuable_next;
   logic [ISSUE_W-1:0][WARPS-1:0] ready_q;
 
   always_comb begin
@@ -79,8 +81,10 @@ module aby_sched_issue
       for (int w = 0; w < WARPS; w++) begin
         if (ISSUE_W == 1) begin
           issuable[s][w] = can_issue[w];
+          issuable_next[s][w] = ready_next[w];
         end else begin
           issuable[s][w] = can_issue[w] && ((head[w].unit == UNIT_FPU) == (s == 1));
+          issuable_next[s][w] = ready_next[w] && ((head[w].unit == UNIT_FPU) == (s == 1));
         end
       end
     end
@@ -91,7 +95,7 @@ module aby_sched_issue
       ready_q <= '0;
     end else begin
       for (int s = 0; s < ISSUE_W; s++) begin
-        ready_q[s] <= issuable[s] & ~picked;
+        ready_q[s] <= issuable_next[s] & ~picked;
       end
     end
   end

@@ -590,6 +590,52 @@ Writes also go first while a read waits on the queue, because that read can
 only go ahead once the write has left. A bank conflict is counted once per
 losing read or write per cycle.
 
+Register traffic
+~~~~~~~~~~~~~~~~
+
+``make measure BUILDS=large`` gives these falls in MRF reads and writes
+against the same run with the RFC bypassed (targets 35% and 45%).
+
+.. list-table::
+   :header-rows: 1
+
+   * - kernel
+     - reads fall
+     - writes fall
+   * - mbitonic
+     - 28.1%
+     - 21.2%
+   * - mhistogram
+     - 41.2%
+     - 31.1%
+   * - mreduction
+     - 48.7%
+     - 26.3%
+   * - msaxpy
+     - 37.9%
+     - 30.9%
+   * - msgemm
+     - 6.1%
+     - 2.5%
+   * - mstencil
+     - 39.0%
+     - 34.1%
+   * - suite
+     - 16.8%
+     - 12.5%
+
+Between demotions six entries are enough: a live victim is rare, and results
+written under a partial mask now stay in the RFC until they die. Most of the
+remaining MRF writes are demotion flushes and global load data, and most of
+the remaining reads are of values flushed at a demotion, because a read miss
+does not allocate. In ``msgemm`` the warps are demoted about every four
+instructions (69,245 demotions for 275,712 issued instructions). Barriers
+(17 per warp) and L1 misses (7,181) account for fewer than 10,000 of them.
+The rest are forced by starving pending warps, because all 48 warps are
+always ready. Each flush writes the loaded A and B values back and the pointers are
+then read from the MRF for the rest of the tile, and every FMA also reads and
+writes its accumulator in the MRF.
+
 Write throughput
 ~~~~~~~~~~~~~~~~
 
@@ -684,3 +730,14 @@ its low bits clear (``aby_mrf_checker`` asserts the multiple). This keeps an
 8-bit adder off the read arbitration path. The write queue's
 own head selection (age matrix and 8-entry select, about 11 levels) is not
 expected to fail.
+
+The RFC data of each slot (six registers of 1,024 bits) sits in its own
+module, ``aby_rfc_slot_data``, which holds the flops, the per-thread writes
+of the four write-back ports and an AND-OR read for each of the thirteen read
+ports (six sources, the flush walker, two R-stage write-backs and four
+victims). A read port of a slot that is not selected returns zero, so
+``aby_rfc`` combines the eight slots with an OR. We split it this way because
+synthesis of the flat unit did not finish: ABC received the whole 49,152-bit
+array with its 48-way read muxes as one module. With the split, each slot is
+mapped on its own, and a source read is a 6-way select inside the slot
+followed by an 8-way OR.

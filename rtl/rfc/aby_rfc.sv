@@ -31,6 +31,11 @@ module aby_rfc
   localparam int unsigned SOURCES = 3;
   localparam int unsigned WRITES = 2;
   localparam int unsigned WRITE_CNT_W = 2;
+  localparam int unsigned FLUSH_READ = ISSUE_W * SOURCES;
+  localparam int unsigned WB_READ = FLUSH_READ + 1;
+  localparam int unsigned VICTIM_READ = WB_READ + ISSUE_W;
+  localparam int unsigned READS = VICTIM_READ + PORTS;
+  localparam int unsigned READ_W = $clog2(READS);
 
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [ENTRIES-1:0] entry_mask_t;
@@ -73,7 +78,6 @@ module aby_rfc
   reg_t [RFC_SLOTS-1:0][ENTRIES-1:0] tag;
   mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] dead;
   mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] filled;
-  warp_data_t [RFC_SLOTS-1:0][ENTRIES-1:0] data;
   entry_t [RFC_SLOTS-1:0] fifo;
 
   // Flush walker
@@ -91,6 +95,9 @@ module aby_rfc
   lane_mask_t [WRITES-1:0] wr_mask;
   lane_data_t [WRITES-1:0] wr_data;
   seq_t [WRITES-1:0] wr_seq;
+  logic [WRITES-1:0] wr_from_entry;
+  logic [WRITES-1:0][READ_W-1:0] wr_read;
+  logic [WRITES-1:0][1:0] wr_port;
 
   assign write_capacity = mrfwr0.ready ? (mrfwr1.ready ? 2'd2 : 2'd1) : 2'd0;
 
@@ -149,7 +156,6 @@ module aby_rfc
           end
         end
         r_hit[i][j] = r_src_en[i][j] && (|r_hit_entry[i][j]);
-        operand.data[i][j] = data[s][entry_index(r_hit_entry[i][j])];
         operand.hit[i][j] = r_hit[i][j];
       end
 
@@ -345,8 +351,10 @@ module aby_rfc
     wr_rd = '0;
     wr_beat = '0;
     wr_mask = '0;
-    wr_data = '0;
     wr_seq = '0;
+    wr_from_entry = '0;
+    wr_read = '0;
+    wr_port = '0;
     taken = '0;
     w_grant = '0;
     w_ready = '0;
@@ -364,7 +372,8 @@ module aby_rfc
         wr_rd[used[0]] = tag[flush_slot][flush_entry];
         wr_beat[used[0]] = beat_t'(b);
         wr_mask[used[0]] = beat_mask_slice(live_threads(flush_slot, flush_entry), beat_t'(b));
-        wr_data[used[0]] = beat_data_slice(data[flush_slot][flush_entry], beat_t'(b));
+        wr_from_entry[used[0]] = 1'b1;
+        wr_read[used[0]] = READ_W'(FLUSH_READ);
         used = used + 1;
       end
     end
@@ -383,7 +392,8 @@ module aby_rfc
           wr_rd[used[0]] = tag[s][r_wb_entry[i]];
           wr_beat[used[0]] = beat_t'(b);
           wr_mask[used[0]] = beat_mask_slice(live_threads(s, r_wb_entry[i]), beat_t'(b));
-          wr_data[used[0]] = beat_data_slice(data[s][r_wb_entry[i]], beat_t'(b));
+          wr_from_entry[used[0]] = 1'b1;
+          wr_read[used[0]] = READ_W'(WB_READ + i);
           used = used + 1;
         end
       end
@@ -432,7 +442,8 @@ module aby_rfc
               wr_rd[used[0]] = tag[s][w_victim[p]];
               wr_beat[used[0]] = beat_t'(b);
               wr_mask[used[0]] = beat_mask_slice(live_threads(s, w_victim[p]), beat_t'(b));
-              wr_data[used[0]] = beat_data_slice(data[s][w_victim[p]], beat_t'(b));
+              wr_from_entry[used[0]] = 1'b1;
+              wr_read[used[0]] = READ_W'(VICTIM_READ + p);
               used = used + 1;
             end
           end
@@ -442,7 +453,7 @@ module aby_rfc
           wr_rd[used[0]] = w_rd[p];
           wr_beat[used[0]] = w_beat[p];
           wr_mask[used[0]] = w_lanes[p];
-          wr_data[used[0]] = w_data[p];
+          wr_port[used[0]] = 2'(p);
           wr_seq[used[0]] = w_seq[p];
           used = used + 1;
         end
@@ -603,7 +614,6 @@ module aby_rfc
         for (int p = 0; p < PORTS; p++) begin
           if (entry_port[s][k][p]) begin
             written_threads = written_threads | w_threads[p];
-            data[s][k] <= (data[s][k] & ~w_wide_mask[p]) | (w_wide_data[p] & w_wide_mask[p]);
             if (entry_alloc[s][k]) begin
               tag[s][k] <= w_rd[p];
             end
@@ -616,6 +626,69 @@ module aby_rfc
           dead[s][k]   <= (dead[s][k] & ~written_threads) | dead_set[s][k];
           filled[s][k] <= filled[s][k] | written_threads;
         end
+      end
+    end
+  end
+
+  // Slot data and its reads. Each read port selects one entry of one slot.
+  logic [RFC_SLOTS-1:0][READS-1:0][ENTRIES-1:0] read_select;
+  warp_data_t [RFC_SLOTS-1:0][READS-1:0] slot_read;
+  warp_data_t [READS-1:0] read_data;
+
+  always_comb begin
+    read_select = '0;
+    for (int s = 0; s < RFC_SLOTS; s++) begin
+      for (int i = 0; i < ISSUE_W; i++) begin
+        if (r_inst[i].slot == rfc_slot_t'(s)) begin
+          for (int j = 0; j < SOURCES; j++) begin
+            read_select[s][i*SOURCES+j] = r_hit_entry[i][j];
+          end
+          read_select[s][WB_READ+i][r_wb_entry[i]] = 1'b1;
+        end
+      end
+      if (flush_slot == rfc_slot_t'(s)) begin
+        read_select[s][FLUSH_READ][flush_entry] = 1'b1;
+      end
+      for (int p = 0; p < PORTS; p++) begin
+        if (w_slot[p] == rfc_slot_t'(s)) begin
+          read_select[s][VICTIM_READ+p][w_victim[p]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_slot
+    aby_rfc_slot_data #(
+        .ENTRIES(ENTRIES),
+        .PORTS  (PORTS),
+        .READS  (READS)
+    ) u_data (
+        .clk        (clk),
+        .write_port (entry_port[s]),
+        .write_data (w_wide_data),
+        .write_mask (w_wide_mask),
+        .read_select(read_select[s]),
+        .read_data  (slot_read[s])
+    );
+  end
+
+  always_comb begin
+    for (int r = 0; r < READS; r++) begin
+      read_data[r] = '0;
+      for (int s = 0; s < RFC_SLOTS; s++) begin
+        read_data[r] = read_data[r] | slot_read[s][r];
+      end
+    end
+    for (int i = 0; i < ISSUE_W; i++) begin
+      for (int j = 0; j < SOURCES; j++) begin
+        operand.data[i][j] = read_data[i*SOURCES+j];
+      end
+    end
+    for (int q = 0; q < WRITES; q++) begin
+      if (wr_from_entry[q]) begin
+        wr_data[q] = beat_data_slice(read_data[wr_read[q]], wr_beat[q]);
+      end else begin
+        wr_data[q] = w_data[wr_port[q]];
       end
     end
   end

@@ -12,6 +12,7 @@ rtl/if/aby_mrfwr_if.sv
 rtl/if/aby_wq_if.sv
 rtl/if/aby_count_if.sv
 rtl/if/aby_debug_if.sv
+rtl/rfc/aby_rfc_slot_data.sv
 rtl/rfc/aby_rfc.sv
 rtl/rfc/aby_rfc_checker.sv
 rtl/mrf/aby_mrf_bank.sv

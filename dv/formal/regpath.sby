@@ -1,26 +1,31 @@
 [tasks]
+prove
 bmc
 cover
 
 [options]
+prove: mode prove
+prove: depth 2
 bmc: mode bmc
+bmc: depth 10
 cover: mode cover
-depth 10
+cover: depth 24
 
 [engines]
+prove: smtbmc yices
 bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --top aby_regpath_formal -f files.f
+prove: read_slang -D ABY_REGPATH_INVARIANTS --top aby_regpath_formal -f files.f
+bmc: read_slang --top aby_regpath_formal -f files.f
+cover: read_slang --top aby_regpath_formal -f files.f
 prep -top aby_regpath_formal
-bmc: flatten
-bmc: memory_map
-bmc: opt -full
-bmc: techmap
-bmc: opt -fast
-bmc: setundef -undriven -anyseq
-bmc: setundef -anyseq
+flatten
+memory_map
+opt -full
+techmap
+opt -fast
 
 [files]
 files.f

@@ -659,7 +659,29 @@ module aby_l1d
   // Status and faults
   assign ctx.l1_writes_pending = wq_pending || atomic_write_pending;
 
-  assign fault.valid = store_error;
+  // Instruction fill errors. The icache has one fill in flight, so one flag
+  // collects the error over its beats. A fill error that ends in the cycle of a
+  // store error waits one cycle, so that each is recorded and counted.
+  logic ifill_error_seen;
+  logic ifill_fault_due;
+  logic ifill_fault_pending;
+
+  assign ifill_fault_due = (ifill.resp_valid && ifill.resp_last && (r_error || ifill_error_seen))
+                        || ifill_fault_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ifill_error_seen <= 1'b0;
+      ifill_fault_pending <= 1'b0;
+    end else begin
+      if (ifill.resp_valid) begin
+        ifill_error_seen <= !ifill.resp_last && (ifill_error_seen || r_error);
+      end
+      ifill_fault_pending <= ifill_fault_due && store_error;
+    end
+  end
+
+  assign fault.valid = store_error || ifill_fault_due;
   assign fault.cause = FAULT_BUS;
   assign fault.pc = '0;
   assign fault.lane = '0;

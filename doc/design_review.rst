@@ -131,7 +131,13 @@ merged: the write queue retiring one write per logical bank a cycle, several
 global atomic sequences in flight, the exact short-latency count with
 independent forced demotions, and queued direct R beats in the L1. The
 reviewer also read the small build's SFU beat overlap and found it sound.
-The rows below are the faults shown, with the rows of the L1 changes last.
+The rows below are the faults shown, with the rows of the L1 changes last
+among L1 to L10. Rows L11 to L20 come from the reviews of RFC entries that
+hold part of a register (L11 to L14), the scheduler's registered ready set
+and its rule that forces a demotion only when the pool has stopped turning
+over (L15 to L17), and a collector hand-off to the dispatch registers (L18 to
+L20). The hand-off was built and measured with each fault fixed, then left
+out of the design because it did not raise the FMA issue rate.
 
 .. list-table::
    :header-rows: 1
@@ -192,3 +198,53 @@ The rows below are the faults shown, with the rows of the L1 changes last.
      - major
      - The queue takes the port ahead of installs, store hits and reads once its head beat has waited 16 cycles. It gets no priority at half full, because that slowed streaming loads. ``aby_l1d_fill_checker`` asserts that every queued beat is written within 136 cycles.
      - ``dv/unit/l1d`` spin on a hitting line with every fill buffer taken
+   * - L11
+     - A younger DEAD or global load of warp w in one R lane frees or drops an RFC entry that an older instruction of w, held in the other lane (merge or no free collector), still has to read, so the older one reads the stale MRF value. Two lanes of one warp can also push the same merging entry twice.
+     - critical
+     - A lane loaded while the other lane holds an unfired instruction of its warp (``r_behind``) neither fires nor makes an R-stage write-back until that instruction fires. ``aby_rfc_checker`` asserts it.
+     - ``dv/unit/regpath`` random streams with partial masks and DEAD hints on the large build, with the coherence checker; top-level random programs on the large build
+   * - L12
+     - A three-register DEAD frees three entries at R while four results of the same warp hit or allocate at W, so an allocation finds no victim.
+     - critical
+     - Entries freed by DEAD are not held back from victims. An allocation may take one in the same cycle and wins over the clear, and the elided counter counts only frees that no allocation took. Each R lane holds back one entry, so four allocations and two lanes always leave a victim, which ``aby_rfc_checker`` asserts.
+     - ``dv/unit/regpath`` random streams (DEAD of three registers, four ports), both builds
+   * - L13
+     - Small build: a merge at R pushes only one of the register's two rows while the flush walker holds a port, and the source then reads stale threads from the other row.
+     - major
+     - An R-stage write-back, like an eviction and the flush walker, pushes both rows in one cycle on both queue ports, and waits at R with its entry held back until both ports are free.
+     - ``dv/unit/regpath`` small build, directed partial-entry case and random streams
+   * - L14
+     - The elided-writes counter would count entries freed at DEAD while the interface document still defined it as all-dead victims.
+     - minor
+     - The interface document's counter table defines elided writes as RFC entries dropped without a write-back because a DEAD hint has left none of their threads live.
+     - ``dv/unit/regpath`` directed partial-entry case, which checks the counter against the expected frees
+   * - L15
+     - A CTA is killed while a non-greedy ready warp of another CTA sits at the edge of the issue bound. A guard that stops the oldest and overdue pickers whenever any registered ready warp is killed costs that warp one counted cycle per kill, and without a kill term in the registered set it would stop them for the whole drain of the killed CTA.
+     - major
+     - The registered ready set is loaded from the full ready condition, which already excludes killed warps, so a killed warp leaves it one cycle after the kill. Only the chosen warp is checked against ``warp_killed``, and a killed winner drops that slot's pick for the cycle. The winner was ahead of the waiting warp anyway and leaves the active pool in the next cycle, so the bound T + A - 1 still holds, and ``aby_sched_checker`` asserts that a registered ready warp is still ready unless it was killed in that cycle.
+     - ``make formal`` task ``sched:issue`` (issue bound by k-induction, with ``warp_killed`` rising in the cycle of ``kill_valid`` as the control unit drives it) and ``sched:pool`` (registered set sound); ``dv/unit/sched`` kills under traffic on both builds
+   * - L16
+     - A forced demotion is due while a warp was promoted less than T cycles ago, so none starts. The promotion-bound text named only cycles in which every active warp is younger than T as the scheduler's own, so a reader taking "due" to include the time since the last promotion would leave up to 63 cycles per promotion out of the count.
+     - minor
+     - The specification defines "due" from the starved and demoting counts alone and counts such cycles in the T(W + 1) term, at most T per promotion. The checker already tests a due demotion from those counts only.
+     - ``dv/unit/sched`` and every top-level run with the promotion-bound assertion of ``aby_sched_checker``
+   * - L17
+     - Starved warps u1 and u2 get forced demotions of v1 (slow, a store behind an L1 atomic) and v2 (clean). v2's place goes to u1, which has been ready longest, and u2 waits for v1. The text said a slow victim delays only the warp it was started for, and that a starved warp waits only for the next promotion.
+     - minor
+     - Text only. Places go by ready age, so a slow victim delays the starved warp that is last in ready age, and a starved warp waits for one promotion per warp ready longer than it, plus its own. These waits are drain cycles and outside the bound.
+     - Document only
+   * - L18
+     - A collector's hand-off into a dispatch register that is releasing, and a collector counted free in its release cycle, put the free-collector check at R behind the units' ``ready``. The path from aby_mrf's FP offer through aby_fpu's ``ready``, the hand-off grant and the free-collector count to ``issue.ready`` reaches about 22 levels before the scheduler, and no unit-by-unit synthesis run times it.
+     - timing
+     - No fix needed in the design, because the hand-off was not adopted. When it is built, each issue lane gets a two-entry dispatch buffer, a collector hands off only into an entry that was free at the start of the cycle, and a collector counts as free only when empty or handing off, so the decision uses flops only.
+     - None; the withdrawn version was checked by its own ``aby_mrf_checker`` assertions (a hand-off only into an entry that was free and takes no instruction from R that cycle) in the msgemm4x4 and msgemm4x4_small measurement runs
+   * - L19
+     - A handed-off DIV waits in lane 0's only dispatch register for the divider, and a younger FMADD of its warp is handed off into lane 1's, so every all-hit instruction of either lane waits at R for the whole divide. In the small build a load handed off behind 32 shared-memory replays blocks the single dispatch register.
+     - major
+     - No fix needed in the design, because the hand-off was not adopted. When it is built, a collector hands off only when no older instruction of its warp is in any holder and its unit did not refuse an offer in the previous cycle, and the second entry of each lane's buffer keeps the lane open for all-hit instructions.
+     - None; the directed regpath case comparing issue cycles under a busy divider and under shared-memory replays was not written
+   * - L20
+     - After the hand-off a dispatch register can hold an instruction that read the MRF while an older instruction of its warp holds a collector, which the Register path text (rule 6) excluded, so a test written from the specification would fail on a correct design.
+     - minor
+     - No change, because the hand-off was not adopted and the Register path text still describes the design. A later hand-off must add the dispatch buffers, the hand-off conditions and the narrower reading of rule 6 to that section in the same change.
+     - Document only

@@ -90,7 +90,10 @@ Instruction buffer (``aby_ibuf_if``)
   in the cycle it is seen, and fetch continues at the redirect PC. An
   instruction that cannot be executed (an illegal encoding, a register beyond
   the allocation, or a word from a fill that returned an error) is presented
-  with ``illegal`` set, its PC, and every other field zero.
+  with ``illegal`` set, its PC, and every other field zero. The L1 records
+  the fill error itself as a bus fault when the fill's last beat arrives,
+  before any warp can run a word of the line, so the fault record holds the
+  bus error and the later illegal-instruction faults only add to the count.
 
 Issue (``aby_issue_if``)
   Up to ``ISSUE_W`` instructions a cycle. In the large build slot 0 carries
@@ -304,16 +307,17 @@ they never demote themselves. A pending warp that has been ready for
 has been promoted for ``STARVE_CYCLES`` cycles and there are more starved
 warps than demoting warps, the scheduler starts a forced demotion of the longest-active warp that is not already demoting and
 has been active for at least ``STARVE_CYCLES`` cycles, one start a cycle.
-Each starved warp thus gets a demotion of its own, and a victim that drains
-slowly only delays the warp it was chosen for. The place it frees goes to the
-warp that has been ready longest. The residency rule keeps the pool from
+Each starved warp adds one demotion. The places go by ready age, to the warp
+that has been ready longest, so a victim that drains slowly delays the starved
+warp that is last in ready age, not necessarily the one it was started for.
+The residency rule keeps the pool from
 thrashing. With 46 starved warps at an active limit of 2, for example, every
 warp would otherwise be forced out in the cycle after its promotion, having
 issued at most one instruction.
 
 We force nothing while the pool turns over by itself, because promotion takes
-the warp that has been ready longest, so a starved warp only waits for the
-next promotion. Forcing warps out after a fixed residency regardless made
+the warp that has been ready longest, so a starved warp waits for one
+promotion per warp that has been ready longer, plus its own. Forcing warps out after a fixed residency regardless made
 most demotions of the barrier-heavy kernels at an active limit of 8 forced
 ones, and kept the RFC's single flush walker busy most of the time.
 
@@ -361,9 +365,10 @@ T cycles, so it adds nothing to the bound. A killed winner is one of the A - 1
 warps and leaves the active pool in the next cycle.
 
 A ready pending warp is promoted within the promotion bound, counting every
-cycle except drain cycles. A drain cycle is one in which the pool is full, no
-forced demotion is due (no more starved warps than demoting warps, or no
-warp left to demote), and every demoting warp either still has short-latency
+cycle except drain cycles. A forced demotion is due when there are more
+starved warps than demoting warps and a warp is left to demote, whatever the
+time since the last promotion. A drain cycle is one in which the pool is
+full, no forced demotion is due, and every demoting warp either still has short-latency
 work in flight or waits for the RFC, which holds a flush request or is
 flushing the warp's slot. The other cycles are the
 scheduler's own. Before the warp is promoted at most W - 1 other warps are
@@ -371,9 +376,13 @@ promoted. Each of them costs a few cycles of the scheduler: its promotion,
 the start, flush request and flush handshake of the demotion that made room,
 and the slot drop if a warp exits instead. The formula allows eight such
 cycles per warp, which leaves a small margin over the count. A cycle in which
-a forced demotion is due but every active warp that is not demoting is
-younger than T is also the scheduler's own, and each promotion can cause at
-most T of them, which is the T(W + 1) term.
+a forced demotion is due but none starts, because a warp was promoted less
+than T cycles ago, is also the scheduler's own, and each promotion opens at
+most T of them, which is the T(W + 1) term. The cycles in which every active
+warp that is not demoting is younger than T are among them, because when no
+warp has been promoted for T cycles every active warp has been active for T
+cycles. The checker counts these cycles, since its test for a due demotion
+looks only at the starved and demoting counts.
 
 Drain cycles are bounded by the other units. Let D_short be the longest time
 a demoting warp's short-latency work stays in flight and D_flush the longest

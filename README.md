@@ -58,16 +58,20 @@ and the random programs on both builds against the reference model
   issue with a 64-cycle starvation bound (overdue warps least recently issued
   first), two issue slots in the large build, demotion and promotion with RFC
   flushes, an exact short-latency count from the load-store unit's address
-  check, forced demotions of warps active for 64 cycles while ready pending
-  warps starve, CSR serialization, exit and kill after drain, debug halt,
+  check, oldest and overdue pickers working from a registered ready set,
+  forced demotions of warps active for 64 cycles while ready pending warps
+  starve and no warp has been promoted for 64 cycles, CSR serialization, exit and kill after drain, debug halt,
   issue and promotion bounds stated as formulas and checked in every test.
 - SIMT control: 16-entry reconvergence stack per warp with overflow fault,
   divergent branches (backward branches run the fall-through lanes first),
   JALR groups, PRED, SSY/SYNC, EXIT, per-CTA barriers, misaligned-target
   faults.
 - Register file cache: 8 (4) slots of 6 entries per thread, destination match
-  at write-back, FIFO victims that never take an entry written in the same
-  cycle, dead-value drop with elided-write counting, demotion flush, bypass.
+  at write-back, entries that hold part of a register (results under a
+  partial mask allocate, a read that needs other threads merges through the
+  write queue), FIFO victims that never take an entry written in the same
+  cycle, entries freed at their DEAD hint with elided-write counting,
+  demotion flush, bypass.
 - Main register file: 32 (8) banks of four 256 x 32 macros, per-warp carve-out,
   written bits, one write queue searched by reads that retires one write per
   logical bank a cycle in per-register order, four collectors,
@@ -83,7 +87,8 @@ and the random programs on both builds against the reference model
 - L1 and memory interface: 32 KB (8 KB) 4-way L1, 64 (16) MSHRs with merging,
   four line fill buffers, a queue for direct R beats, same-line ordering,
   exclusive-pair global atomics with four line sequences in flight, FENCE,
-  instruction fills through the MSHR file.
+  instruction fills through the MSHR file, bus errors of stores and
+  instruction fills recorded as faults.
 - Control: AXI4-Lite registers (`include/aby_sm_regs.h`), four-entry kernel
   queue with launch validation, CTA dispatch with register, shared-memory and
   warp-slot accounting, fault record, debug reads, fourteen 64-bit counters
@@ -100,6 +105,7 @@ packages and runs these targets in this order:
 make lint       # Verilator -Wall and slang on both builds
 make elab       # Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net
 make test       # unit testbenches, top-level tests, qemu cross-check, measured targets
+make coverage   # line, branch and cover-point coverage over make test's cases, both builds
 make mutants    # the deliberate test bugs of dv/mutants/table.tsv, each on a copy
 make formal     # SymbiYosys proofs at 4 warps and 2 lanes (rtl/cfg/formal)
 ```
@@ -107,7 +113,6 @@ make formal     # SymbiYosys proofs at 4 warps and 2 lanes (rtl/cfg/formal)
 Other targets, outside CI:
 
 ```
-make coverage                        # line, branch and cover-point coverage (fails, see the known issues)
 make unit BUILD=large TEST=regpath   # one unit testbench
 make -f dv/top.mk BUILDS="small" TOP_TESTS="saxpy"   # chosen top-level cases
 make measure BUILDS=large            # targets 1 to 3 on the measurement cases
@@ -147,12 +152,12 @@ table.
 | result | figure | make target |
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test-unit` |
-| top-level tests against the reference model, both builds | 99 of 99 runs pass (50 large, 49 small), none listed as a known failure; the reference model alone passes all 110 of its runs | `make test-top` |
-| random programs outside CI, seeds 9 to 24, both builds | 32 of 32 runs pass (seeds 13 to 18 on this tree, the others on the tree before the load-store write-back fix, where random_13 large and random_18 small stopped on that bug) | `make random SEEDS=9-24` |
+| top-level tests against the reference model, both builds | 101 of 101 runs pass (51 large, 50 small), none listed as a known failure; the reference model alone passes all 114 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make test-top` |
+| random programs outside CI | large: seeds 25 to 120, 96 of 96 pass on the tree before the scheduler, RFC and instruction-fill changes of this tree; small: seeds 1 to 120 with the current generator, 130 of 130 runs pass (with the kernel and fault cases) on the tree before the scheduler and RFC changes; stress variants (faults in CTAs of 2 to 7 warps, wide CTAs with atomics, depth-7 divergence, partial warps, FCSR traffic, bus errors, long loops) 26 of 26 large and 77 of 78 small, the failure being the instruction-fill error fixed in this tree | `make random SEEDS=25-120`, `make -f dv/top.mk random RANDGEN_FLAGS=...` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` |
-| coverage of `rtl/` over the unit tests and 12 top-level cases, both builds | 97.8% of line points and 99.3% of branches (`aby_lsu` lines 86.5%), no exclusions; 15 of 16 cover points hit, the five corner cases of the requirements among them | `make coverage` |
-| deliberate test bugs | 28 of 29 killed, M18 waived as equivalent (run as two groups of units with `scripts/mutants.py run --tests`, which `make mutants` calls for all) | `make mutants` |
-| proofs at 4 warps and 2 lanes | pool conservation and the issue bound proved unbounded by k-induction (116 s and 5 s) | `make formal` |
+| coverage of `rtl/` over the unit tests and every top-level case of `make test`, both builds (123 runs) | 98.4% of line points and 99.5% of branches (`aby_lsu` lines 96.8%), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them; 680 s with 8 jobs | `make coverage` |
+| deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` |
+| proofs at 4 warps and 2 lanes | pool conservation and the issue bound proved unbounded by k-induction (175 s and 5 s) | `make formal` |
 | SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
 | MRF write queue at two results a cycle under bypass | large 1.89 writes retired a cycle with no write-back stall (1.00 and 1,085 stall cycles with one retire a cycle) | `make unit TEST=regpath` |
@@ -160,7 +165,7 @@ table.
 | L1 histogram atomics at a 200-cycle L2 latency | large 0.45, small 0.44 lanes a cycle (0.11 with one atomic at a time) | `make unit TEST=l1d` |
 | L1 ordering model | 504,824 states, no error, no deadlock | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock, earlier tree | FMA +560 ps, compare/convert +1261 ps, SFU +606 ps | `make lane-timing` |
-| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build | `aby_alu` +808 ps (461,585 cells), `aby_div` +1,245 ps (45,491), `aby_simt` +904 ps (89,516), `aby_sched` -184 ps (188,956); the other seven units and the small build not finished | `make synth` |
+| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit | `aby_sched` +459 ps (223,446 cells), `aby_mrf` -1,402 ps (788,142 cells, 31,469 flops, 128 macros), `aby_rfc` synthesized as one module to 1,813,336 cells and not timed; `aby_alu` +808 ps (461,585 cells), `aby_div` +1,245 ps (45,491), `aby_simt` +904 ps (89,516) with the flow's own ABC script on an earlier tree; five units and the small build not finished | `make synth` |
 
 The targets were measured by `make measure` on the measurement cases of
 `dv/tests/cases/measure`, each run against a fixed 200-cycle L2 with no
@@ -171,20 +176,29 @@ build 16), and target 3 is the FMA-issue counter over the cycle counter.
 
 | kernel | build | MRF reads fall (35% aimed) | MRF writes fall (45% aimed) | cycles over all-active (5% at most) | FMA issue (85% aimed) |
 |---|---|---|---|---|---|
-| mbitonic | large | 20.4% | 11.6% | 9.4% | |
-| mhistogram | large | 39.5% | 30.2% | 30.6% | |
-| mreduction | large | 43.3% | 17.9% | 42.0% | |
-| msaxpy | large | 36.2% | 29.5% | -0.4% | |
-| msgemm | large | 6.1% | 2.5% | -1.4% | 15.1% |
-| mstencil | large | 34.5% | 30.0% | 1.7% | |
-| suite | large | 15.0% | 10.4% | | |
-| mbitonic | small | 20.9% | 10.9% | 45.5% | |
-| mhistogram | small | 40.1% | 31.9% | 20.0% | |
-| mreduction | small | 43.8% | 19.5% | 63.7% | |
-| msaxpy | small | 39.3% | 34.1% | 33.3% | |
-| msgemm_small | small | 15.0% | 4.5% | 6.5% | 8.9% |
-| mstencil | small | 32.3% | 30.3% | 28.1% | |
-| suite | small | 20.4% | 11.1% | | |
+| mbitonic | large | 34.6% | 31.0% | 13.7% | |
+| mhistogram | large | 50.3% | 33.4% | 20.2% | |
+| mreduction | large | 56.7% | 39.4% | 34.6% | |
+| msaxpy | large | 52.5% | 42.0% | 1.6% | |
+| msgemm | large | 9.8% | 4.4% | -1.8% | 15.1% |
+| msgemm4x4 | large | | | | 24.0% |
+| mstencil | large | 51.6% | 43.2% | 4.0% | |
+| suite | large | 22.6% | 17.6% | | |
+| mbitonic | small | 30.7% | 23.2% | 50.1% | |
+| mhistogram | small | 46.8% | 33.0% | 24.2% | |
+| mreduction | small | 51.4% | 33.0% | 68.0% | |
+| msaxpy | small | 44.5% | 39.7% | 35.5% | |
+| msgemm_small | small | 19.9% | 6.4% | 6.3% | 8.9% |
+| msgemm4x4_small | small | | | | 13.9% |
+| mstencil | small | 44.8% | 39.4% | 29.9% | |
+| suite | small | 26.6% | 15.6% | | |
+
+`msgemm` and `msgemm_small` fill every warp slot (48 and 16) at about 21
+registers a thread, so they use a 2 x 4 register tile and serve targets 1
+and 2. `msgemm4x4` and `msgemm4x4_small` use the 4 x 4 tile with 32
+registers a warp (32 and 8 resident warps), double-buffered shared-memory
+tiles and early next-tile loads. They run at the default active limit only
+and carry target 3, and they are left out of the suite totals.
 
 ## Known issues
 
@@ -192,43 +206,77 @@ Each line is a missed target, a feature not yet built or a weakness found by
 a test, a probe or by reading, with its reason. Failing top-level tests would
 be listed in `dv/tests/known_failures.txt`, which is empty now.
 
-- Target 1 is missed on both builds. Over the suite, MRF reads fall 15.0%
-  (large) and 20.4% (small) against 35%, and writes 10.4% and 11.1% against
-  45%. SGEMM is the worst case (reads 6.1%, writes 2.5% in the large build),
-  where an earlier run counted about 125,000 RFC read hits against 417,000
-  misses and 27,000 demotions, each of which flushes the warp's RFC slot. The
-  cause has not been analysed further.
-- Target 2 is missed by `mbitonic` (9.4%), `mhistogram` (30.6%) and
-  `mreduction` (42.0%) in the large build, and by all six kernels in the small
-  build (6.5% to 63.7% at 4 against 16 active).
-- Target 3 is missed. SGEMM issues an FMA in 15.1% of cycles in the large
-  build and 8.9% in the small build. At 48 warps a warp has 20 registers, so
-  the measurement SGEMM uses a 2 x 4 register tile, not the 4 x 4 tile that
-  would let one k step's loads fit the non-FP issue slot.
-- `aby_sched` misses 2,500 ps by 184 ps on the path from the instruction
-  buffer heads through the scoreboard check and both issue pickers to
-  `pop_warp` (`make synth`). No pipelining has been tried yet. The newer
-  scheduler, with its extra age matrix and starvation logic, was not
-  resynthesized.
-- `make synth` finished only `aby_alu`, `aby_div`, `aby_simt` and
-  `aby_sched` of the large build. `aby_rfc`, `aby_mrf`, `aby_l1d`, `aby_lsu`,
-  `aby_fetch`, `aby_ctrl`, `aby_fpu` and the whole small build have no
-  figures yet. The slacks are optimistic: no placement, no wire delay, an
-  ideal clock, and the flow's single-pass ABC script because the speed script
-  took about a minute per integer lane. Four register-path paths (RFC source
-  read into the collectors, RFC hit to issue ready, MRF write row, MRF read
-  arbitration) are estimated at 20 to 27 gate levels and are expected to need
-  the pipelining planned in the microarchitecture.
-- The gate-level targets (`make gate-sim`) have not run on a netlist, because
-  the small build's synthesis has not finished. `make pnr` is not built.
+- Target 1 is missed on both builds. Over the suite, MRF reads fall 22.6%
+  (large) and 26.6% (small) against 35%, and writes 17.6% and 15.6% against
+  45%. Four large-build kernels now meet the read figure, none the write
+  figure, and SGEMM is the worst (9.8% and 4.4%). Two attempts were made: RFC
+  entries that hold part of a register, with entries freed at their DEAD hint
+  and a late RFC slot for a warp promoted while every slot was taken, and a
+  forced-demotion rule that waits until the pool stops turning over. A profile of the large build before the second
+  attempt put most of the remaining MRF traffic on demotion flushes, the
+  reads that follow them, and global-load data, which goes to the MRF by
+  design. Live evictions were almost nil, so six entries are enough between
+  demotions. The reference paper's policy gives the same traffic, because it
+  also writes back at demotion and allocates on writes only. Meeting the
+  target needs far fewer demotions or an RFC fill on a read miss, a new
+  MRF-to-RFC path that has not been designed.
+- Target 2 is missed by `mbitonic` (13.7%), `mhistogram` (20.2%) and
+  `mreduction` (34.6%) in the large build, and by all six kernels in the small
+  build (6.3% to 68.0% at 4 against 16 active). A probe bound to the
+  scheduler showed that at an active limit of 8 about 3 of the active warps
+  wait on a control instruction's resolution and 1 on an instruction-buffer
+  refill, which 8 warps cannot hide, and that demotions wait for the
+  load-store unit's in-order address check. The registered ready set that
+  closed the scheduler's timing adds a cycle for a warp whose head has just
+  arrived from fetch or whose control instruction has just resolved, which
+  made `mbitonic` and most small-build kernels slower. Two attempts were made
+  (the registered set with this cycle's completions folded in, and the
+  forced-demotion rule).
+- Target 3 is missed: 24.0% of cycles issue an FMA in the large build and
+  13.9% in the small build (15.1% and 8.9% for the 48-warp SGEMM). It is
+  reported on
+  `msgemm4x4`, the 4 x 4 register tile the requirements describe, at 32
+  registers a warp and so 32 resident warps. The load-store unit takes one
+  memory instruction at a time, about 7 cycles each in the large build, and
+  was busy in 99% of the cycles of a probed run, which caps FMA issue near
+  25%. In the small build a warp FMA holds the FP lanes for two cycles, so
+  the figure cannot exceed 50% there. Two attempts at the operand collectors
+  (a hand-off to the dispatch registers) raised the rate by 0.2 points and
+  were left out of the design. A pipelined shared-load path taking a new
+  instruction about every two cycles is needed before the collectors and
+  forced demotions become the limits.
+- `aby_mrf` misses 2,500 ps by 1,402 ps (`make synth`, large build). Its ten
+  worst paths run from a write-queue entry through the queue's read search and
+  the bank arbitration into the same-cycle ripple count of bank conflicts and
+  reads, 85 cells deep. No pipelining has been tried yet, and the arbitration
+  path itself has no figure because the counter paths mask it.
+- `aby_rfc` has no slack figure. Synthesized as one module it came to
+  1,813,336 cells, mostly the 49,152-bit data array in flops, and slow-corner
+  timing ran out of memory. The data array now sits in one module per slot
+  (`aby_rfc_slot_data`) so that it can be mapped a slot at a time, but that
+  version has not been synthesized.
+- `make synth` maps with `syn/abc_fast.script` (one `&nf` pass, no choice
+  computation) in place of the flow's area script, because the choice step did
+  not finish on the register-path and L1 units in an hour. The slacks are
+  somewhat pessimistic for it (about 9% more delay on an integer lane) and
+  optimistic for the lack of placement, wire delay and clock skew. The
+  `aby_alu`, `aby_div` and `aby_simt` figures come from the flow's own script
+  on an earlier tree.
+- `aby_l1d`, `aby_lsu`, `aby_fetch`, `aby_ctrl`, `aby_fpu` of the large build
+  and the whole small build have no synthesis figures, so the gate-level
+  targets (`make gate-sim`) have not run on a netlist. `make pnr` is not
+  built.
 - Yosys 0.69 crashes in `fsm_extract` on the flat small SM, so the flattened
   synthesis pass runs with `-nofsm`.
-- `make formal` proves pool conservation and the issue bound only. The
-  promotion bound (`sched:progress`) is undecided after 900 s with no
-  counterexample, and register coherence (`regpath:bmc`) needs a depth of 10
-  to check any read, which did not finish in 900 s with any engine. Neither
-  task is in CI. The promotion bound leaves out drain cycles, which depend on
-  the other units.
+- `make formal` proves pool conservation and the issue bound only. Register
+  coherence (`regpath:prove`, k-induction with about 40 helper invariants) did
+  not finish its induction step with any engine, and a bounded run reached
+  frame 7 of the 9 that a checked read needs. The promotion bound
+  (`sched:progress`) reached frame 363 of a bounded run without a
+  counterexample and is undecided. Neither task is in CI, so both properties
+  are checked only by the bound checkers in simulation. The coherence
+  harness reads RFC internals that the partial-entry change has altered and
+  will need rework.
 - A demotion waits for every memory instruction of the warp until the
   load-store unit has checked it, and the unit checks in order, so behind a
   global atomic or a store that spans 32 lines a demotion can take hundreds to
@@ -246,29 +294,29 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
 - The divider holds one warp instruction at a time (radix 2, about 142 cycles
   a full warp in the large build).
 - The counter cross-check at the end of every top-level test compares cycles,
-  issue slots, RFC hits and misses, L1 hits and misses and FMA issues exactly,
-  and MRF reads and writes only within bounds from the MRF's RAM accesses.
-  Elided writes, bank conflicts, demotions and shared-memory replays are not
-  cross-checked, because neither the interfaces nor the RAM ports show them.
-- The functional kernels (`saxpy`, `stencil`, `reduction`, `bitonic`,
-  `histogram`, `sgemm`) lack 68 DEAD hints by the liveness check
-  (`dv/gen/aby_liveness.py`). The measurement kernels have every hint.
-- Injected faults in random programs are limited to one-warp CTAs, because in
-  larger CTAs other warps can store between the fault's issue and the kill.
-- The debug tests compare register reads with the model but cannot show from
-  the ports that the values sat in the RFC or the write queue at the time.
-- `make coverage` fails and is not in CI. The cover point `queue_full` (MRF
-  write queue full) is no longer hit since the queue retires one write per
-  logical bank a cycle, and no test drives it full yet. Line coverage of
-  `aby_lsu` is 86.5%, below 90%, with the shared-atomic and byte and halfword
-  arms of its functions shown unhit.
-- The mutant table has 29 rows. M05 left it when its line was removed by the
-  L1's atomic rework, and no new row has been drawn yet. M18 is waived as
-  equivalent.
-- `.ci/run` takes about 45 minutes on 8 cores against the half hour aimed
-  for. A clean-clone run took 27 minutes to the end of `make test` (unit tests
-  12, top-level tests 7, measurement 6), and the mutants (in two groups) and
-  the proofs took about 12 and 3 minutes in separate runs under other load.
+  issue slots, RFC hits and misses, L1 hits and misses, FMA issues and
+  shared-memory replays exactly, MRF reads and writes within bounds from the
+  MRF's RAM accesses, and demotions and elided writes within bounds (elided
+  writes have only an upper bound, the registers the model's DEAD hints leave
+  dead). Bank conflicts are not cross-checked, because neither the
+  specification nor any interface fixes when a collector requests a read.
+- In random programs with a fault, a store of the killed CTA still in flight
+  at the kill is checked only to leave its own or an older value, and words
+  touched by an atomic in flight are left out of the final memory comparison.
+  The older-value branch of that check has not been seen to fire.
+- The register-path review asked for a directed test of an R lane held while
+  the other lane's DEAD of the same warp fires. It is not written; the rule
+  is checked by an `aby_rfc_checker` assertion and the random streams.
+- Verilator 5.052 does not count the line point of a `case` arm that is a
+  `return`, so `make coverage` excludes the line points of the shared-atomic
+  arms in `aby_lsu_smem.sv` with that reason. Their branch points count and
+  are hit. The same effect leaves a few line points of `aby_fpu_fma`,
+  `aby_fpu_misc` and `aby_fetch_decode` shown unhit, without an exclusion.
+- M18 of the deliberate test bugs is waived as equivalent.
+- `.ci/run` took 3,020 s (about 50 minutes) on a clean clone on 8 cores
+  against the half hour aimed for. `make test` took about 31 minutes of it,
+  `make coverage` 680 s and `make formal` about 180 s, and the rest went to
+  installs, lint, elaboration and `make mutants`.
 
 ## Layout
 

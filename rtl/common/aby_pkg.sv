@@ -80,6 +80,16 @@ package aby_pkg;
     return data[int'(beat)*LANES+:LANES];
   endfunction
 
+  // Index of a one-hot warp vector, an OR per bit rather than a priority chain
+  function automatic warp_t warp_onehot_index(logic [WARPS-1:0] bits);
+    warp_t index;
+    index = '0;
+    for (int w = 0; w < WARPS; w++) begin
+      index |= bits[w] ? warp_t'(w) : '0;
+    end
+    return index;
+  endfunction
+
   // Functional units
   typedef enum logic [2:0] {
     UNIT_ALU = 3'd0,

@@ -107,6 +107,7 @@ module aby_rfc
   logic [ISSUE_W-1:0] r_slot_ok;
   logic [ISSUE_W-1:0] r_flush_wait;
   logic [ISSUE_W-1:0][SOURCES-1:0] r_hit;
+  entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r_match;
   entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r_hit_entry;
   entry_mask_t [ISSUE_W-1:0] r_cover;
   entry_mask_t [ISSUE_W-1:0] r_merge_entry;
@@ -148,10 +149,9 @@ module aby_rfc
       end
       for (int j = 0; j < SOURCES; j++) begin
         for (int k = 0; k < ENTRIES; k++) begin
-          logic match;
-          match = r_slot_ok[i] && valid[s][k] && tag[s][k] == r_src[i][j];
-          r_hit_entry[i][j][k] = match && r_cover[i][k];
-          if (r_src_en[i][j] && match && !r_cover[i][k]) begin
+          r_match[i][j][k] = r_slot_ok[i] && valid[s][k] && tag[s][k] == r_src[i][j];
+          r_hit_entry[i][j][k] = r_match[i][j][k] && r_cover[i][k];
+          if (r_src_en[i][j] && r_match[i][j][k] && !r_cover[i][k]) begin
             r_merge_entry[i][k] = 1'b1;
           end
         end
@@ -176,10 +176,7 @@ module aby_rfc
       // DEAD frees an entry whose filled threads are then all dead
       r_dead_free[i] = '0;
       for (int j = 0; j < SOURCES; j++) begin
-        for (int k = 0; k < ENTRIES; k++) begin
-          r_dead_entry[i][j][k] = r_slot_ok[i] && r_inst[i].uop.dead && r_inst[i].uop.dead_en[j] &&
-                                  valid[s][k] && tag[s][k] == r_src[i][j];
-        end
+        r_dead_entry[i][j] = (r_inst[i].uop.dead && r_inst[i].uop.dead_en[j]) ? r_match[i][j] : '0;
       end
       for (int k = 0; k < ENTRIES; k++) begin
         logic named;

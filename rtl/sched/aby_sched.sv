@@ -58,16 +58,6 @@ module aby_sched
     return index;
   endfunction
 
-  // Index of a one-hot vector, an OR per bit rather than a priority chain
-  function automatic warp_t onehot_index(logic [WARPS-1:0] bits);
-    warp_t index;
-    index = '0;
-    for (int w = 0; w < WARPS; w++) begin
-      index |= bits[w] ? warp_t'(w) : '0;
-    end
-    return index;
-  endfunction
-
   // Per-warp state
   pool_e     [  WARPS-1:0] pool;
   logic      [  WARPS-1:0] demoting;
@@ -136,6 +126,7 @@ module aby_sched
   logic [WARPS-1:0] waits;
   logic [WARPS-1:0] promotable;
   logic [WARPS-1:0] demote_want;
+  logic [WARPS-1:0] issue_open;
   logic [WARPS-1:0] can_issue;
   logic [WARPS-1:0] ready_next;
   logic [WARPS-1:0] check_hit;
@@ -159,19 +150,16 @@ module aby_sched
       illegal_head[w] = is_active[w] && !demoting[w] && head_known[w] && !csr_pending[w]
                       && ibuf.head[w].illegal && !ctx.warp_killed[w] && !stopped[w]
                       && !halting;
-      can_issue[w] = is_active[w] && !demoting[w] && head_known[w] && !ibuf.head[w].illegal
-                   && !hazard[w] && !csr_pending[w] && !fence_pending[w]
-                   && !ctx.warp_killed[w] && !stopped[w] && !halting
-                   && (!ibuf.head[w].is_csr || inflight[w] == '0);
+      issue_open[w] = is_active[w] && !demoting[w] && ibuf.head_valid[w] && !ctrl_pending[w]
+                    && !ibuf.head[w].illegal && !csr_pending[w] && !fence_pending[w]
+                    && !ctx.warp_killed[w] && !stopped[w] && !halting
+                    && (!ibuf.head[w].is_csr || inflight[w] == '0);
+      can_issue[w] = issue_open[w] && !check_pending[w] && !hazard[w];
 
       // Ready in the next cycle unless picked now, taking this cycle's
       // completions and address checks. A resolve is not taken early,
       // because the redirect that comes with it replaces the head.
-      ready_next[w] = is_active[w] && !demoting[w] && ibuf.head_valid[w] && !ctrl_pending[w]
-                    && (!check_pending[w] || check_hit[w]) && !ibuf.head[w].illegal
-                    && !hazard_next[w] && !csr_pending[w] && !fence_pending[w]
-                    && !ctx.warp_killed[w] && !stopped[w] && !halting
-                    && (!ibuf.head[w].is_csr || inflight[w] == '0);
+      ready_next[w] = issue_open[w] && (!check_pending[w] || check_hit[w]) && !hazard_next[w];
     end
   end
 
@@ -349,7 +337,7 @@ module aby_sched
 
   assign promote_request = promotable & promotable_q;
   assign promote_valid = (promote_request != '0) && pool_room && !halting;
-  assign promote_warp = onehot_index(promote_oldest);
+  assign promote_warp = warp_onehot_index(promote_oldest);
   assign promote_touch = promote_valid ? promote_oldest : '0;
 
   always_comb begin
@@ -446,7 +434,7 @@ module aby_sched
   assign force_demote = pool_stalled && (starved_count > demoting_count) && !pool_room
                       && !halting && (victim != '0);
   assign demote_valid = (demote_want != '0) || force_demote;
-  assign demote_warp = (demote_want != '0) ? first_warp(demote_want) : onehot_index(victim);
+  assign demote_warp = (demote_want != '0) ? first_warp(demote_want) : warp_onehot_index(victim);
 
   // Slot flushes: demotion and halt write back, exit and kill drop
   logic      [WARPS-1:0] flush_request;

@@ -31,17 +31,6 @@ module aby_sched_issue
            aby_issue_if.src                          issue
 );
 
-  // Index of a one-hot vector as an OR per bit, which is shallower than a
-  // priority chain
-  function automatic warp_t onehot_index(logic [WARPS-1:0] bits);
-    warp_t index;
-    index = '0;
-    for (int w = 0; w < WARPS; w++) begin
-      index |= bits[w] ? warp_t'(w) : '0;
-    end
-    return index;
-  endfunction
-
   // Output registers
   logic   [ISSUE_W-1:0] out_valid;
   issue_t [ISSUE_W-1:0] out_inst;
@@ -157,8 +146,8 @@ module aby_sched_issue
         .grant     (longest_idle[s])
     );
 
-    assign oldest_warp = onehot_index(oldest[s]);
-    assign idle_warp = onehot_index(longest_idle[s]);
+    assign oldest_warp = warp_onehot_index(oldest[s]);
+    assign idle_warp = warp_onehot_index(longest_idle[s]);
 
     // Same-cycle check of the greedy warp
     assign greedy = last_valid[s] && issuable[s][last_warp[s]] && !held_now[s][last_warp[s]];

@@ -629,10 +629,6 @@ module aby_sched_formal
       u_sched.pool[w] != ACTIVE || ready_cycles + older_active <= issue_bound);
 `endif
 
-`ifdef ABY_FORMAL_PROGRESS
-    promote_within_bound: assert property (@(posedge clk) disable iff (!rst_n)
-      pending_cycles <= promote_bound);
-`endif
   end
 
 
@@ -642,11 +638,14 @@ module aby_sched_formal
   // a flush ends, each within its delay. A warp holds at most IN_FLIGHT_MAX
   // instructions, which the unit queues enforce in the design.
   localparam int unsigned IN_FLIGHT_MAX = 15;
+  localparam int unsigned DELAY_W = 4;
 
-  timer_t [WARPS-1:0] done_wait;
-  timer_t [WARPS-1:0] check_wait;
-  timer_t issue_wait;
-  timer_t flush_wait;
+  typedef logic [DELAY_W-1:0] delay_t;
+
+  delay_t [WARPS-1:0] done_wait;
+  delay_t [WARPS-1:0] check_wait;
+  delay_t             issue_wait;
+  delay_t             flush_wait;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -668,15 +667,206 @@ module aby_sched_formal
   always_comb begin
     if (rst_n) begin
       for (int w = 0; w < WARPS; w++) begin
-        assume (done_wait[w] < timer_t'(DONE_DELAY));
-        assume (check_wait[w] < timer_t'(DONE_DELAY));
+        assume (done_wait[w] < delay_t'(DONE_DELAY));
+        assume (check_wait[w] < delay_t'(DONE_DELAY));
         assume (outstanding[w] <= count_t'(IN_FLIGHT_MAX));
       end
-      assume (issue_wait < timer_t'(DONE_DELAY));
-      assume (flush_wait < timer_t'(FLUSH_DELAY));
+      assume (issue_wait < delay_t'(DONE_DELAY));
+      assume (flush_wait < delay_t'(FLUSH_DELAY));
     end
   end
-`endif
 
+  // Drain of a demoting warp. Until its short-latency work is done the rest
+  // of the drain is at most DONE_DELAY cycles per instruction in flight, two
+  // for one still held at issue. A flush request is taken within two cycles,
+  // because the only other RFC slot can be ahead of it, and the flush then
+  // waits for at most one walk besides its own.
+  localparam int unsigned DRAIN_SHORT = DONE_DELAY * (IN_FLIGHT_MAX + 2);
+  localparam int unsigned DRAIN_REQUEST = DRAIN_SHORT + 2;
+  localparam int unsigned WALK_CYCLES = FLUSH_DELAY + 1;
+  localparam int unsigned DRAIN_MAX = DRAIN_REQUEST + 2 * WALK_CYCLES + 2;
+
+  logic   [WARPS-1:0] demote_on;
+  timer_t [WARPS-1:0] demote_age;
+  int                 short_left [WARPS];
+  int                 flush_left [WARPS];
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < WARPS; w++) begin
+      if (!rst_n || !demote_on[w]) begin
+        demote_age[w] <= '0;
+      end else if (demote_age[w] != '1) begin
+        demote_age[w] <= demote_age[w] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < WARPS; w++) begin
+      logic held;
+      logic queued;
+      logic walking;
+      logic ended;
+      demote_on[w] = u_sched.pool[w] == ACTIVE && u_sched.demoting[w];
+      held = issue.valid[0] && issue.inst[0].warp == warp_t'(w);
+      short_left[w] = DONE_DELAY * (int'(outstanding[w]) + (held ? 2 : 0)) - int'(done_wait[w])
+                    - (held ? int'(issue_wait) : 0);
+      queued = u_sched.flush_valid_q && u_sched.flush_slot_q == u_sched.slot_of[w];
+      walking = flush_busy && flush_slot == u_sched.slot_of[w];
+      ended = flush_done_q && flush_done_slot_q == u_sched.slot_of[w];
+      if (ended) begin
+        flush_left[w] = 1;
+      end else if (walking) begin
+        flush_left[w] = WALK_CYCLES - int'(flush_wait);
+      end else if (queued && flush_busy) begin
+        flush_left[w] = 2 * WALK_CYCLES - int'(flush_wait);
+      end else if (queued) begin
+        flush_left[w] = WALK_CYCLES + 1;
+      end else begin
+        flush_left[w] = DRAIN_MAX + 1;
+      end
+    end
+  end
+
+  fair_timers_idle: assert property (@(posedge clk) disable iff (!rst_n)
+    (issue.valid[0] || issue_wait == '0) && (flush_busy || flush_wait == '0));
+
+  for (genvar w = 0; w < WARPS; w++) begin : g_drain
+    done_timer_idle: assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding[w] != '0 || done_wait[w] == '0);
+
+    demoting_is_active: assert property (@(posedge clk) disable iff (!rst_n)
+      !u_sched.demoting[w] || u_sched.pool[w] == ACTIVE);
+
+    killed_has_left: assert property (@(posedge clk) disable iff (!rst_n)
+      !killed[w] || u_sched.pool[w] == EXITING || u_sched.pool[w] == FREE);
+
+    flush_in_phase: assert property (@(posedge clk) disable iff (!rst_n)
+      !u_sched.flush_busy[w] || flush_left[w] <= 2 * WALK_CYCLES);
+
+    drain_short: assert property (@(posedge clk) disable iff (!rst_n)
+      !demote_on[w] || u_sched.short_idle[w]
+      || int'(demote_age[w]) + short_left[w] <= DRAIN_SHORT);
+
+    drain_request: assert property (@(posedge clk) disable iff (!rst_n)
+      !demote_on[w] || !u_sched.short_idle[w] || u_sched.flush_busy[w]
+      || demote_age[w] <= timer_t'(DRAIN_REQUEST));
+
+    drain_flush: assert property (@(posedge clk) disable iff (!rst_n)
+      !demote_on[w] || !u_sched.flush_busy[w]
+      || int'(demote_age[w]) + flush_left[w] <= DRAIN_MAX);
+  end
+
+  // Places that will open for the pending warps: free places count as fully
+  // drained, and each demoting warp brings one when its drain ends. We keep
+  // the two longest-draining ones.
+  localparam timer_t ROOM_AGE = timer_t'(DRAIN_MAX);
+
+  logic   [ACTIVE_LIMIT_W:0] room_count;
+  timer_t                    room_first;
+  timer_t                    room_second;
+
+  always_comb begin
+    room_count = (ACTIVE_LIMIT_W + 1)'(u_sched.active_limit - u_sched.active_count);
+    room_first = '0;
+    room_second = '0;
+    for (int x = 0; x < WARPS; x++) begin
+      if (demote_on[x]) begin
+        room_count = room_count + 1'b1;
+        if (demote_age[x] > room_first) begin
+          room_second = room_first;
+          room_first = demote_age[x];
+        end else if (demote_age[x] > room_second) begin
+          room_second = demote_age[x];
+        end
+      end
+    end
+    if (u_sched.active_limit - u_sched.active_count >= 2) begin
+      room_first = ROOM_AGE;
+      room_second = ROOM_AGE;
+    end else if (u_sched.active_limit != u_sched.active_count) begin
+      room_second = room_first;
+      room_first = ROOM_AGE;
+    end
+  end
+
+  // A warp that waits to be promoted goes through these states. While a warp
+  // ahead of it in ready order is still pending it waits at most about T
+  // cycles before the two forced demotions that make room for both are under
+  // way. Once it is the oldest it waits at most T cycles after the last
+  // promotion for its own demotion, and then for the longest drain.
+  localparam int unsigned AHEAD_WAIT = STARVE_CYCLES + 16;
+  localparam int unsigned OLDEST_WAIT = AHEAD_WAIT + 2;
+  localparam int unsigned COVERED_WAIT = STARVE_CYCLES + OLDEST_WAIT + 4;
+
+  logic [WARPS-1:0] waiting_turn;
+
+  for (genvar w = 0; w < WARPS; w++) begin : g_promote
+    timer_t pending_cycles;
+    timer_t ahead;
+    timer_t ready_wait;
+    timer_t since_promote;
+
+    assign pending_cycles = g_bound[w].pending_cycles;
+    assign ready_wait = timer_t'(u_sched.ready_wait[w]);
+    assign since_promote = timer_t'(u_sched.since_promote);
+    assign waiting_turn[w] = u_sched.promotable[w] && !u_sched.halting && pending_cycles != '0;
+
+    always_comb begin
+      ahead = '0;
+      for (int x = 0; x < WARPS; x++) begin
+        ahead += timer_t'(x != w && u_sched.promote_request[x] && u_sched.ready_older[w][x]);
+      end
+    end
+
+    promote_within_bound: assert property (@(posedge clk) disable iff (!rst_n)
+      pending_cycles <= promote_bound);
+
+    // Counters against the readiness of the warp
+    waiting_was_ready: assert property (@(posedge clk) disable iff (!rst_n)
+      (pending_cycles == '0 && ready_wait == '0) || u_sched.promotable_q[w]);
+
+    waiting_within_ready: assert property (@(posedge clk) disable iff (!rst_n)
+      ready_wait <= timer_t'(STARVE_CYCLES)
+      && (ready_wait == timer_t'(STARVE_CYCLES) || pending_cycles <= ready_wait));
+
+    resident_since_promote: assert property (@(posedge clk) disable iff (!rst_n)
+      since_promote <= timer_t'(STARVE_CYCLES) && 32'(u_sched.resident[w]) <= STARVE_CYCLES
+      && (u_sched.pool[w] != ACTIVE || timer_t'(u_sched.resident[w]) >= since_promote));
+
+    // A warp older in ready order has been ready at least as long
+    for (genvar x = 0; x < WARPS; x++) begin : g_older
+      if (x != w) begin : g_other
+        older_ready_longer: assert property (@(posedge clk) disable iff (!rst_n)
+          !(u_sched.promote_request[x] && u_sched.promote_request[w] && u_sched.ready_older[w][x])
+          || u_sched.ready_wait[x] >= u_sched.ready_wait[w]);
+      end
+    end
+
+    // With two warps ahead the pool has room, so they leave in the first
+    // cycles of the wait, and no promotion happens while a warp is ahead
+    wait_two_ahead: assert property (@(posedge clk) disable iff (!rst_n)
+      !waiting_turn[w] || ahead < 2 || pending_cycles <= 12'd2);
+
+    wait_ahead_stalls: assert property (@(posedge clk) disable iff (!rst_n)
+      !waiting_turn[w] || ahead == '0 || pending_cycles < 12'd3
+      || since_promote >= timer_t'(STARVE_CYCLES) || 32'(since_promote) + 3 >= 32'(pending_cycles));
+
+    wait_ahead_uncovered: assert property (@(posedge clk) disable iff (!rst_n)
+      !waiting_turn[w] || ahead == '0 || room_count >= 2 || pending_cycles <= timer_t'(AHEAD_WAIT));
+
+    wait_ahead_covered: assert property (@(posedge clk) disable iff (!rst_n)
+      !waiting_turn[w] || ahead == '0 || room_count < 2
+      || 32'(pending_cycles) <= AHEAD_WAIT + 1 + 32'(room_second));
+
+    wait_oldest_uncovered: assert property (@(posedge clk) disable iff (!rst_n)
+      !waiting_turn[w] || ahead != '0 || room_count != '0
+      || 32'(pending_cycles) <= 32'(since_promote) + OLDEST_WAIT);
+
+    wait_oldest_covered: assert property (@(posedge clk) disable iff (!rst_n)
+      !waiting_turn[w] || ahead != '0 || room_count == '0
+      || 32'(pending_cycles) <= COVERED_WAIT + 32'(room_first));
+  end
+`endif
 
 endmodule

@@ -7,11 +7,12 @@ progress
 mode prove
 pool: depth 12
 issue: depth 4
+progress: depth 3
 
 [engines]
 pool: smtbmc yices
 issue: smtbmc yices
-progress: abc pdr
+progress: smtbmc yices
 
 [script]
 pool: read_slang -D ABY_FORMAL_POOL --top aby_sched_formal -f files.f

@@ -144,7 +144,11 @@ module aby_sched
       waits[w] = simt.bar_wait[w] || fence_pending[w]
                || (head_known[w] ? long_wait[w] : any_long[w]);
       promotable[w] = is_pending[w] && !waits[w] && !ctx.warp_killed[w] && !stopped[w];
+      // No demotion starts in the halt flush. A warp without a slot goes
+      // pending in that cycle anyway, and a demoting mark would stay on it
+      // and count against forced demotions.
       demote_want[w] = is_active[w] && !demoting[w] && !ctx.warp_killed[w] && !stopped[w]
+                     && halt_state != HALT_FLUSH
                      && (simt.bar_wait[w] || fence_pending[w]
                          || (head_known[w] && long_wait[w]));
       illegal_head[w] = is_active[w] && !demoting[w] && head_known[w] && !csr_pending[w]

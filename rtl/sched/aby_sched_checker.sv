@@ -306,6 +306,13 @@ module aby_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) done_long |-> done_valid[3])
   else $error("sched: long-latency mark without a load-store completion");
 
+  // A demoting mark outside the active pool would count against forced
+  // demotions for as long as the warp stays pending
+  for (genvar w = 0; w < WARPS; w++) begin : g_demoting
+    assert property (@(posedge clk) disable iff (!rst_n) demoting[w] |-> pool[w] == ACTIVE)
+    else $error("sched: warp %0d marked demoting outside the active pool", w);
+  end
+
   // Pool moves, each with its cause a cycle earlier
   logic rst_q;
 

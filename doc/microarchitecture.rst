@@ -270,7 +270,9 @@ Demotion and promotion
 
 A warp is demoted when its head waits on a register marked long-latency, at a
 barrier or on a FENCE. Demotion waits until the warp has no short-latency work
-in flight, then flushes the warp's RFC slot and moves the warp to pending. A
+in flight, then flushes the warp's RFC slot and moves the warp to pending. No
+demotion starts while a debug halt flushes the active pool, because that flush
+moves every active warp to pending anyway. A
 pending warp that no longer waits is promoted when the pool has room, the warp
 that has been ready longest going first, and it takes a free RFC slot if there
 is one. An active warp that found no free slot (every slot still draining an

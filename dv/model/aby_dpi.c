@@ -46,11 +46,31 @@ static uint64_t first_start_cycle;
 static uint64_t last_done_cycle;
 
 /* Counter cross-checks: shared-memory replays of issued and of retired accesses, for 16 and
-   32 banks, and registers that became dead in every lane, each of which allows at most one
-   elided write */
+   32 banks, registers that became dead in every lane, and the registers named by issued DEAD
+   hints. An RFC entry can hold only some threads of a register, and a DEAD that leaves none of
+   those threads live removes it as an elided write, so each register of an issued DEAD allows
+   at most one. */
 static uint64_t smem_issued[2];
 static uint64_t smem_retired[2];
 static uint64_t dead_registers;
+static uint64_t dead_hints;
+
+/* Distinct registers named by a DEAD; a field naming x0 without its FP bit is unused */
+static int dead_hint_registers(uint32_t insn) {
+  if ((insn & 0x7F) != 0x0B || ((insn >> 12) & 7) != 6) return 0;
+  int field[3] = {(int)(insn >> 7) & 31, (int)(insn >> 15) & 31, (int)(insn >> 20) & 31};
+  int named[3];
+  int count = 0;
+  for (int i = 0; i < 3; i++) {
+    int fp = (int)(insn >> (25 + i)) & 1;
+    if (field[i] == 0 && !fp) continue;
+    int reg = fp << 5 | field[i];
+    int seen = 0;
+    for (int j = 0; j < count; j++) seen |= named[j] == reg;
+    if (!seen) named[count++] = reg;
+  }
+  return count;
+}
 
 /* Faults the model met at issue, and the model as it stood at the first CTA kill. A fault
    found before issue (decode, SIMT control) is checked by stepping the copy, because the
@@ -185,7 +205,7 @@ int tb_case_load(const char *cfg, const char *elf) {
   fma_issued = first_start_cycle = last_done_cycle = 0;
   memset(smem_issued, 0, sizeof(smem_issued));
   memset(smem_retired, 0, sizeof(smem_retired));
-  dead_registers = 0;
+  dead_registers = dead_hints = 0;
   l2_mem = aby_mem_new();
   model_mem = aby_mem_new();
   initial_mem = aby_mem_new();
@@ -376,10 +396,12 @@ void tb_smem_replays(int banks, long long *issued_replays, long long *retired_re
 }
 
 long long tb_dead_registers(void) { return (long long)dead_registers; }
+long long tb_dead_hints(void) { return (long long)dead_hints; }
 
 void tb_issue(int warp, int seq, int pc, int mask) {
   entry_t *e = &entry[warp][seq & (SEQS - 1)];
   issued++;
+  dead_hints += (uint64_t)dead_hint_registers(aby_mem_read32(model_mem, (uint32_t)pc));
   if (e->valid) {
     error("warp %d seq %d issued while the previous instruction with that seq is outstanding",
           warp, seq);

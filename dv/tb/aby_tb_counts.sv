@@ -188,9 +188,9 @@ module aby_tb_counts
     expect_range("demotions", sm[CNT_DEMOTIONS], left_active,
                  left_active + left_halting + left_ending);
 
-    // An elided write needs an RFC entry dead in every lane, and each register that became
-    // dead in every lane in the model allows at most one
-    expect_range("elided writes", sm[CNT_ELIDED], 0, tb_dead_registers());
+    // An entry may hold only some threads of its register, so a DEAD can elide it while other
+    // threads stay live. Each register of an issued DEAD allows at most one elided write.
+    expect_range("elided writes", sm[CNT_ELIDED], 0, tb_dead_hints());
     if (bypass != 0) begin
       expect_count("RFC read hits under bypass", sm[CNT_RFC_HITS], 0, 0);
       expect_count("elided writes under bypass", sm[CNT_ELIDED], 0, 0);
@@ -201,9 +201,10 @@ module aby_tb_counts
              stores_at_read);
     $display("counters tb: mrf ram reads %0d writes %0d, fp issued %0d, fma issued %0d", macro_reads,
              macro_writes, fp_issued, fma_issued);
-    $display("counters tb: smem replays %0d to %0d, demotions %0d to %0d, registers dead in every lane %0d",
+    $display({"counters tb: smem replays %0d to %0d, demotions %0d to %0d, registers dead in every lane %0d, ",
+              "registers of issued DEADs %0d"},
              smem_retired, smem_issued, left_active, left_active + left_halting + left_ending,
-             tb_dead_registers());
+             tb_dead_registers(), tb_dead_hints());
   endfunction
 
 endmodule

@@ -123,5 +123,6 @@ package aby_tb_pkg;
     output longint retired
   );
   import "DPI-C" function longint tb_dead_registers();
+  import "DPI-C" function longint tb_dead_hints();
 
 endpackage

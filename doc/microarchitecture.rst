@@ -787,3 +787,24 @@ synthesis of the flat unit did not finish: ABC received the whole 49,152-bit
 array with its 48-way read muxes as one module. With the split, each slot is
 mapped on its own, and a source read is a 6-way select inside the slot
 followed by an 8-way OR.
+
+Searches and picks in the L1 and the load-store unit are written so that
+their depth grows with the logarithm of their width. A lowest-first pick (a
+free MSHR, the MSHR to serve or to read, the coalescer's lead lane, the lowest
+faulting lane, a free return tag) is a prefix OR that leaves the lowest set bit
+as a one-hot vector, followed by an OR tree for each bit of its number. Where
+several lanes can write one byte and the highest lane must win (the store line
+image, a shared-memory pass), each byte is chosen by a tree of two-way selects
+over the lanes, upper half first. Where at most one source can write a place
+(a bank's row in a shared-memory pass, a word of the line in one atomic apply
+pass, the ways and fill buffers released by freed MSHRs), the sources are
+combined with OR trees. Written as a loop of conditional assignments, each of
+these became a chain of one select per lane or per MSHR, 128 long for the
+store image, and synthesis maps such a chain as it stands. The store line
+image sits in a module of its own (``aby_l1d_store_line``), so that it is
+mapped apart from the accept logic in the top of ``aby_l1d``.
+
+A shared-memory pass that reads for a later modify step (byte and halfword
+stores, atomics) registers each bank's operand and byte strobes along with its
+row. The modify step then has only the atomic operation or the byte merge
+between the bank's read data and its write data.

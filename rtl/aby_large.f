@@ -71,6 +71,7 @@ rtl/l1d/aby_l1d_data.sv
 rtl/l1d/aby_l1d_fill.sv
 rtl/l1d/aby_l1d_mshr.sv
 rtl/l1d/aby_l1d_reader.sv
+rtl/l1d/aby_l1d_store_line.sv
 rtl/l1d/aby_l1d_wq.sv
 rtl/l1d/aby_l1d.sv
 rtl/top/aby_sm.sv

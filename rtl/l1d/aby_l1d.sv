@@ -130,29 +130,20 @@ module aby_l1d
     end
   end
 
-  // Store line image, highest lane last so it wins
+  // Store line image
   logic [LINE_WORDS-1:0][31:0] store_data;
   logic [LINE_BYTES-1:0] store_strobe;
   logic [LINE_WORDS-1:0] store_words;
 
-  always_comb begin
-    store_data   = '0;
-    store_strobe = '0;
-    for (int l = 0; l < THREADS; l++) begin
-      if (dmem.req_mask[l]) begin
-        for (int k = 0; k < 4; k++) begin
-          automatic logic [LINE_OFF_W-1:0] byte_pos = dmem.req_offset[l] + LINE_OFF_W'(k);
-          if ((k == 0) || (k == 1 && dmem.req_op != LSU_SB) || (k >= 2 && dmem.req_op == LSU_SW)) begin
-            store_strobe[byte_pos] = 1'b1;
-            store_data[byte_pos[LINE_OFF_W-1:2]][byte_pos[1:0]*8+:8] = dmem.req_data[l][k*8+:8];
-          end
-        end
-      end
-    end
-    for (int w = 0; w < LINE_WORDS; w++) begin
-      store_words[w] = |store_strobe[w*4+:4];
-    end
-  end
+  aby_l1d_store_line u_store_line (
+      .op         (dmem.req_op),
+      .mask       (dmem.req_mask),
+      .offset     (dmem.req_offset),
+      .data       (dmem.req_data),
+      .line_data  (store_data),
+      .line_strobe(store_strobe),
+      .line_words (store_words)
+  );
 
   // Accept decision
   logic wq_full;

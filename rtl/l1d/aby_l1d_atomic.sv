@@ -149,12 +149,12 @@ module aby_l1d_atomic
 
   always_comb begin
     for (int l = 0; l < THREADS; l++) begin
-      apply_ready[l] = remaining[apply_slot][l];
-      for (int k = 0; k < l; k++) begin
-        if (remaining[apply_slot][k] && lane_word[apply_slot][k] == lane_word[apply_slot][l]) begin
-          apply_ready[l] = 1'b0;
-        end
+      logic [THREADS-1:0] lower_on_word;
+      for (int k = 0; k < THREADS; k++) begin
+        lower_on_word[k] = (k < l) && remaining[apply_slot][k]
+            && (lane_word[apply_slot][k] == lane_word[apply_slot][l]);
       end
+      apply_ready[l] = remaining[apply_slot][l] && !(|lower_on_word);
       apply_old[l] = line_data[apply_slot][lane_word[apply_slot][l]];
     end
   end
@@ -185,6 +185,31 @@ module aby_l1d_atomic
   end
 
   assign apply_last = (remaining[apply_slot] & ~apply_ready) == '0;
+
+  // New value of each word. A pass writes a word from at most one lane, so the
+  // lanes are combined with OR trees rather than a chain of selects in lane order.
+  logic [LINE_WORDS-1:0] apply_word_hit;
+  logic [LINE_WORDS-1:0][31:0] apply_word_new;
+
+  for (genvar w = 0; w < LINE_WORDS; w++) begin : g_apply_word
+    logic [THREADS-1:0] select;
+
+    always_comb begin
+      logic [THREADS-1:0][31:0] term;
+      for (int l = 0; l < THREADS; l++) begin
+        select[l] = apply_ready[l] && (lane_word[apply_slot][l] == WORD_W'(w));
+        term[l]   = select[l] ? apply_new[l] : '0;
+      end
+      for (int span = THREADS / 2; span >= 1; span = span / 2) begin
+        for (int i = 0; i < span; i++) begin
+          term[i] = term[2*i] | term[2*i+1];
+        end
+      end
+      apply_word_new[w] = term[0];
+    end
+
+    assign apply_word_hit[w] = |select;
+  end
 
   // Write port: the first slot presented keeps it until its burst is sent
   logic write_hold;
@@ -320,9 +345,13 @@ module aby_l1d_atomic
         remaining[s] <= remaining[s] & ~apply_ready;
         for (int l = 0; l < THREADS; l++) begin
           if (apply_ready[l]) begin
-            line_data[s][lane_word[s][l]] <= apply_new[l];
             old_data[s][l] <= apply_old[l];
-            touched[s][lane_word[s][l]] <= 1'b1;
+          end
+        end
+        for (int w = 0; w < LINE_WORDS; w++) begin
+          if (apply_word_hit[w]) begin
+            line_data[s][w] <= apply_word_new[w];
+            touched[s][w] <= 1'b1;
           end
         end
       end

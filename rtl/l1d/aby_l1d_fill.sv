@@ -218,6 +218,19 @@ module aby_l1d_fill
     end
   end
 
+  // Buffers released by freed MSHRs, one OR tree per buffer
+  logic [FILL_BUFFERS-1:0] fb_released;
+
+  always_comb begin
+    for (int f = 0; f < FILL_BUFFERS; f++) begin
+      logic [L1_MSHRS-1:0] release_match;
+      for (int m = 0; m < L1_MSHRS; m++) begin
+        release_match[m] = mshr_free_now[m] && mshr_has_fb[m] && (mshr_fb[m] == FB_W'(f));
+      end
+      fb_released[f] = |release_match;
+    end
+  end
+
   // Buffer ownership and data
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -226,9 +239,9 @@ module aby_l1d_fill
       if (r_fb_new) begin
         fb_busy[r_fb_free] <= 1'b1;
       end
-      for (int m = 0; m < L1_MSHRS; m++) begin
-        if (mshr_free_now[m] && mshr_has_fb[m]) begin
-          fb_busy[mshr_fb[m]] <= 1'b0;
+      for (int f = 0; f < FILL_BUFFERS; f++) begin
+        if (fb_released[f]) begin
+          fb_busy[f] <= 1'b0;
         end
       end
     end

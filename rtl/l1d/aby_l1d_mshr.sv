@@ -145,6 +145,29 @@ module aby_l1d_mshr
   assign closing_line = accept_store || accept_atomic;
   assign direct_set = mshr_line[direct_mshr][SET_W-1:0];
 
+  // Lowest set bit as a one-hot vector, with a log-depth prefix OR
+  function automatic logic [L1_MSHRS-1:0] first_mshr(logic [L1_MSHRS-1:0] bits);
+    logic [L1_MSHRS-1:0] below;
+    below = bits << 1;
+    for (int span = 1; span < L1_MSHRS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return bits & ~below;
+  endfunction
+
+  // Number of a one-hot MSHR vector, an OR tree per bit
+  function automatic logic [MSHR_W-1:0] mshr_number(logic [L1_MSHRS-1:0] onehot);
+    logic [MSHR_W-1:0] number;
+    for (int b = 0; b < MSHR_W; b++) begin
+      logic [L1_MSHRS-1:0] select;
+      for (int m = 0; m < L1_MSHRS; m++) begin
+        select[m] = onehot[m] && (((m >> b) & 1) != 0);
+      end
+      number[b] = |select;
+    end
+    return number;
+  endfunction
+
   always_comb begin
     for (int m = 0; m < L1_MSHRS; m++) begin
       mshr_load[m]   = (mshr_kind[m] == MSHR_LOAD);
@@ -168,49 +191,35 @@ module aby_l1d_mshr
   assign req_hit = |req_hit_ways;
 
   // MSHR search on the request line
+  logic [L1_MSHRS-1:0] mshr_full;
+  logic [L1_MSHRS-1:0] free_candidates;
+
   always_comb begin
-    req_merge_mshr  = '0;
-    req_completing  = 1'b0;
-    req_line_owned  = 1'b0;
-    req_atomic_line = 1'b0;
     for (int m = 0; m < L1_MSHRS; m++) begin
+      mshr_full[m] = (mshr_count[m] == (TARGET_W + 1)'(TARGETS));
       req_match[m] = mshr_valid[m] && (mshr_line[m] == req_line) && (mshr_kind[m] != MSHR_IFILL);
-      req_load_match[m] = req_match[m] && (mshr_kind[m] == MSHR_LOAD);
-      req_merge_match[m] = req_load_match[m] && mshr_open[m] && (mshr_count[m] != (TARGET_W + 1)'(TARGETS));
-      if (req_load_match[m] && mshr_complete[m]) begin
-        req_completing = 1'b1;
-      end
-      if (req_load_match[m] && !mshr_open[m] && !mshr_no_install[m]) begin
-        req_completing = 1'b1;
-      end
-      // A full MSHR still installs the line, so a second one would duplicate it
-      if (req_load_match[m] && !mshr_no_install[m]) begin
-        req_line_owned = 1'b1;
-      end
-      if (req_match[m] && (mshr_kind[m] == MSHR_ATOMIC)) begin
-        req_atomic_line = 1'b1;
-      end
-    end
-    for (int m = L1_MSHRS - 1; m >= 0; m--) begin
-      if (req_merge_match[m]) begin
-        req_merge_mshr = MSHR_W'(m);
-      end
     end
   end
+
+  assign req_load_match = req_match & mshr_load;
+  assign req_merge_match = req_load_match & mshr_open & ~mshr_full;
+  // A full MSHR still installs the line, so a second one would duplicate it
+  assign req_line_owned = |(req_load_match & ~mshr_no_install);
+  assign req_completing = |(req_load_match & (mshr_complete | (~mshr_open & ~mshr_no_install)));
+  assign req_atomic_line = |(req_match & mshr_atomic);
   assign req_merge = |req_merge_match;
+  assign req_merge_mshr = mshr_number(first_mshr(req_merge_match));
 
   // Free MSHR, lowest first. Atomics skip MSHR 0, because their exclusive
   // write reuses the read's ID and AWID 0 belongs to the stores.
   always_comb begin
-    free_found = 1'b0;
-    free_mshr  = '0;
-    for (int m = L1_MSHRS - 1; m >= 0; m--) begin
-      if (!mshr_valid[m] && (m != 0 || req_kind != DMEM_ATOMIC)) begin
-        free_found = 1'b1;
-        free_mshr  = MSHR_W'(m);
-      end
+    free_candidates = ~mshr_valid;
+    if (req_kind == DMEM_ATOMIC) begin
+      free_candidates[0] = 1'b0;
     end
   end
+  assign free_found = |free_candidates;
+  assign free_mshr  = mshr_number(first_mshr(free_candidates));
 
   // Victim: an invalid unreserved way, else round robin over unreserved ways
   always_comb begin
@@ -232,48 +241,45 @@ module aby_l1d_mshr
   end
 
   // Loads ready to serve
-  always_comb begin
-    serve_found = 1'b0;
-    serve_pick  = '0;
-    for (int m = L1_MSHRS - 1; m >= 0; m--) begin
-      if (mshr_valid[m] && mshr_kind[m] == MSHR_LOAD && mshr_complete[m] && !mshr_picked[m]) begin
-        serve_found = 1'b1;
-        serve_pick  = MSHR_W'(m);
-      end
-    end
-  end
+  logic [L1_MSHRS-1:0] serve_candidates;
+
+  assign serve_candidates = mshr_valid & mshr_load & mshr_complete & ~mshr_picked;
+  assign serve_found = |serve_candidates;
+  assign serve_pick = mshr_number(first_mshr(serve_candidates));
 
   // A write waits for every older read and atomic of its line
+  logic [L1_MSHRS-1:0] head_match;
+
   always_comb begin
-    wq_head_blocked  = 1'b0;
-    atomic_line_busy = '0;
     for (int m = 0; m < L1_MSHRS; m++) begin
-      if (wq_head_valid && mshr_valid[m] && mshr_kind[m] != MSHR_IFILL && mshr_line[m] == wq_head_line) begin
-        wq_head_blocked = 1'b1;
+      head_match[m] = mshr_valid[m] && (mshr_kind[m] != MSHR_IFILL) && (mshr_line[m] == wq_head_line);
+    end
+    for (int s = 0; s < ATOMIC_SLOTS; s++) begin
+      logic [L1_MSHRS-1:0] slot_match;
+      for (int m = 0; m < L1_MSHRS; m++) begin
+        slot_match[m] = mshr_valid[m] && mshr_load[m] && (mshr_line[m] == atomic_line[s]);
       end
-      for (int s = 0; s < ATOMIC_SLOTS; s++) begin
-        if (mshr_valid[m] && mshr_kind[m] == MSHR_LOAD && mshr_line[m] == atomic_line[s]) begin
-          atomic_line_busy[s] = 1'b1;
-        end
-      end
+      atomic_line_busy[s] = |slot_match;
     end
   end
+  assign wq_head_blocked = wq_head_valid && (|head_match);
 
   // AR issue, lowest pending MSHR first
   logic ar_found;
   logic [MSHR_W-1:0] ar_mshr;
   logic ar_load;
+  logic [L1_MSHRS-1:0] ar_candidates;
 
   always_comb begin
-    ar_found = 1'b0;
-    ar_mshr  = '0;
-    for (int m = L1_MSHRS - 1; m >= 0; m--) begin
+    for (int m = 0; m < L1_MSHRS; m++) begin
+      ar_candidates[m] = 1'b0;
       if (mshr_valid[m] && mshr_ar_pending[m]) begin
-        ar_found = 1'b1;
-        ar_mshr  = MSHR_W'(m);
+        ar_candidates[m] = 1'b1;
       end
     end
   end
+  assign ar_found = |ar_candidates;
+  assign ar_mshr  = mshr_number(first_mshr(ar_candidates));
   assign ar_load = ar_found && (!arvalid || arready);
 
   always_ff @(posedge clk) begin
@@ -307,6 +313,25 @@ module aby_l1d_mshr
     end
   end
 
+  // Ways released by freed load MSHRs, an OR tree of one-hot set and way vectors
+  logic [SETS-1:0][L1_WAYS-1:0] way_released;
+
+  always_comb begin
+    logic [L1_MSHRS-1:0][SETS*L1_WAYS-1:0] term;
+    for (int m = 0; m < L1_MSHRS; m++) begin
+      term[m] = '0;
+      if (mshr_free_now[m] && mshr_load[m]) begin
+        term[m][{mshr_line[m][SET_W-1:0], mshr_way[m]}] = 1'b1;
+      end
+    end
+    for (int span = L1_MSHRS / 2; span >= 1; span = span / 2) begin
+      for (int i = 0; i < span; i++) begin
+        term[i] = term[2*i] | term[2*i+1];
+      end
+    end
+    way_released = term[0];
+  end
+
   // Tag updates
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -336,9 +361,11 @@ module aby_l1d_mshr
         tag_valid[mshr_line[install_mshr][SET_W-1:0]][mshr_way[install_mshr]] <= 1'b1;
       end
 
-      for (int m = 0; m < L1_MSHRS; m++) begin
-        if (mshr_free_now[m] && mshr_kind[m] == MSHR_LOAD) begin
-          way_reserved[mshr_line[m][SET_W-1:0]][mshr_way[m]] <= 1'b0;
+      for (int set = 0; set < SETS; set++) begin
+        for (int w = 0; w < L1_WAYS; w++) begin
+          if (way_released[set][w]) begin
+            way_reserved[set][w] <= 1'b0;
+          end
         end
       end
 

@@ -103,19 +103,18 @@ module aby_l1d_wq
   assign head_line = data_line[data_head];
   assign pending = |data_valid || |b_valid;
 
+  logic [DATA_DEPTH-1:0] data_match;
+  logic [B_DEPTH-1:0] b_match;
+
   always_comb begin
-    query_hit = 1'b0;
     for (int i = 0; i < DATA_DEPTH; i++) begin
-      if (data_valid[i] && data_line[i] == query_line) begin
-        query_hit = 1'b1;
-      end
+      data_match[i] = data_valid[i] && (data_line[i] == query_line);
     end
     for (int i = 0; i < B_DEPTH; i++) begin
-      if (b_valid[i] && b_line[i] == query_line) begin
-        query_hit = 1'b1;
-      end
+      b_match[i] = b_valid[i] && (b_line[i] == query_line);
     end
   end
+  assign query_hit = |data_match || |b_match;
 
   // Queue updates
   assign start_atomic = (issue_state == ISSUE_IDLE) && atomic_valid;

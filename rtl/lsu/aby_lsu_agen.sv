@@ -95,17 +95,16 @@ module aby_lsu_agen
       lane_shared[l] = cur.inst.mask[l] && !cur_fence && shared;
       lane_global[l] = cur.inst.mask[l] && !cur_fence && !shared;
     end
-    fault_lane  = '0;
-    fault_cause = FAULT_NONE;
-    for (int l = THREADS - 1; l >= 0; l--) begin
-      if (lane_misaligned[l] || lane_window[l]) begin
-        fault_lane  = 5'(l);
-        fault_cause = lane_misaligned[l] ? FAULT_MISALIGNED : FAULT_WINDOW;
-      end
-    end
   end
 
+  // Lowest faulting lane and its cause
+  mask_t fault_first;
+
   assign check_fault = |(lane_misaligned | lane_window);
+  assign fault_first = first_thread(lane_misaligned | lane_window);
+  assign fault_lane  = thread_number(fault_first);
+  assign fault_cause = !check_fault ? FAULT_NONE
+      : (|(fault_first & lane_misaligned)) ? FAULT_MISALIGNED : FAULT_WINDOW;
 
   // Shared words at the CTA's base
   logic [WORD_ADDR_W+1:0] cta_base;

@@ -1,6 +1,7 @@
 // Global coalescer: one dmem request per 128-byte line, lowest pending lane first
 module aby_lsu_coalesce
   import aby_pkg::*;
+  import aby_lsu_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -34,18 +35,20 @@ module aby_lsu_coalesce
   logic busy;
   mask_t pending;
   warp_data_t addr;
-  logic [4:0] lead;
+  mask_t lead;
+
+  // Line of the lowest pending lane, an OR tree per address bit
+  assign lead = first_thread(pending);
 
   always_comb begin
-    lead = '0;
-    for (int i = THREADS - 1; i >= 0; i--) begin
-      if (pending[i]) begin
-        lead = 5'(i);
+    for (int n = 0; n < LINE_ADDR_W; n++) begin
+      mask_t bits;
+      for (int i = 0; i < THREADS; i++) begin
+        bits[i] = lead[i] && addr[i][LINE_OFF_W+n];
       end
+      req_line[n] = |bits;
     end
   end
-
-  assign req_line = addr[lead][31:LINE_OFF_W];
 
   always_comb begin
     for (int i = 0; i < THREADS; i++) begin

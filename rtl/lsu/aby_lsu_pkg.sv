@@ -24,6 +24,31 @@ package aby_lsu_pkg;
     logic rd_fp;
   } done_t;
 
+  localparam int unsigned THREAD_W = $clog2(THREADS);
+
+  // Lowest set bit of a thread mask as a one-hot mask, with a log-depth prefix OR
+  function automatic mask_t first_thread(mask_t bits);
+    mask_t below;
+    below = bits << 1;
+    for (int span = 1; span < THREADS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return bits & ~below;
+  endfunction
+
+  // Thread number of a one-hot mask, an OR tree per bit
+  function automatic logic [THREAD_W-1:0] thread_number(mask_t onehot);
+    logic [THREAD_W-1:0] number;
+    for (int b = 0; b < THREAD_W; b++) begin
+      mask_t select;
+      for (int l = 0; l < THREADS; l++) begin
+        select[l] = onehot[l] && (((l >> b) & 1) != 0);
+      end
+      number[b] = |select;
+    end
+    return number;
+  endfunction
+
   function automatic logic is_load_op(lsu_op_e op);
     return (op == LSU_LB) || (op == LSU_LH) || (op == LSU_LW) || (op == LSU_LBU) || (op == LSU_LHU);
   endfunction

@@ -66,20 +66,30 @@ module aby_lsu_return
   logic [LSU_TAGS-1:0][THREADS-1:0][1:0] tag_byte;
   logic [LSU_TAG_W-1:0] cur_tag;
 
+  // Lowest free tag and the tags of the queried warp
+  logic [LSU_TAGS-1:0] tag_free_below;
+  logic [LSU_TAGS-1:0] tag_free_first;
+  logic [LSU_TAGS-1:0] tag_of_warp;
+
   always_comb begin
-    free_found = 1'b0;
-    free_tag   = '0;
-    warp_busy  = 1'b0;
-    for (int t = LSU_TAGS - 1; t >= 0; t--) begin
-      if (!tag_valid[t]) begin
-        free_found = 1'b1;
-        free_tag   = LSU_TAG_W'(t);
+    tag_free_below = ~tag_valid << 1;
+    for (int span = 1; span < LSU_TAGS; span = span * 2) begin
+      tag_free_below = tag_free_below | (tag_free_below << span);
+    end
+    tag_free_first = ~tag_valid & ~tag_free_below;
+    for (int b = 0; b < LSU_TAG_W; b++) begin
+      logic [LSU_TAGS-1:0] select;
+      for (int t = 0; t < LSU_TAGS; t++) begin
+        select[t] = tag_free_first[t] && (((t >> b) & 1) != 0);
       end
-      if (tag_valid[t] && tag_done[t].warp == query_warp) begin
-        warp_busy = 1'b1;
-      end
+      free_tag[b] = |select;
+    end
+    for (int t = 0; t < LSU_TAGS; t++) begin
+      tag_of_warp[t] = tag_valid[t] && (tag_done[t].warp == query_warp);
     end
   end
+  assign free_found = !(&tag_valid);
+  assign warp_busy  = |tag_of_warp;
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin

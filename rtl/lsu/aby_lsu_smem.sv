@@ -65,49 +65,110 @@ module aby_lsu_smem
       lane_bank[i] = lane_word[i][BANK_W-1:0];
     end
     for (int i = 0; i < THREADS; i++) begin
-      leader[i] = pending[i];
-      for (int j = 0; j < i; j++) begin
-        if (pending[j] && lane_bank[j] == lane_bank[i]) begin
-          leader[i] = 1'b0;
-        end
+      logic [THREADS-1:0] lower_on_bank;
+      for (int j = 0; j < THREADS; j++) begin
+        lower_on_bank[j] = (j < i) && pending[j] && (lane_bank[j] == lane_bank[i]);
       end
+      leader[i] = pending[i] && !(|lower_on_bank);
     end
     for (int i = 0; i < THREADS; i++) begin
-      served[i] = leader[i];
-      if (!is_atomic) begin
-        for (int j = 0; j < THREADS; j++) begin
-          if (leader[j] && pending[i] && lane_word[j] == lane_word[i]) begin
-            served[i] = 1'b1;
-          end
-        end
+      logic [THREADS-1:0] leader_on_word;
+      for (int j = 0; j < THREADS; j++) begin
+        leader_on_word[j] = leader[j] && (lane_word[j] == lane_word[i]);
       end
+      served[i] = leader[i] || (!is_atomic && pending[i] && (|leader_on_word));
     end
   end
 
-  // Bank rows and write data
+  // Bank rows. A bank has at most one leader, so rows are combined with OR trees.
   logic [SMEM_BANKS-1:0] bank_used;
   logic [SMEM_BANKS-1:0][ROW_W-1:0] bank_row;
-  logic [SMEM_BANKS-1:0][31:0] bank_store;
   logic [SMEM_BANKS-1:0][31:0] bank_rdata;
   logic [SMEM_BANKS-1:0][31:0] bank_wdata;
   logic [SMEM_BANKS-1:0] bank_en;
   logic bank_we;
+  logic [SMEM_BANKS-1:0][THREADS-1:0] bank_leader;
+  logic [SMEM_BANKS-1:0][THREADS-1:0] bank_served;
+
+  for (genvar b = 0; b < SMEM_BANKS; b++) begin : g_bank_select
+    always_comb begin
+      logic [THREADS-1:0][ROW_W-1:0] term;
+      for (int i = 0; i < THREADS; i++) begin
+        bank_leader[b][i] = leader[i] && (lane_bank[i] == BANK_W'(b));
+        bank_served[b][i] = served[i] && (lane_bank[i] == BANK_W'(b));
+        term[i] = bank_leader[b][i] ? lane_word[i][WORD_ADDR_W-1:BANK_W] : '0;
+      end
+      for (int span = THREADS / 2; span >= 1; span = span / 2) begin
+        for (int i = 0; i < span; i++) begin
+          term[i] = term[2*i] | term[2*i+1];
+        end
+      end
+      bank_row[b] = term[0];
+    end
+
+    assign bank_used[b] = |bank_leader[b];
+  end
+
+  // Bytes each lane writes in its word
+  logic [THREADS-1:0][3:0] lane_enable;
+  logic [THREADS-1:0][31:0] lane_value;
 
   always_comb begin
-    bank_used  = '0;
-    bank_row   = '0;
-    bank_store = '0;
     for (int i = 0; i < THREADS; i++) begin
-      if (leader[i]) begin
-        bank_used[lane_bank[i]] = 1'b1;
-        bank_row[lane_bank[i]]  = lane_word[i][WORD_ADDR_W-1:BANK_W];
+      unique case (op)
+        LSU_SB: begin
+          lane_enable[i] = 4'b0001 << lane_byte[i];
+          lane_value[i]  = {4{operand[i][7:0]}};
+        end
+        LSU_SH: begin
+          lane_enable[i] = lane_byte[i][1] ? 4'b1100 : 4'b0011;
+          lane_value[i]  = {2{operand[i][15:0]}};
+        end
+        default: begin
+          lane_enable[i] = 4'b1111;
+          lane_value[i]  = operand[i];
+        end
+      endcase
+    end
+  end
+
+  // Bank word image of the served lanes, the highest lane of each byte last.
+  // An atomic pass serves one lane per bank, so this is its operand.
+  logic [SMEM_BANKS-1:0][31:0] bank_store;
+  logic [SMEM_BANKS-1:0][3:0] bank_strobe;
+  logic [SMEM_BANKS-1:0][31:0] bank_operand2;
+
+  for (genvar b = 0; b < SMEM_BANKS; b++) begin : g_bank_image
+    for (genvar k = 0; k < 4; k++) begin : g_byte
+      always_comb begin
+        logic [THREADS-1:0] write;
+        logic [THREADS-1:0][7:0] value;
+        for (int i = 0; i < THREADS; i++) begin
+          write[i] = bank_served[b][i] && lane_enable[i][k];
+          value[i] = lane_value[i][k*8+:8];
+        end
+        for (int span = THREADS / 2; span >= 1; span = span / 2) begin
+          for (int i = 0; i < span; i++) begin
+            value[i] = write[2*i+1] ? value[2*i+1] : value[2*i];
+            write[i] = write[2*i+1] || write[2*i];
+          end
+        end
+        bank_strobe[b][k] = write[0];
+        bank_store[b][k*8+:8] = value[0];
       end
     end
-    // Highest lane of a group stores last
-    for (int i = 0; i < THREADS; i++) begin
-      if (served[i]) begin
-        bank_store[lane_bank[i]] = operand[i];
+
+    always_comb begin
+      logic [THREADS-1:0][31:0] term;
+      for (int i = 0; i < THREADS; i++) begin
+        term[i] = bank_served[b][i] ? operand2[i] : '0;
       end
+      for (int span = THREADS / 2; span >= 1; span = span / 2) begin
+        for (int i = 0; i < span; i++) begin
+          term[i] = term[2*i] | term[2*i+1];
+        end
+      end
+      bank_operand2[b] = term[0];
     end
   end
 
@@ -115,6 +176,9 @@ module aby_lsu_smem
   logic [THREADS-1:0] modify_served;
   logic [SMEM_BANKS-1:0][ROW_W-1:0] modify_row;
   logic [SMEM_BANKS-1:0] modify_used;
+  logic [SMEM_BANKS-1:0][31:0] modify_value;
+  logic [SMEM_BANKS-1:0][3:0] modify_strobe;
+  logic [SMEM_BANKS-1:0][31:0] modify_value2;
   logic [SMEM_BANKS-1:0][31:0] modify_word;
 
   function automatic word_t amo(lsu_op_e code, word_t old, word_t a, word_t b);
@@ -133,18 +197,15 @@ module aby_lsu_smem
     endcase
   endfunction
 
+  // AMOCAS compares with operand2 (rd's old value) and swaps in operand
   always_comb begin
-    modify_word = bank_rdata;
-    for (int i = 0; i < THREADS; i++) begin
-      if (modify_served[i]) begin
-        if (is_atomic) begin
-          // AMOCAS compares with operand2 (rd's old value) and swaps in operand
-          modify_word[lane_bank[i]] = amo(op, bank_rdata[lane_bank[i]], (op == LSU_AMOCAS) ?
-                                          operand2[i] : operand[i], operand[i]);
-        end else if (op == LSU_SB) begin
-          modify_word[lane_bank[i]][lane_byte[i]*8+:8] = operand[i][7:0];
-        end else begin
-          modify_word[lane_bank[i]][lane_byte[i][1]*16+:16] = operand[i][15:0];
+    for (int b = 0; b < SMEM_BANKS; b++) begin
+      if (is_atomic) begin
+        modify_word[b] = amo(op, bank_rdata[b], (op == LSU_AMOCAS) ? modify_value2[b] : modify_value[b],
+                             modify_value[b]);
+      end else begin
+        for (int k = 0; k < 4; k++) begin
+          modify_word[b][k*8+:8] = modify_strobe[b][k] ? modify_value[b][k*8+:8] : bank_rdata[b][k*8+:8];
         end
       end
     end
@@ -245,8 +306,11 @@ module aby_lsu_smem
       operand2 <= start_data2;
     end
     if (state == SMEM_PASS) begin
-      modify_row  <= bank_row;
-      modify_used <= bank_used;
+      modify_row    <= bank_row;
+      modify_used   <= bank_used;
+      modify_value  <= bank_store;
+      modify_strobe <= bank_strobe;
+      modify_value2 <= bank_operand2;
     end
   end
 

@@ -808,3 +808,12 @@ A shared-memory pass that reads for a later modify step (byte and halfword
 stores, atomics) registers each bank's operand and byte strobes along with its
 row. The modify step then has only the atomic operation or the byte merge
 between the bank's read data and its write data.
+
+Each unit is timed on its own with 500 ps of the neighbouring unit's logic on
+every port. The data-memory request is the boundary where that assumption is
+least safe. The L1's accept decision (tag and MSHR search, write-queue check,
+free MSHR) starts from ``req_line`` and ends at ``req_ready``, and the
+load-store unit drives ``req_line`` and ``req_mask`` through its lead-lane
+select and 32 line compares. The whole path from the coalescer's pending mask
+through the L1 and back into the coalescer is therefore timed only by a
+synthesis of the whole SM.

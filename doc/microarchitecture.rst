@@ -779,11 +779,18 @@ expected to fail.
 
 The RFC data of each slot (six registers of 1,024 bits) sits in its own
 module, ``aby_rfc_slot_data``, which holds the flops, the per-thread writes
-of the four write-back ports and an AND-OR read for each of the thirteen read
-ports (six sources, the flush walker, two R-stage write-backs and four
-victims). A read port of a slot that is not selected returns zero, so
-``aby_rfc`` combines the eight slots with an OR. We split it this way because
-synthesis of the flat unit did not finish: ABC received the whole 49,152-bit
-array with its 48-way read muxes as one module. With the split, each slot is
-mapped on its own, and a source read is a 6-way select inside the slot
-followed by an 8-way OR.
+of the four write-back ports and an entry select for each of the eight read
+ports (six sources and the two write-queue ports). A read port of a slot
+that is not selected returns zero, so ``aby_rfc`` combines the eight slots
+with an OR. Synthesis keeps the module, so it maps one slot once, and a
+source read is a 6-way select inside the slot followed by an 8-way OR.
+
+The flush walker, the write-backs at R and the victims of the four write-back
+ports never need more than the two write-queue ports in one cycle, so each
+write-queue port reads the entry it sends instead of every source having a
+read port of its own. Only one port writes an entry in a cycle (a register
+has one result in flight), so an entry's write is an AND-OR of the ports
+without a priority chain, and ``aby_rfc_checker`` asserts it. The RFC takes
+the bypass bit from the control unit a cycle late, which is safe because the
+bit changes only while no CTA is resident, and the checker asserts that the
+RFC is empty whenever the two differ.

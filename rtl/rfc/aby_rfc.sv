@@ -31,11 +31,8 @@ module aby_rfc
   localparam int unsigned SOURCES = 3;
   localparam int unsigned WRITES = 2;
   localparam int unsigned WRITE_CNT_W = 2;
-  localparam int unsigned FLUSH_READ = ISSUE_W * SOURCES;
-  localparam int unsigned WB_READ = FLUSH_READ + 1;
-  localparam int unsigned VICTIM_READ = WB_READ + ISSUE_W;
-  localparam int unsigned READS = VICTIM_READ + PORTS;
-  localparam int unsigned READ_W = $clog2(READS);
+  localparam int unsigned QUEUE_READ = ISSUE_W * SOURCES;
+  localparam int unsigned READS = QUEUE_READ + WRITES;
 
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [ENTRIES-1:0] entry_mask_t;
@@ -96,10 +93,23 @@ module aby_rfc
   lane_data_t [WRITES-1:0] wr_data;
   seq_t [WRITES-1:0] wr_seq;
   logic [WRITES-1:0] wr_from_entry;
-  logic [WRITES-1:0][READ_W-1:0] wr_read;
+  rfc_slot_t [WRITES-1:0] wr_slot;
+  entry_t [WRITES-1:0] wr_entry;
   logic [WRITES-1:0][1:0] wr_port;
 
   assign write_capacity = mrfwr0.ready ? (mrfwr1.ready ? 2'd2 : 2'd1) : 2'd0;
+
+  // The bypass bit changes only while no CTA is resident, so we take it a
+  // cycle late. That keeps the port off the tag-match paths.
+  logic bypass;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bypass <= 1'b0;
+    end else begin
+      bypass <= ctx.rfc_bypass;
+    end
+  end
 
   // R stage
   logic [ISSUE_W-1:0] r_valid;
@@ -139,7 +149,7 @@ module aby_rfc
       s = r_inst[i].slot;
       r_flush_wait[i] = r_inst[i].has_slot && flush_busy && flush_slot == s;
       r_slot_ok[i] = r_inst[i].has_slot && owner_valid[s] && owner[s] == r_inst[i].warp &&
-                     !ctx.rfc_bypass && !r_flush_wait[i];
+                     !bypass && !r_flush_wait[i];
 
       // Source tag match. A source hits only when its entry holds every active
       // thread, and an entry that holds some of them is merged into the MRF first.
@@ -274,7 +284,7 @@ module aby_rfc
       for (int s = 0; s < RFC_SLOTS; s++) begin
         if (owner_valid[s] && owner[s] == w_warp[p] && !(flush_busy && flush_slot == rfc_slot_t'(s))) begin
           w_slot[p] = rfc_slot_t'(s);
-          w_slot_ok[p] = !ctx.rfc_bypass;
+          w_slot_ok[p] = !bypass;
         end
       end
       for (int k = 0; k < ENTRIES; k++) begin
@@ -350,7 +360,8 @@ module aby_rfc
     wr_mask = '0;
     wr_seq = '0;
     wr_from_entry = '0;
-    wr_read = '0;
+    wr_slot = '0;
+    wr_entry = '0;
     wr_port = '0;
     taken = '0;
     w_grant = '0;
@@ -370,7 +381,8 @@ module aby_rfc
         wr_beat[used[0]] = beat_t'(b);
         wr_mask[used[0]] = beat_mask_slice(live_threads(flush_slot, flush_entry), beat_t'(b));
         wr_from_entry[used[0]] = 1'b1;
-        wr_read[used[0]] = READ_W'(FLUSH_READ);
+        wr_slot[used[0]] = flush_slot;
+        wr_entry[used[0]] = flush_entry;
         used = used + 1;
       end
     end
@@ -390,7 +402,8 @@ module aby_rfc
           wr_beat[used[0]] = beat_t'(b);
           wr_mask[used[0]] = beat_mask_slice(live_threads(s, r_wb_entry[i]), beat_t'(b));
           wr_from_entry[used[0]] = 1'b1;
-          wr_read[used[0]] = READ_W'(WB_READ + i);
+          wr_slot[used[0]] = s;
+          wr_entry[used[0]] = r_wb_entry[i];
           used = used + 1;
         end
       end
@@ -440,7 +453,8 @@ module aby_rfc
               wr_beat[used[0]] = beat_t'(b);
               wr_mask[used[0]] = beat_mask_slice(live_threads(s, w_victim[p]), beat_t'(b));
               wr_from_entry[used[0]] = 1'b1;
-              wr_read[used[0]] = READ_W'(VICTIM_READ + p);
+              wr_slot[used[0]] = s;
+              wr_entry[used[0]] = w_victim[p];
               used = used + 1;
             end
           end
@@ -492,15 +506,11 @@ module aby_rfc
   // sets them, and an allocation replaces everything.
   mask_t [PORTS-1:0] w_threads;
   warp_data_t [PORTS-1:0] w_wide_data;
-  warp_data_t [PORTS-1:0] w_wide_mask;
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
       w_threads[p]   = mask_t'(w_lanes[p]) << (int'(w_beat[p]) * LANES);
       w_wide_data[p] = warp_data_t'(w_data[p]) << (int'(w_beat[p]) * LANES * 32);
-      for (int t = 0; t < THREADS; t++) begin
-        w_wide_mask[p][t] = {32{w_threads[p][t]}};
-      end
     end
   end
 
@@ -627,7 +637,9 @@ module aby_rfc
     end
   end
 
-  // Slot data and its reads. Each read port selects one entry of one slot.
+  // Slot data. Each slot selects the entry of every read port aimed at it, and
+  // the unit ORs the eight results. The write-queue ports read the entry they
+  // send, so flushes, write-backs at R and victims share two read ports.
   logic [RFC_SLOTS-1:0][READS-1:0][ENTRIES-1:0] read_select;
   warp_data_t [RFC_SLOTS-1:0][READS-1:0] slot_read;
   warp_data_t [READS-1:0] read_data;
@@ -640,15 +652,11 @@ module aby_rfc
           for (int j = 0; j < SOURCES; j++) begin
             read_select[s][i*SOURCES+j] = r_hit_entry[i][j];
           end
-          read_select[s][WB_READ+i][r_wb_entry[i]] = 1'b1;
         end
       end
-      if (flush_slot == rfc_slot_t'(s)) begin
-        read_select[s][FLUSH_READ][flush_entry] = 1'b1;
-      end
-      for (int p = 0; p < PORTS; p++) begin
-        if (w_slot[p] == rfc_slot_t'(s)) begin
-          read_select[s][VICTIM_READ+p][w_victim[p]] = 1'b1;
+      for (int q = 0; q < WRITES; q++) begin
+        if (wr_from_entry[q] && wr_slot[q] == rfc_slot_t'(s)) begin
+          read_select[s][QUEUE_READ+q][wr_entry[q]] = 1'b1;
         end
       end
     end
@@ -660,12 +668,12 @@ module aby_rfc
         .PORTS  (PORTS),
         .READS  (READS)
     ) u_data (
-        .clk        (clk),
-        .write_port (entry_port[s]),
-        .write_data (w_wide_data),
-        .write_mask (w_wide_mask),
-        .read_select(read_select[s]),
-        .read_data  (slot_read[s])
+        .clk          (clk),
+        .write_port   (entry_port[s]),
+        .write_data   (w_wide_data),
+        .write_threads(w_threads),
+        .read_select  (read_select[s]),
+        .read_data    (slot_read[s])
     );
   end
 
@@ -683,7 +691,7 @@ module aby_rfc
     end
     for (int q = 0; q < WRITES; q++) begin
       if (wr_from_entry[q]) begin
-        wr_data[q] = beat_data_slice(read_data[wr_read[q]], wr_beat[q]);
+        wr_data[q] = beat_data_slice(read_data[QUEUE_READ+q], wr_beat[q]);
       end else begin
         wr_data[q] = w_data[wr_port[q]];
       end

@@ -49,7 +49,10 @@ module aby_rfc_checker
   input logic      [    PORTS-1:0]              w_victim_valid,
   input logic                                   lsu_done,
   input warp_t                                  lsu_done_warp,
-  input logic                                   bypass
+  input logic                                   bypass,
+  input logic                                   bypass_next,
+  input logic      [  ISSUE_W-1:0]              r_valid,
+  input logic      [RFC_SLOTS-1:0][ENTRIES-1:0][PORTS-1:0] entry_port
 );
 
   localparam logic [1:0] KIND_HIT = 2'd1;
@@ -114,6 +117,20 @@ module aby_rfc_checker
       !(w_write[p] && flush_busy && owner_valid[flush_slot] && owner[flush_slot] == w_warp[p]))
     else $error("aby_rfc: result of warp %0d arrived during its flush", w_warp[p]);
   end
+
+  // The slot data ORs the ports of an entry, so only one may write it a cycle
+  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_write
+    for (genvar k = 0; k < ENTRIES; k++) begin : g_entry
+      assert property (@(posedge clk) disable iff (!rst_n) $onehot0(entry_port[s][k]))
+      else $error("aby_rfc: two ports wrote slot %0d entry %0d", s, k);
+    end
+  end
+
+  // The bypass register lags the control bit by a cycle, which is safe only
+  // while the RFC holds no slot and no instruction
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bypass_next != bypass |-> owner_valid == '0 && issue_valid == '0 && r_valid == '0 && w_valid == '0)
+  else $error("aby_rfc: bypass changed with work in the RFC");
 
   // Issue handshake
   for (genvar i = 0; i < ISSUE_W; i++) begin : g_issue
@@ -259,5 +276,8 @@ bind aby_rfc aby_rfc_checker u_checker (
   .w_victim_valid(w_victim_valid),
   .lsu_done      (done.valid[3] && done.rd_en[3]),
   .lsu_done_warp (done.warp[3]),
-  .bypass        (ctx.rfc_bypass)
+  .bypass        (bypass),
+  .bypass_next   (ctx.rfc_bypass),
+  .r_valid       (r_valid),
+  .entry_port    (entry_port)
 );

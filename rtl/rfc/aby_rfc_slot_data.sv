@@ -1,6 +1,7 @@
-// Data of one RFC slot: six warp registers in flops, the per-thread writes of
-// the four write-back ports and one AND-OR read per read port. A read port
-// whose select is all zero returns zero, so the slots are combined with an OR.
+// Data of one RFC slot: six warp registers in flops with per-thread writes from
+// the four write-back ports and an entry select for each read port. At most one
+// port writes an entry in a cycle, so the write is an AND-OR of the ports. A
+// read port whose select is all zero returns zero, and the unit ORs the slots.
 module aby_rfc_slot_data
   import aby_pkg::*;
 #(
@@ -11,23 +12,42 @@ module aby_rfc_slot_data
     input  logic                                  clk,
     input  logic       [ENTRIES-1:0][  PORTS-1:0] write_port,
     input  warp_data_t [  PORTS-1:0]              write_data,
-    input  warp_data_t [  PORTS-1:0]              write_mask,
+    input  mask_t      [  PORTS-1:0]              write_threads,
     input  logic       [  READS-1:0][ENTRIES-1:0] read_select,
     output warp_data_t [  READS-1:0]              read_data
 );
 
   warp_data_t [ENTRIES-1:0] data;
 
-  always_ff @(posedge clk) begin
+  // Thread enables
+  mask_t [ENTRIES-1:0][PORTS-1:0] thread_write;
+  mask_t [ENTRIES-1:0] thread_hold;
+
+  always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
+      thread_hold[k] = '1;
       for (int p = 0; p < PORTS; p++) begin
-        if (write_port[k][p]) begin
-          data[k] <= (data[k] & ~write_mask[p]) | (write_data[p] & write_mask[p]);
-        end
+        thread_write[k][p] = write_threads[p] & {THREADS{write_port[k][p]}};
+        thread_hold[k] = thread_hold[k] & ~thread_write[k][p];
       end
     end
   end
 
+  // Entry writes
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < ENTRIES; k++) begin
+      for (int t = 0; t < THREADS; t++) begin
+        logic [31:0] word;
+        word = data[k][t] & {32{thread_hold[k][t]}};
+        for (int p = 0; p < PORTS; p++) begin
+          word = word | (write_data[p][t] & {32{thread_write[k][p][t]}});
+        end
+        data[k][t] <= word;
+      end
+    end
+  end
+
+  // Entry select per read port
   always_comb begin
     for (int r = 0; r < READS; r++) begin
       read_data[r] = '0;

@@ -33,6 +33,10 @@ module aby_rfc
   localparam int unsigned WRITE_CNT_W = 2;
   localparam int unsigned QUEUE_READ = ISSUE_W * SOURCES;
   localparam int unsigned READS = QUEUE_READ + WRITES;
+  localparam int unsigned WRITERS = 1 + ISSUE_W + PORTS;
+  localparam int unsigned ORDER = 2 * ENTRIES;
+  localparam int unsigned COUNT_BITS = 12;
+  localparam int unsigned COUNT_W = 4;
 
   typedef logic [ENTRY_W-1:0] entry_t;
   typedef logic [ENTRIES-1:0] entry_mask_t;
@@ -59,11 +63,18 @@ module aby_rfc
     entry_t index;
     index = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (onehot[e]) begin
-        index = entry_t'(e);
-      end
+      index = index | (onehot[e] ? entry_t'(e) : '0);
     end
     return index;
+  endfunction
+
+  // Population count as a tree of three-bit sums, to keep the counts shallow
+  function automatic logic [COUNT_W-1:0] count_ones(logic [COUNT_BITS-1:0] bits);
+    logic [3:0][1:0] triple;
+    for (int g = 0; g < 4; g++) begin
+      triple[g] = 2'(bits[3*g]) + 2'(bits[3*g+1]) + 2'(bits[3*g+2]);
+    end
+    return (COUNT_W'(triple[0]) + COUNT_W'(triple[1])) + (COUNT_W'(triple[2]) + COUNT_W'(triple[3]));
   endfunction
 
   // Slot ownership and entries
@@ -120,6 +131,9 @@ module aby_rfc
   entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r_match;
   entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r_hit_entry;
   entry_mask_t [ISSUE_W-1:0] r_cover;
+  logic [ISSUE_W-1:0][RFC_SLOTS-1:0] r_slot_hot;
+  entry_mask_t [ISSUE_W-1:0][RFC_SLOTS-1:0] r_slot_cover;
+  entry_mask_t [ISSUE_W-1:0][SOURCES-1:0][RFC_SLOTS-1:0] r_slot_hit;
   entry_mask_t [ISSUE_W-1:0] r_merge_entry;
   logic [ISSUE_W-1:0] r_load;
   entry_mask_t [ISSUE_W-1:0] r_load_entry;
@@ -146,20 +160,39 @@ module aby_rfc
       rfc_slot_t s;
       entry_t e;
       mask_t dead_threads;
+      logic owned;
       s = r_inst[i].slot;
+      owned = 1'b0;
+      for (int t = 0; t < RFC_SLOTS; t++) begin
+        r_slot_hot[i][t] = s == rfc_slot_t'(t);
+        owned = owned | (r_slot_hot[i][t] && owner_valid[t] && owner[t] == r_inst[i].warp);
+      end
       r_flush_wait[i] = r_inst[i].has_slot && flush_busy && flush_slot == s;
-      r_slot_ok[i] = r_inst[i].has_slot && owner_valid[s] && owner[s] == r_inst[i].warp &&
-                     !bypass && !r_flush_wait[i];
+      r_slot_ok[i] = r_inst[i].has_slot && owned && !bypass && !r_flush_wait[i];
 
       // Source tag match. A source hits only when its entry holds every active
       // thread, and an entry that holds some of them is merged into the MRF first.
+      // Every slot is compared at once and the slot picked after, which keeps
+      // a slot select off the data read path.
       r_merge_entry[i] = '0;
       for (int k = 0; k < ENTRIES; k++) begin
-        r_cover[i][k] = (r_inst[i].mask & ~filled[s][k]) == '0;
+        r_cover[i][k] = 1'b0;
+        for (int t = 0; t < RFC_SLOTS; t++) begin
+          r_slot_cover[i][t][k] = (r_inst[i].mask & ~filled[t][k]) == '0;
+          r_cover[i][k] = r_cover[i][k] | (r_slot_hot[i][t] && r_slot_cover[i][t][k]);
+        end
       end
       for (int j = 0; j < SOURCES; j++) begin
         for (int k = 0; k < ENTRIES; k++) begin
-          r_match[i][j][k] = r_slot_ok[i] && valid[s][k] && tag[s][k] == r_src[i][j];
+          logic matched;
+          matched = 1'b0;
+          for (int t = 0; t < RFC_SLOTS; t++) begin
+            logic slot_match;
+            slot_match = r_slot_hot[i][t] && valid[t][k] && tag[t][k] == r_src[i][j];
+            r_slot_hit[i][j][t][k] = r_slot_ok[i] && slot_match && r_slot_cover[i][t][k];
+            matched = matched | slot_match;
+          end
+          r_match[i][j][k] = r_slot_ok[i] && matched;
           r_hit_entry[i][j][k] = r_match[i][j][k] && r_cover[i][k];
           if (r_src_en[i][j] && r_match[i][j][k] && !r_cover[i][k]) begin
             r_merge_entry[i][k] = 1'b1;
@@ -268,9 +301,11 @@ module aby_rfc
   assign wb_div.ready = w_ready[2];
   assign wb_lsu.ready = w_ready[3];
 
-  // W stage match against the current tags
+  // W stage match against the current tags. Owners are unique, so a result
+  // matches at most one slot and the slot match stays one-hot.
   logic [PORTS-1:0] w_write;
   logic [PORTS-1:0] w_slot_ok;
+  logic [PORTS-1:0][RFC_SLOTS-1:0] w_slot_match;
   rfc_slot_t [PORTS-1:0] w_slot;
   entry_mask_t [PORTS-1:0] w_hit_entry;
   lane_mask_t [PORTS-1:0] w_lanes;
@@ -278,19 +313,20 @@ module aby_rfc
 
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
+      entry_mask_t tag_hit;
       w_write[p] = w_valid[p] && w_wr_en[p] && !ctx.warp_killed[w_warp[p]];
       w_slot[p] = '0;
-      w_slot_ok[p] = 1'b0;
+      tag_hit = '0;
       for (int s = 0; s < RFC_SLOTS; s++) begin
-        if (owner_valid[s] && owner[s] == w_warp[p] && !(flush_busy && flush_slot == rfc_slot_t'(s))) begin
-          w_slot[p] = rfc_slot_t'(s);
-          w_slot_ok[p] = !bypass;
+        w_slot_match[p][s] = owner_valid[s] && owner[s] == w_warp[p] &&
+                             !(flush_busy && flush_slot == rfc_slot_t'(s));
+        w_slot[p] = w_slot[p] | (w_slot_match[p][s] ? rfc_slot_t'(s) : '0);
+        for (int k = 0; k < ENTRIES; k++) begin
+          tag_hit[k] = tag_hit[k] | (w_slot_match[p][s] && valid[s][k] && tag[s][k] == w_rd[p]);
         end
       end
-      for (int k = 0; k < ENTRIES; k++) begin
-        w_hit_entry[p][k] = w_write[p] && w_slot_ok[p] && valid[w_slot[p]][k] &&
-                            tag[w_slot[p]][k] == w_rd[p];
-      end
+      w_slot_ok[p] = (|w_slot_match[p]) && !bypass;
+      w_hit_entry[p] = tag_hit & {ENTRIES{w_write[p] && w_slot_ok[p]}};
       w_lanes[p] = beat_mask_slice(w_mask[p], w_beat[p]);
       if (!w_write[p]) begin
         w_kind[p] = WB_NONE;
@@ -306,29 +342,121 @@ module aby_rfc
     end
   end
 
+  // Result threads and data placed by beat
+  mask_t [PORTS-1:0] w_threads;
+  warp_data_t [PORTS-1:0] w_wide_data;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      w_threads[p]   = mask_t'(w_lanes[p]) << (int'(w_beat[p]) * LANES);
+      w_wide_data[p] = warp_data_t'(w_data[p]) << (int'(w_beat[p]) * LANES * 32);
+    end
+  end
+
   // Victims never include an entry that another write or the R stage uses
   // this cycle, nor one whose later beats are still to come. An R lane holds
   // back one entry, the one it writes back or else its load's destination,
   // so that four allocations and two lanes always leave a victim.
+  entry_mask_t [ISSUE_W-1:0] r_hold;
   entry_mask_t [RFC_SLOTS-1:0] excluded;
 
   always_comb begin
+    for (int i = 0; i < ISSUE_W; i++) begin
+      r_hold[i] = r_wb_need[i] ? entry_mask_t'(1) << r_wb_entry[i] : r_load_entry[i];
+    end
     for (int s = 0; s < RFC_SLOTS; s++) begin
       excluded[s] = pending[s];
       for (int p = 0; p < PORTS; p++) begin
-        if (w_slot[p] == rfc_slot_t'(s)) begin
-          excluded[s] = excluded[s] | w_hit_entry[p];
-        end
+        excluded[s] = excluded[s] | (w_slot_match[p][s] ? w_hit_entry[p] : '0);
       end
       for (int i = 0; i < ISSUE_W; i++) begin
-        if (r_inst[i].slot == rfc_slot_t'(s)) begin
-          if (r_wb_need[i]) begin
-            excluded[s][r_wb_entry[i]] = 1'b1;
-          end else begin
-            excluded[s] = excluded[s] | r_load_entry[i];
+        excluded[s] = excluded[s] | ((r_inst[i].slot == rfc_slot_t'(s)) ? r_hold[i] : '0);
+      end
+    end
+  end
+
+  // Victim candidates of each slot in the order they are taken: free entries
+  // from the FIFO pointer on, then valid ones from the pointer on. The
+  // candidate of rank r sits where r candidates lie before it.
+  logic [RFC_SLOTS-1:0][ORDER-1:0] order;
+  entry_mask_t [RFC_SLOTS-1:0][PORTS-1:0] rank_entry;
+  logic [RFC_SLOTS-1:0][PORTS-1:0] rank_found;
+  logic [RFC_SLOTS-1:0][PORTS-1:0] rank_valid;
+
+  always_comb begin
+    for (int s = 0; s < RFC_SLOTS; s++) begin
+      logic [ORDER-1:0][PORTS-1:0] at_rank;
+      order[s] = '0;
+      for (int j = 0; j < ENTRIES; j++) begin
+        for (int f = 0; f < ENTRIES; f++) begin
+          order[s][j] = order[s][j] | (fifo[s] == entry_t'(f) &&
+                        !excluded[s][(f+j)%ENTRIES] && !valid[s][(f+j)%ENTRIES]);
+          order[s][ENTRIES+j] = order[s][ENTRIES+j] | (fifo[s] == entry_t'(f) &&
+                                !excluded[s][(f+j)%ENTRIES] && valid[s][(f+j)%ENTRIES]);
+        end
+      end
+      for (int j = 0; j < ORDER; j++) begin
+        logic [ORDER-1:0] below;
+        logic [COUNT_W-1:0] ahead;
+        for (int v = 0; v < ORDER; v++) begin
+          below[v] = v < j && order[s][v];
+        end
+        ahead = count_ones(below);
+        for (int r = 0; r < PORTS; r++) begin
+          at_rank[j][r] = order[s][j] && ahead == COUNT_W'(r);
+        end
+      end
+      for (int r = 0; r < PORTS; r++) begin
+        rank_entry[s][r] = '0;
+        rank_found[s][r] = 1'b0;
+        rank_valid[s][r] = 1'b0;
+        for (int j = 0; j < ORDER; j++) begin
+          rank_found[s][r] = rank_found[s][r] | at_rank[j][r];
+          if (j >= ENTRIES) begin
+            rank_valid[s][r] = rank_valid[s][r] | at_rank[j][r];
+          end
+          for (int f = 0; f < ENTRIES; f++) begin
+            rank_entry[s][r][(f+j)%ENTRIES] = rank_entry[s][r][(f+j)%ENTRIES] |
+                (at_rank[j][r] && fifo[s] == entry_t'(f));
           end
         end
       end
+    end
+  end
+
+  // An allocation takes the candidate whose rank is the number of allocations
+  // in its slot on lower ports. A lower port that is refused for room still
+  // keeps its candidate, so no victim waits on another port's grant.
+  logic [PORTS-1:0] w_victim_found;
+  entry_t [PORTS-1:0] w_victim;
+  entry_mask_t [PORTS-1:0] w_victim_entry;
+  logic [PORTS-1:0] w_victim_valid;
+  logic [PORTS-1:0] w_victim_dirty;
+
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      logic [PORTS-1:0] lower;
+      logic [COUNT_W-1:0] rank;
+      lower = '0;
+      for (int q = 0; q < p; q++) begin
+        lower[q] = w_kind[q] == WB_ALLOC && w_slot_match[q] == w_slot_match[p];
+      end
+      rank = count_ones(COUNT_BITS'(lower));
+      w_victim_entry[p] = '0;
+      w_victim_found[p] = 1'b0;
+      w_victim_valid[p] = 1'b0;
+      w_victim_dirty[p] = 1'b0;
+      for (int s = 0; s < RFC_SLOTS; s++) begin
+        for (int r = 0; r < PORTS; r++) begin
+          if (w_slot_match[p][s] && rank == COUNT_W'(r)) begin
+            w_victim_entry[p] = w_victim_entry[p] | rank_entry[s][r];
+            w_victim_found[p] = w_victim_found[p] | rank_found[s][r];
+            w_victim_valid[p] = w_victim_valid[p] | rank_valid[s][r];
+            w_victim_dirty[p] = w_victim_dirty[p] | (|(rank_entry[s][r] & dirty[s]));
+          end
+        end
+      end
+      w_victim[p] = entry_index(w_victim_entry[p]);
     end
   end
 
@@ -336,23 +464,128 @@ module aby_rfc
     return filled[s][e] & ~dead[s][e];
   endfunction
 
-  // Write-queue arbitration: flush walker, write-backs at R, then the ports
+  // Write-queue arbitration. Writers in priority order are the flush walker,
+  // the write-backs at R and the four ports. A writer that needs more room
+  // than is left is refused, and later writers may still go.
   logic flush_active;
   entry_t flush_entry;
   logic flush_need;
   logic flush_grant;
   logic flush_step;
   logic [PORTS-1:0] w_grant;
-  logic [PORTS-1:0] w_victim_found;
-  entry_t [PORTS-1:0] w_victim;
-  logic [PORTS-1:0] w_victim_valid;
   entry_mask_t [RFC_SLOTS-1:0] taken;
 
+  logic [WRITERS-1:0] writer_need;
+  logic [WRITERS-1:0][1:0] writer_demand;
+  logic [WRITERS-1:0] writer_grant;
+  logic [WRITERS-1:0][1:0] writer_start;
+  logic [WRITERS-1:0] writer_from_entry;
+  warp_t [WRITERS-1:0] writer_warp;
+  reg_t [WRITERS-1:0] writer_rd;
+  beat_t [WRITERS-1:0] writer_beat;
+  mask_t [WRITERS-1:0] writer_threads;
+  rfc_slot_t [WRITERS-1:0] writer_slot;
+  entry_t [WRITERS-1:0] writer_entry;
+  logic [WRITERS-1:0][1:0] writer_port;
+  seq_t [WRITERS-1:0] writer_seq;
+
   always_comb begin
-    int used;
-    int e;
-    used = 0;
-    e = 0;
+    flush_active = flush_busy && !flush_drop;
+    flush_entry = flush_index;
+    flush_need = flush_active && valid[flush_slot][flush_entry] && dirty[flush_slot][flush_entry];
+
+    writer_need = '0;
+    writer_demand = '0;
+    writer_from_entry = '0;
+    writer_warp = '0;
+    writer_rd = '0;
+    writer_beat = '0;
+    writer_threads = '0;
+    writer_slot = '0;
+    writer_entry = '0;
+    writer_port = '0;
+    writer_seq = '0;
+
+    // Flush walker, one entry per cycle
+    writer_need[0] = flush_need;
+    writer_demand[0] = 2'(BEATS);
+    writer_from_entry[0] = 1'b1;
+    writer_warp[0] = owner[flush_slot];
+    writer_rd[0] = tag[flush_slot][flush_entry];
+    writer_threads[0] = live_threads(flush_slot, flush_entry);
+    writer_slot[0] = flush_slot;
+    writer_entry[0] = flush_entry;
+
+    // Entries leaving at R for a load or a merge
+    for (int i = 0; i < ISSUE_W; i++) begin
+      writer_need[1+i] = r_wb_need[i];
+      writer_demand[1+i] = 2'(BEATS);
+      writer_from_entry[1+i] = 1'b1;
+      writer_warp[1+i] = r_inst[i].warp;
+      writer_rd[1+i] = tag[r_inst[i].slot][r_wb_entry[i]];
+      writer_threads[1+i] = live_threads(r_inst[i].slot, r_wb_entry[i]);
+      writer_slot[1+i] = r_inst[i].slot;
+      writer_entry[1+i] = r_wb_entry[i];
+    end
+
+    // Results: a dirty victim is written back, a direct write takes one beat
+    for (int p = 0; p < PORTS; p++) begin
+      int w;
+      w = 1 + ISSUE_W + p;
+      writer_need[w] = w_valid[p] && (w_kind[p] != WB_ALLOC || w_victim_found[p]);
+      writer_warp[w] = w_warp[p];
+      writer_slot[w] = w_slot[p];
+      if (w_kind[p] == WB_ALLOC) begin
+        writer_demand[w] = (w_victim_valid[p] && w_victim_dirty[p]) ? 2'(BEATS) : 2'd0;
+        writer_from_entry[w] = 1'b1;
+        writer_rd[w] = tag[w_slot[p]][w_victim[p]];
+        writer_threads[w] = live_threads(w_slot[p], w_victim[p]);
+        writer_entry[w] = w_victim[p];
+      end else begin
+        writer_demand[w] = (w_kind[p] == WB_DIRECT) ? 2'd1 : 2'd0;
+        writer_rd[w] = w_rd[p];
+        writer_beat[w] = w_beat[p];
+        writer_threads[w] = w_threads[p];
+        writer_port[w] = 2'(p);
+        writer_seq[w] = w_seq[p];
+      end
+    end
+  end
+
+  // With one beat a writer needs one place or none, so a writer goes when
+  // fewer earlier writers need a place than there is room. With two beats an
+  // entry needs both places, and the writers are granted one after another.
+  always_comb begin
+    writer_grant = '0;
+    writer_start = '0;
+    if (BEATS == 1) begin
+      for (int w = 0; w < WRITERS; w++) begin
+        logic [COUNT_BITS-1:0] earlier;
+        logic [COUNT_W-1:0] places;
+        earlier = '0;
+        for (int v = 0; v < w; v++) begin
+          earlier[v] = writer_need[v] && writer_demand[v] != '0;
+        end
+        places = count_ones(earlier);
+        writer_start[w] = places[1:0];
+        writer_grant[w] = writer_need[w] &&
+                          (writer_demand[w] == '0 || places < COUNT_W'(write_capacity));
+      end
+    end else begin
+      logic [1:0] used;
+      used = '0;
+      for (int w = 0; w < WRITERS; w++) begin
+        writer_start[w] = used;
+        if (writer_need[w] && {1'b0, used} + {1'b0, writer_demand[w]} <= {1'b0, write_capacity}) begin
+          writer_grant[w] = 1'b1;
+          used = used + writer_demand[w];
+        end
+      end
+    end
+  end
+
+  // Write-queue ports from the granted writers
+  always_comb begin
     wr_valid = '0;
     wr_warp = '0;
     wr_rd = '0;
@@ -363,113 +596,40 @@ module aby_rfc
     wr_slot = '0;
     wr_entry = '0;
     wr_port = '0;
-    taken = '0;
-    w_grant = '0;
-    w_ready = '0;
-
-    // Flush walker, one entry per cycle
-    flush_active = flush_busy && !flush_drop;
-    flush_entry = flush_index;
-    flush_need = flush_active && valid[flush_slot][flush_entry] && dirty[flush_slot][flush_entry];
-    flush_grant = 1'b0;
-    if (flush_need && (used + BEATS) <= int'(write_capacity)) begin
-      flush_grant = 1'b1;
-      for (int b = 0; b < BEATS; b++) begin
-        wr_valid[used[0]] = 1'b1;
-        wr_warp[used[0]] = owner[flush_slot];
-        wr_rd[used[0]] = tag[flush_slot][flush_entry];
-        wr_beat[used[0]] = beat_t'(b);
-        wr_mask[used[0]] = beat_mask_slice(live_threads(flush_slot, flush_entry), beat_t'(b));
-        wr_from_entry[used[0]] = 1'b1;
-        wr_slot[used[0]] = flush_slot;
-        wr_entry[used[0]] = flush_entry;
-        used = used + 1;
+    for (int q = 0; q < WRITES; q++) begin
+      for (int w = 0; w < WRITERS; w++) begin
+        beat_t beat;
+        beat = writer_from_entry[w] ? beat_t'(q - int'(writer_start[w])) : writer_beat[w];
+        if (writer_grant[w] && int'(writer_start[w]) <= q &&
+            q < int'(writer_start[w]) + int'(writer_demand[w])) begin
+          wr_valid[q] = 1'b1;
+          wr_warp[q] = wr_warp[q] | writer_warp[w];
+          wr_rd[q] = wr_rd[q] | writer_rd[w];
+          wr_beat[q] = wr_beat[q] | beat;
+          wr_mask[q] = wr_mask[q] | beat_mask_slice(writer_threads[w], beat);
+          wr_seq[q] = wr_seq[q] | writer_seq[w];
+          wr_from_entry[q] = wr_from_entry[q] | writer_from_entry[w];
+          wr_slot[q] = wr_slot[q] | writer_slot[w];
+          wr_entry[q] = wr_entry[q] | writer_entry[w];
+          wr_port[q] = wr_port[q] | writer_port[w];
+        end
       end
     end
+  end
+
+  always_comb begin
+    flush_grant = writer_grant[0];
     flush_step = flush_active && (!flush_need || flush_grant);
-
-    // Entries leaving at R for a load or a merge
-    r_wb_grant = '0;
-    for (int i = 0; i < ISSUE_W; i++) begin
-      rfc_slot_t s;
-      s = r_inst[i].slot;
-      if (r_wb_need[i] && (used + BEATS) <= int'(write_capacity)) begin
-        r_wb_grant[i] = 1'b1;
-        for (int b = 0; b < BEATS; b++) begin
-          wr_valid[used[0]] = 1'b1;
-          wr_warp[used[0]] = r_inst[i].warp;
-          wr_rd[used[0]] = tag[s][r_wb_entry[i]];
-          wr_beat[used[0]] = beat_t'(b);
-          wr_mask[used[0]] = beat_mask_slice(live_threads(s, r_wb_entry[i]), beat_t'(b));
-          wr_from_entry[used[0]] = 1'b1;
-          wr_slot[used[0]] = s;
-          wr_entry[used[0]] = r_wb_entry[i];
-          used = used + 1;
-        end
-      end
-    end
-
-    // Results in port order, each allocation taking the next free victim
+    r_wb_grant = writer_grant[1+:ISSUE_W];
+    taken = '0;
     for (int p = 0; p < PORTS; p++) begin
-      rfc_slot_t s;
-      int demand;
-      s = w_slot[p];
-      w_victim[p] = '0;
-      w_victim_found[p] = 1'b0;
-      w_victim_valid[p] = 1'b0;
-      demand = 0;
-      if (w_kind[p] == WB_ALLOC) begin
-        // Free entries first, then the oldest in FIFO order
-        for (int pass = 0; pass < 2; pass++) begin
-          for (int k = 0; k < ENTRIES; k++) begin
-            e = int'(fifo[s]) + k;
-            if (e >= ENTRIES) begin
-              e = e - ENTRIES;
-            end
-            if (!w_victim_found[p] && !excluded[s][e] && !taken[s][e] &&
-                (valid[s][e] == (pass == 1))) begin
-              w_victim_found[p] = 1'b1;
-              w_victim[p] = entry_t'(e);
-            end
-          end
-        end
-        w_victim_valid[p] = valid[s][w_victim[p]];
-        if (w_victim_valid[p] && dirty[s][w_victim[p]]) begin
-          demand = BEATS;
-        end
-      end else if (w_kind[p] == WB_DIRECT) begin
-        demand = 1;
-      end
-      w_grant[p] = w_valid[p] && (w_kind[p] != WB_ALLOC || w_victim_found[p]) &&
-                   (used + demand) <= int'(write_capacity);
-      if (w_grant[p]) begin
-        if (w_kind[p] == WB_ALLOC) begin
-          taken[s][w_victim[p]] = 1'b1;
-          if (demand != 0) begin
-            for (int b = 0; b < BEATS; b++) begin
-              wr_valid[used[0]] = 1'b1;
-              wr_warp[used[0]] = w_warp[p];
-              wr_rd[used[0]] = tag[s][w_victim[p]];
-              wr_beat[used[0]] = beat_t'(b);
-              wr_mask[used[0]] = beat_mask_slice(live_threads(s, w_victim[p]), beat_t'(b));
-              wr_from_entry[used[0]] = 1'b1;
-              wr_slot[used[0]] = s;
-              wr_entry[used[0]] = w_victim[p];
-              used = used + 1;
-            end
-          end
-        end else if (w_kind[p] == WB_DIRECT) begin
-          wr_valid[used[0]] = 1'b1;
-          wr_warp[used[0]] = w_warp[p];
-          wr_rd[used[0]] = w_rd[p];
-          wr_beat[used[0]] = w_beat[p];
-          wr_mask[used[0]] = w_lanes[p];
-          wr_port[used[0]] = 2'(p);
-          wr_seq[used[0]] = w_seq[p];
-          used = used + 1;
-        end
-      end
+      w_grant[p] = writer_grant[1+ISSUE_W+p];
       w_ready[p] = !w_valid[p] || w_grant[p];
+      for (int s = 0; s < RFC_SLOTS; s++) begin
+        if (w_grant[p] && w_kind[p] == WB_ALLOC && w_slot_match[p][s]) begin
+          taken[s] = taken[s] | w_victim_entry[p];
+        end
+      end
     end
   end
 
@@ -504,16 +664,6 @@ module aby_rfc
 
   // Entry updates. Within a cycle a hit clears dead bits before a DEAD hint
   // sets them, and an allocation replaces everything.
-  mask_t [PORTS-1:0] w_threads;
-  warp_data_t [PORTS-1:0] w_wide_data;
-
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      w_threads[p]   = mask_t'(w_lanes[p]) << (int'(w_beat[p]) * LANES);
-      w_wide_data[p] = warp_data_t'(w_data[p]) << (int'(w_beat[p]) * LANES * 32);
-    end
-  end
-
   logic [RFC_SLOTS-1:0][ENTRIES-1:0] entry_clear;
   logic [RFC_SLOTS-1:0][ENTRIES-1:0] entry_alloc;
   logic [RFC_SLOTS-1:0][ENTRIES-1:0] entry_written;
@@ -648,10 +798,8 @@ module aby_rfc
     read_select = '0;
     for (int s = 0; s < RFC_SLOTS; s++) begin
       for (int i = 0; i < ISSUE_W; i++) begin
-        if (r_inst[i].slot == rfc_slot_t'(s)) begin
-          for (int j = 0; j < SOURCES; j++) begin
-            read_select[s][i*SOURCES+j] = r_hit_entry[i][j];
-          end
+        for (int j = 0; j < SOURCES; j++) begin
+          read_select[s][i*SOURCES+j] = r_slot_hit[i][j][s];
         end
       end
       for (int q = 0; q < WRITES; q++) begin
@@ -737,25 +885,24 @@ module aby_rfc
   // without a slot or under bypass are misses. An elided write is an entry
   // freed by a DEAD hint, unless a result takes it as a victim in that cycle.
   always_comb begin
-    count.rfc_hits = '0;
-    count.rfc_misses = '0;
-    count.elided = '0;
+    logic [COUNT_BITS-1:0] hits;
+    logic [COUNT_BITS-1:0] misses;
+    logic [COUNT_BITS-1:0] frees;
+    hits = '0;
+    misses = '0;
+    frees = '0;
     for (int i = 0; i < ISSUE_W; i++) begin
       for (int j = 0; j < SOURCES; j++) begin
-        if (r_fire[i] && r_src_en[i][j]) begin
-          if (r_hit[i][j]) begin
-            count.rfc_hits = count.rfc_hits + 1'b1;
-          end else begin
-            count.rfc_misses = count.rfc_misses + 1'b1;
-          end
-        end
+        hits[i*SOURCES+j] = r_fire[i] && r_src_en[i][j] && r_hit[i][j];
+        misses[i*SOURCES+j] = r_fire[i] && r_src_en[i][j] && !r_hit[i][j];
       end
       for (int k = 0; k < ENTRIES; k++) begin
-        if (r_fire[i] && r_dead_free[i][k] && !taken[r_inst[i].slot][k]) begin
-          count.elided = count.elided + 1'b1;
-        end
+        frees[i*ENTRIES+k] = r_fire[i] && r_dead_free[i][k] && !taken[r_inst[i].slot][k];
       end
     end
+    count.rfc_hits = 3'(count_ones(hits));
+    count.rfc_misses = 3'(count_ones(misses));
+    count.elided = 3'(count_ones(frees));
   end
 
 endmodule

@@ -220,7 +220,8 @@ Counters (``aby_count_if``)
   Event counts of the current cycle, summed into 64-bit counters. The
   scheduler reports FMA-family instructions accepted at its issue port, and
   the load-store unit reports each shared-memory pass that leaves threads for
-  a later pass.
+  a later pass. The RFC reports its hits, misses and elided writes one cycle
+  after they happen.
 
 Debug (``aby_debug_if``)
   ``halted`` is high once a requested halt has drained. The control unit

@@ -884,25 +884,35 @@ module aby_rfc
   // Counters. Every enabled source is one hit or one miss, and reads of warps
   // without a slot or under bypass are misses. An elided write is an entry
   // freed by a DEAD hint, unless a result takes it as a victim in that cycle.
-  always_comb begin
-    logic [COUNT_BITS-1:0] hits;
-    logic [COUNT_BITS-1:0] misses;
-    logic [COUNT_BITS-1:0] frees;
-    hits = '0;
-    misses = '0;
-    frees = '0;
-    for (int i = 0; i < ISSUE_W; i++) begin
-      for (int j = 0; j < SOURCES; j++) begin
-        hits[i*SOURCES+j] = r_fire[i] && r_src_en[i][j] && r_hit[i][j];
-        misses[i*SOURCES+j] = r_fire[i] && r_src_en[i][j] && !r_hit[i][j];
-      end
-      for (int k = 0; k < ENTRIES; k++) begin
-        frees[i*ENTRIES+k] = r_fire[i] && r_dead_free[i][k] && !taken[r_inst[i].slot][k];
+  // The events are registered and counted a cycle late, which keeps the port
+  // handshakes and the victim choice off the count outputs.
+  logic [COUNT_BITS-1:0] hit_events;
+  logic [COUNT_BITS-1:0] miss_events;
+  logic [COUNT_BITS-1:0] free_events;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hit_events  <= '0;
+      miss_events <= '0;
+      free_events <= '0;
+    end else begin
+      hit_events  <= '0;
+      miss_events <= '0;
+      free_events <= '0;
+      for (int i = 0; i < ISSUE_W; i++) begin
+        for (int j = 0; j < SOURCES; j++) begin
+          hit_events[i*SOURCES+j]  <= r_fire[i] && r_src_en[i][j] && r_hit[i][j];
+          miss_events[i*SOURCES+j] <= r_fire[i] && r_src_en[i][j] && !r_hit[i][j];
+        end
+        for (int k = 0; k < ENTRIES; k++) begin
+          free_events[i*ENTRIES+k] <= r_fire[i] && r_dead_free[i][k] && !taken[r_inst[i].slot][k];
+        end
       end
     end
-    count.rfc_hits = 3'(count_ones(hits));
-    count.rfc_misses = 3'(count_ones(misses));
-    count.elided = 3'(count_ones(frees));
   end
+
+  assign count.rfc_hits = 3'(count_ones(hit_events));
+  assign count.rfc_misses = 3'(count_ones(miss_events));
+  assign count.elided = 3'(count_ones(free_events));
 
 endmodule

@@ -795,3 +795,11 @@ without a priority chain, and ``aby_rfc_checker`` asserts it. The RFC takes
 the bypass bit from the control unit a cycle late, which is safe because the
 bit changes only while no CTA is resident, and the checker asserts that the
 RFC is empty whenever the two differ.
+
+Victims are chosen for all four write-back ports at once. Each slot lines up
+its candidates (free entries from the FIFO pointer on, then valid ones), and
+an allocating port takes the candidate whose rank is the number of
+allocating ports of the same slot below it. A lower port that is refused for
+want of a write-queue place keeps its candidate, so the port above it takes
+the next one in that cycle. The grants then depend only on how many earlier
+writers need a queue place, not on their victims.

@@ -383,8 +383,9 @@ module aby_rfc
   logic [RFC_SLOTS-1:0][PORTS-1:0] rank_found;
   logic [RFC_SLOTS-1:0][PORTS-1:0] rank_valid;
 
-  always_comb begin
-    for (int s = 0; s < RFC_SLOTS; s++) begin
+  // One block per slot keeps the frontend's loop unrolling within its limit
+  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_victim
+    always_comb begin
       logic [ORDER-1:0][PORTS-1:0] at_rank;
       order[s] = '0;
       for (int j = 0; j < ENTRIES; j++) begin

@@ -220,7 +220,8 @@ Counters (``aby_count_if``)
   Event counts of the current cycle, summed into 64-bit counters. The
   scheduler reports FMA-family instructions accepted at its issue port, and
   the load-store unit reports each shared-memory pass that leaves threads for
-  a later pass.
+  a later pass. The RFC reports its hits, misses and elided writes one cycle
+  after they happen.
 
 Debug (``aby_debug_if``)
   ``halted`` is high once a requested halt has drained. The control unit
@@ -781,14 +782,29 @@ expected to fail.
 
 The RFC data of each slot (six registers of 1,024 bits) sits in its own
 module, ``aby_rfc_slot_data``, which holds the flops, the per-thread writes
-of the four write-back ports and an AND-OR read for each of the thirteen read
-ports (six sources, the flush walker, two R-stage write-backs and four
-victims). A read port of a slot that is not selected returns zero, so
-``aby_rfc`` combines the eight slots with an OR. We split it this way because
-synthesis of the flat unit did not finish: ABC received the whole 49,152-bit
-array with its 48-way read muxes as one module. With the split, each slot is
-mapped on its own, and a source read is a 6-way select inside the slot
-followed by an 8-way OR.
+of the four write-back ports and an entry select for each of the eight read
+ports (six sources and the two write-queue ports). A read port of a slot
+that is not selected returns zero, so ``aby_rfc`` combines the eight slots
+with an OR. Synthesis keeps the module, so it maps one slot once, and a
+source read is a 6-way select inside the slot followed by an 8-way OR.
+
+The flush walker, the write-backs at R and the victims of the four write-back
+ports never need more than the two write-queue ports in one cycle, so each
+write-queue port reads the entry it sends instead of every source having a
+read port of its own. Only one port writes an entry in a cycle (a register
+has one result in flight), so an entry's write is an AND-OR of the ports
+without a priority chain, and ``aby_rfc_checker`` asserts it. The RFC takes
+the bypass bit from the control unit a cycle late, which is safe because the
+bit changes only while no CTA is resident, and the checker asserts that the
+RFC is empty whenever the two differ.
+
+Victims are chosen for all four write-back ports at once. Each slot lines up
+its candidates (free entries from the FIFO pointer on, then valid ones), and
+an allocating port takes the candidate whose rank is the number of
+allocating ports of the same slot below it. A lower port that is refused for
+want of a write-queue place keeps its candidate, so the port above it takes
+the next one in that cycle. The grants then depend only on how many earlier
+writers need a queue place, not on their victims.
 
 Searches and picks in the L1 and the load-store unit are written so that
 their depth grows with the logarithm of their width. A lowest-first pick (a

@@ -16,7 +16,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
                        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(SIM_EXTRA)
 
 .PHONY: all lint elab test test-unit test-top isa-check random measure unit model mutants lane-timing formal \
-        coverage synth synth-table gate-sim gate-saxpy gate-reset clean
+        coverage synth synth-table gate-sim gate-check-inputs gate-saxpy gate-reset clean
 
 all: lint elab test
 
@@ -110,43 +110,59 @@ synth-table:
 	@python3 syn/timing_table.py $(SYN_REPORTS) > $(SYN_DIR)/TABLE.txt; status=$$?; \
 	  cat $(SYN_DIR)/TABLE.txt; exit $$status
 
-# Gate-level runs of the synthesized small build (after make synth): saxpy
-# against the L2 model in Verilator, and reset from unknown state in Icarus
+# Gate-level runs of the synthesized small build (after make synth): one top-level
+# case against the model's final memory in Verilator, and reset from unknown state
+# in Icarus. The platform's sequential cell models do not simulate in either tool,
+# so dv/gate/aby_gate_cells.v stands in for them.
 GATE_DIR     := $(BUILD_DIR)/gate
 GATE_NETLIST ?= $(SYN_DIR)/small/aby_sm/results/asap7/small_aby_sm/base/1_2_yosys.v
-ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CASE    ?= saxpy
 GATE_TOP_DIR := $(BUILD_DIR)/small/top
+ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_LIBRARY := $(addprefix $(ASAP7_CELLS)/asap7sc7p5t_,AO_RVT_TT_201020.v OA_RVT_TT_201020.v \
+                  SIMPLE_RVT_TT_201020.v INVBUF_RVT_TT_201020.v) \
+                dv/gate/aby_gate_cells.v dv/gate/fakeram7_256x32.v
+GATE_VERILATOR_FLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+                        --x-assign unique --x-initial unique -j $(JOBS) -O1 \
+                        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
 gate-sim: gate-reset gate-saxpy
 
-gate-saxpy:
-	@test -f $(GATE_NETLIST) || { echo "FAIL gate-saxpy: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
-	$(MAKE) --no-print-directory -f dv/top.mk BUILD=small BUILD_DIR=$(BUILD_DIR) \
-	  $(GATE_TOP_DIR)/libabymodel.a $(GATE_TOP_DIR)/cases/saxpy.elf
-	@mkdir -p $(GATE_DIR)/saxpy
-	$(VERILATOR) --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --x-assign unique --x-initial unique \
-	  -j $(JOBS) -O1 -Iinclude -Idv/tb -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
-	  rtl/cfg/small/aby_cfg_pkg.sv rtl/common/aby_pkg.sv $(GATE_NETLIST) \
-	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v dv/gate/fakeram7_256x32.v \
-	  dv/tb/aby_tb_pkg.sv dv/tb/aby_tb_l2.sv \
-	  dv/tb/aby_tb_host.sv dv/gate/tb_aby_gate.sv dv/gate/aby_gate_dpi.c \
-	  $(abspath $(GATE_TOP_DIR)/libabymodel.a) -LDFLAGS -lm --top-module tb_aby_gate \
-	  -Mdir $(GATE_DIR)/saxpy/obj > $(GATE_DIR)/saxpy/build.log 2>&1 || \
-	  { grep -E "%Error" $(GATE_DIR)/saxpy/build.log | head -n 20; echo "FAIL gate-saxpy: does not build"; exit 1; }
-	@cp $(GATE_TOP_DIR)/cases/saxpy.elf $(GATE_TOP_DIR)/cases/saxpy.cfg $(GATE_DIR)/saxpy/
-	@cd $(GATE_DIR)/saxpy && ./obj/Vtb_aby_gate +case=saxpy.cfg +elf=saxpy.elf +verilator+rand+reset+2 \
-	  > sim.log 2>&1 || { tail -n 20 sim.log; echo "FAIL gate-saxpy"; exit 1; }
-	@grep "^PASS" $(GATE_DIR)/saxpy/sim.log || { tail -n 20 $(GATE_DIR)/saxpy/sim.log; echo "FAIL gate-saxpy: no PASS line"; exit 1; }
+gate-check-inputs:
+	@test -f $(GATE_NETLIST) || { echo "FAIL gate: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+	@for f in $(GATE_LIBRARY); do test -f $$f || { echo "FAIL gate: no cell models $$f"; exit 1; }; done
 
-gate-reset:
-	@test -f $(GATE_NETLIST) || { echo "FAIL gate-reset: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
+gate-saxpy: gate-check-inputs
+	$(MAKE) --no-print-directory -f dv/top.mk BUILD=small BUILD_DIR=$(BUILD_DIR) \
+	  $(GATE_TOP_DIR)/libabymodel.a $(GATE_TOP_DIR)/cases/$(GATE_CASE).elf
+	@mkdir -p $(GATE_DIR)/$(GATE_CASE)
+	$(CC) -O2 -Wall -Wextra -Idv/model -c dv/gate/aby_gate_dpi.c -o $(GATE_DIR)/$(GATE_CASE)/aby_gate_dpi.o
+	@start=$$(date +%s); \
+	$(VERILATOR) $(GATE_VERILATOR_FLAGS) -Iinclude -Idv/tb \
+	  rtl/cfg/small/aby_cfg_pkg.sv rtl/common/aby_pkg.sv $(GATE_NETLIST) $(GATE_LIBRARY) \
+	  dv/tb/aby_tb_pkg.sv dv/tb/aby_tb_l2.sv dv/tb/aby_tb_host.sv dv/gate/tb_aby_gate.sv \
+	  $(abspath $(GATE_DIR)/$(GATE_CASE)/aby_gate_dpi.o $(GATE_TOP_DIR)/libabymodel.a) -LDFLAGS -lm \
+	  --top-module tb_aby_gate -Mdir $(GATE_DIR)/$(GATE_CASE)/obj > $(GATE_DIR)/$(GATE_CASE)/build.log 2>&1 || \
+	  { grep -E "%Error" $(GATE_DIR)/$(GATE_CASE)/build.log | head -n 20; echo "FAIL gate-saxpy: does not build"; exit 1; }; \
+	echo "gate-saxpy: simulator built in $$(( $$(date +%s) - start )) s"
+	@cp $(GATE_TOP_DIR)/cases/$(GATE_CASE).elf $(GATE_TOP_DIR)/cases/$(GATE_CASE).cfg $(GATE_DIR)/$(GATE_CASE)/
+	@cd $(GATE_DIR)/$(GATE_CASE) && start=$$(date +%s); \
+	./obj/Vtb_aby_gate +case=$(GATE_CASE).cfg +elf=$(GATE_CASE).elf +verilator+rand+reset+2 \
+	  > sim.log 2>&1; status=$$?; \
+	echo "gate-saxpy: $(GATE_CASE) ran in $$(( $$(date +%s) - start )) s"; \
+	[ $$status -eq 0 ] && grep "^PASS" sim.log || { tail -n 20 sim.log; echo "FAIL gate-saxpy"; exit 1; }
+
+gate-reset: gate-check-inputs
 	@mkdir -p $(GATE_DIR)/reset
-	iverilog -g2012 -o $(GATE_DIR)/reset/sim -s tb_aby_gate_reset $(GATE_NETLIST) \
-	  $(wildcard $(ASAP7_CELLS)/*RVT*.v) $(ASAP7_CELLS)/empty.v dv/gate/fakeram7_256x32.v \
+	@start=$$(date +%s); \
+	iverilog -g2012 -o $(GATE_DIR)/reset/sim -s tb_aby_gate_reset $(GATE_NETLIST) $(GATE_LIBRARY) \
 	  dv/gate/tb_aby_gate_reset.v > $(GATE_DIR)/reset/build.log 2>&1 || \
-	  { tail -n 20 $(GATE_DIR)/reset/build.log; echo "FAIL gate-reset: does not build"; exit 1; }
-	@vvp -n $(GATE_DIR)/reset/sim > $(GATE_DIR)/reset/sim.log 2>&1 || { tail -n 20 $(GATE_DIR)/reset/sim.log; echo "FAIL gate-reset"; exit 1; }
-	@grep "^PASS" $(GATE_DIR)/reset/sim.log || { tail -n 20 $(GATE_DIR)/reset/sim.log; echo "FAIL gate-reset"; exit 1; }
+	  { grep -iE "error" $(GATE_DIR)/reset/build.log | head -n 20; echo "FAIL gate-reset: does not build"; exit 1; }; \
+	echo "gate-reset: simulator built in $$(( $$(date +%s) - start )) s"
+	@cd $(GATE_DIR)/reset && start=$$(date +%s); \
+	vvp -n sim > sim.log 2>&1; status=$$?; \
+	echo "gate-reset: ran in $$(( $$(date +%s) - start )) s"; \
+	[ $$status -eq 0 ] && grep "^PASS" sim.log || { tail -n 20 sim.log; echo "FAIL gate-reset"; exit 1; }
 
 # Model checking of the L1's same-line ordering and MSHR rules (outside CI)
 MODELS := $(wildcard dv/model_check/*.m)

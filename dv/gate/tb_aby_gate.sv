@@ -1,13 +1,11 @@
-// Gate-level testbench: the synthesized aby_sm runs one saxpy launch against the
-// L2 model, and the output array is checked against a plain C fused multiply-add.
+// Gate-level testbench: one launch of a case on the synthesized aby_sm, final memory against the model
 module tb_aby_gate;
   import aby_pkg::*;
   import aby_tb_pkg::*;
 
-  import "DPI-C" function int aby_gate_fmaf(
-    input int a,
-    input int b,
-    input int c
+  import "DPI-C" function int aby_gate_model_check(
+    input string cfg,
+    input string elf
   );
 
   `include "aby_tb_harness.svh"
@@ -34,7 +32,7 @@ module tb_aby_gate;
     string elf;
     int pc, arg, gx, gy, gz, cx, cy, cz, regs, smem, base, limit, expect_result;
     int active_limit, rfc_bypass, expect_fault, expect_fault_lane;
-    int count, x_addr, y_addr, out_addr, scale, differences, got, want;
+    int problems;
     logic [31:0] value;
     logic [1:0] resp;
 
@@ -76,35 +74,14 @@ module tb_aby_gate;
     u_host.read_ok(REG_FAULT_CAUSE, value);
     if (value != 0) $fatal(1, "fault cause %0d", value);
 
-    // Arguments: count, x, y, out, then the scale factor as float bits
-    count    = tb_l2_read32(arg);
-    x_addr   = tb_l2_read32(arg + 4);
-    y_addr   = tb_l2_read32(arg + 8);
-    out_addr = tb_l2_read32(arg + 12);
-    scale    = tb_l2_read32(arg + 16);
-    differences = 0;
-    for (int i = 0; i < count; i++) begin
-      want = aby_gate_fmaf(scale, tb_l2_read32(x_addr + 4 * i), tb_l2_read32(y_addr + 4 * i));
-      got  = tb_l2_read32(out_addr + 4 * i);
-      if (got != want) begin
-        differences++;
-        if (differences <= 10) $display("out[%0d] = 0x%08x, expected 0x%08x", i, got, want);
-      end
-    end
-
-    // The words past the count must still hold the zero fill
-    for (int i = count; i < count + 32; i++) begin
-      if (tb_l2_read32(out_addr + 4 * i) != 0) begin
-        differences++;
-        $display("out[%0d] written past the count", i);
-      end
-    end
-
-    if (differences != 0 || tb_errors() != 0) begin
-      $display("FAIL gate saxpy: %0d words differ, %0d testbench errors", differences, tb_errors());
+    // Whole memory against a model run of the same case
+    problems = aby_gate_model_check(cfg, elf);
+    if (problems != 0 || tb_errors() != 0) begin
+      $display("FAIL gate %s: %0d differences from the model, %0d testbench errors", cfg, problems,
+               tb_errors());
       $fatal(1, "mismatch");
     end
-    $display("PASS gate saxpy: %0d results in %0d cycles", count, cycle);
+    $display("PASS gate %s in %0d cycles", cfg, cycle);
     $finish;
   end
 

@@ -228,6 +228,9 @@ int tb_l2_read32(int addr) { return (int)aby_mem_read32(l2_mem, (uint32_t)addr);
 
 void tb_l2_write8(int addr, int data) { aby_mem_write8(l2_mem, (uint32_t)addr, (uint8_t)data); }
 
+/* The whole L2 memory, for the gate-level check against a model run of its own */
+const aby_mem_t *tb_l2_memory(void) { return l2_mem; }
+
 void tb_set_cycle(long long now) { cycle = (uint64_t)now; }
 
 int tb_errors(void) { return errors; }

@@ -132,14 +132,24 @@ gate-check-inputs:
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
 	@for f in $(GATE_LIBRARY); do test -f $$f || { echo "FAIL gate: no cell models $$f"; exit 1; }; done
 
-gate-saxpy: gate-check-inputs
+# Verilator gets the netlist with its cells expanded into logic, Icarus the cell models
+$(GATE_DIR)/aby_sm_expanded.v: $(GATE_NETLIST) dv/gate/aby_gate_expand.tcl dv/gate/aby_gate_cells.v
+	@mkdir -p $(GATE_DIR)
+	@start=$$(date +%s); \
+	NETLIST=$(GATE_NETLIST) TOP=aby_sm OUTPUT=$@.tmp TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/expand.log \
+	  -c dv/gate/aby_gate_expand.tcl > /dev/null 2>&1 || \
+	  { grep -E "ERROR" $(GATE_DIR)/expand.log; echo "FAIL gate-saxpy: netlist not expanded"; exit 1; }; \
+	echo "gate-saxpy: cells expanded in $$(( $$(date +%s) - start )) s"
+	@mv $@.tmp $@
+
+gate-saxpy: gate-check-inputs $(GATE_DIR)/aby_sm_expanded.v
 	$(MAKE) --no-print-directory -f dv/top.mk BUILD=small BUILD_DIR=$(BUILD_DIR) \
 	  $(GATE_TOP_DIR)/libabymodel.a $(GATE_TOP_DIR)/cases/$(GATE_CASE).elf
 	@mkdir -p $(GATE_DIR)/$(GATE_CASE)
 	$(CC) -O2 -Wall -Wextra -Idv/model -c dv/gate/aby_gate_dpi.c -o $(GATE_DIR)/$(GATE_CASE)/aby_gate_dpi.o
 	@start=$$(date +%s); \
 	$(VERILATOR) $(GATE_VERILATOR_FLAGS) -Iinclude -Idv/tb \
-	  rtl/cfg/small/aby_cfg_pkg.sv rtl/common/aby_pkg.sv $(GATE_NETLIST) $(GATE_LIBRARY) \
+	  rtl/cfg/small/aby_cfg_pkg.sv rtl/common/aby_pkg.sv $(GATE_DIR)/aby_sm_expanded.v dv/gate/fakeram7_256x32.v \
 	  dv/tb/aby_tb_pkg.sv dv/tb/aby_tb_l2.sv dv/tb/aby_tb_host.sv dv/gate/tb_aby_gate.sv \
 	  $(abspath $(GATE_DIR)/$(GATE_CASE)/aby_gate_dpi.o $(GATE_TOP_DIR)/libabymodel.a) -LDFLAGS -lm \
 	  --top-module tb_aby_gate -Mdir $(GATE_DIR)/$(GATE_CASE)/obj > $(GATE_DIR)/$(GATE_CASE)/build.log 2>&1 || \

@@ -122,9 +122,12 @@ ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_LIBRARY := $(addprefix $(ASAP7_CELLS)/asap7sc7p5t_,AO_RVT_TT_201020.v OA_RVT_TT_201020.v \
                   SIMPLE_RVT_TT_201020.v INVBUF_RVT_TT_201020.v) \
                 dv/gate/aby_gate_cells.v dv/gate/fakeram7_256x32.v
-# A netlist of 170,000 cells gives about 38 MB of C++, which is compiled unoptimized
+# A netlist of 170,000 cells gives about 38 MB of C++, which is compiled unoptimized.
+# Yosys writes a wide port connection as one concatenation on one line, which can
+# pass the preprocessor's default limit of 40,000 tokens.
 GATE_VERILATOR_FLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style \
                         --x-assign unique --x-initial unique -j $(JOBS) -O1 \
+                        --preproc-token-limit 2000000 \
                         -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 gate-sim: gate-reset gate-saxpy

@@ -236,11 +236,19 @@ module aby_mrf
             end
           end
         end
-        if (req[h][j] && !beaten && !write_grant[hold_bank[h][j]]) begin
-          read_grant[h][j] = 1'b1;
-          bank_read[hold_bank[h][j]] = 1'b1;
-          bank_holder[hold_bank[h][j]] = holder_t'(h);
-          bank_source[hold_bank[h][j]] = SOURCE_W'(j);
+        read_grant[h][j] = req[h][j] && !beaten && !write_grant[hold_bank[h][j]];
+      end
+    end
+
+    // At most one read wins a bank, so the winner's number is an OR
+    for (int b = 0; b < NB; b++) begin
+      for (int h = 0; h < HOLDERS; h++) begin
+        for (int j = 0; j < SOURCES; j++) begin
+          if (read_grant[h][j] && hold_bank[h][j] == bank_t'(b)) begin
+            bank_read[b]   = 1'b1;
+            bank_holder[b] = bank_holder[b] | holder_t'(h);
+            bank_source[b] = bank_source[b] | SOURCE_W'(j);
+          end
         end
       end
     end
@@ -615,28 +623,56 @@ module aby_mrf
   // Counters. An MRF read is one source operand read from the banks, counted
   // at its last row, and an MRF write is one warp register write, counted at
   // its beat-0 row, whatever the number of rows and physical banks it takes.
-  always_comb begin
-    count.mrf_reads = '0;
-    count.mrf_writes = '0;
-    count.bank_conflicts = '0;
-    for (int h = 0; h < HOLDERS; h++) begin
-      for (int j = 0; j < SOURCES; j++) begin
-        if (read_grant[h][j] && $countones(hold_pend[h][j]) == 1) begin
-          count.mrf_reads = count.mrf_reads + 1'b1;
-        end
-        if (req[h][j] && !read_grant[h][j]) begin
-          count.bank_conflicts = count.bank_conflicts + 1'b1;
+  // The events are registered and summed a cycle after the arbitration, so
+  // the adders stay off the grant path.
+  localparam int unsigned READ_EVENTS = HOLDERS * SOURCES;
+  localparam int unsigned EVENTS = READ_EVENTS + NB;
+  localparam int unsigned EVENT_LEVELS = $clog2(EVENTS);
+  localparam int unsigned EVENT_SLOTS = 1 << EVENT_LEVELS;
+  localparam int unsigned EVENT_SUM_W = EVENT_LEVELS + 1;
+
+  typedef logic [EVENT_SUM_W-1:0] event_sum_t;
+
+  logic [READ_EVENTS-1:0] read_event_q;
+  logic [NB-1:0] write_event_q;
+  logic [EVENTS-1:0] conflict_event_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_event_q <= '0;
+      write_event_q <= '0;
+      conflict_event_q <= '0;
+    end else begin
+      for (int h = 0; h < HOLDERS; h++) begin
+        for (int j = 0; j < SOURCES; j++) begin
+          read_event_q[h*SOURCES+j] <= read_grant[h][j] && $countones(hold_pend[h][j]) == 1;
+          conflict_event_q[h*SOURCES+j] <= req[h][j] && !read_grant[h][j];
         end
       end
-    end
-    for (int b = 0; b < NB; b++) begin
-      if (write_grant[b] && wq_head_beat[b] == '0) begin
-        count.mrf_writes = count.mrf_writes + 1'b1;
-      end
-      if (write_req[b] && !write_grant[b]) begin
-        count.bank_conflicts = count.bank_conflicts + 1'b1;
+      for (int b = 0; b < NB; b++) begin
+        write_event_q[b] <= write_grant[b] && wq_head_beat[b] == '0;
+        conflict_event_q[READ_EVENTS+b] <= write_req[b] && !write_grant[b];
       end
     end
   end
+
+  // Ones count as a tree of adders
+  function automatic event_sum_t event_count(logic [EVENTS-1:0] events);
+    event_sum_t sum[EVENT_LEVELS+1][EVENT_SLOTS];
+    sum = '{default: '0};
+    for (int i = 0; i < EVENTS; i++) begin
+      sum[0][i] = event_sum_t'(events[i]);
+    end
+    for (int level = 0; level < EVENT_LEVELS; level++) begin
+      for (int i = 0; i < (EVENT_SLOTS >> (level + 1)); i++) begin
+        sum[level+1][i] = sum[level][2*i] + sum[level][2*i+1];
+      end
+    end
+    return sum[EVENT_LEVELS][0];
+  endfunction
+
+  assign count.mrf_reads = 8'(event_count(EVENTS'(read_event_q)));
+  assign count.mrf_writes = 8'(event_count(EVENTS'(write_event_q)));
+  assign count.bank_conflicts = 8'(event_count(conflict_event_q));
 
 endmodule

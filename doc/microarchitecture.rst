@@ -217,10 +217,14 @@ Faults (``aby_fault_if``)
   records the first fault, counts the rest and kills the CTA.
 
 Counters (``aby_count_if``)
-  Event counts of the current cycle, summed into 64-bit counters. The
-  scheduler reports FMA-family instructions accepted at its issue port, and
-  the load-store unit reports each shared-memory pass that leaves threads for
-  a later pass.
+  Event counts, summed into 64-bit counters. Most units report the events of
+  the current cycle. The MRF registers its read, write and bank-conflict
+  events and reports them one cycle after the arbitration that made them, so
+  that the adders stay off the arbitration path. The last write of a kernel
+  still reaches its counter at least a cycle before the kernel's done status
+  can be read. The scheduler reports FMA-family instructions accepted at its
+  issue port, and the load-store unit reports each shared-memory pass that
+  leaves threads for a later pass.
 
 Debug (``aby_debug_if``)
   ``halted`` is high once a requested halt has drained. The control unit

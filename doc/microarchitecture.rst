@@ -776,7 +776,7 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
    * - MRF read arbitration
      - write-queue search (18 sources against 8 entries), blocked and any-blocked, write-first, oldest-first among 18 requests, holder and source select, 18-way row mux, bank row mux, address pins
      - about 27
-     - Done without a new stage. The queue search is registered a cycle ahead (see the write queue above), the bank winner's holder and source are an OR of the one-hot grants, and the counter events are registered and summed by an adder tree in the next cycle. Synthesis of the unit before these changes (``make synth``) failed by 1,402 ps on the same-cycle counter sum behind this path. If the path still fails, the fallback is a second C cycle with the granted row, lane enables and holder registered, which makes MRF reads a cycle longer.
+     - Done without a new stage. The bank winner's holder and source are an OR of the one-hot grants, and the counter events are registered and summed by an adder tree in the next cycle. ``make synth`` (large build) then gives ``aby_mrf`` a worst setup slack of +591 ps, on the path from ``operand.inst`` to ``operand.ready``, where it was -1,402 ps with the same-cycle counter sum.
 
 One change was cheap and safe enough to make before measured figures. The
 beat of a small-build read is ORed into the collector's row rather than

@@ -607,12 +607,7 @@ the age matrix and retires after it.
 Reads search every held entry by warp and register. A read of a register
 with a queued write is not requested until that write has retired, so an
 evicted value is never read stale and late load data never lands under an
-older write-back. The search is made a cycle ahead and registered. Each
-holder, as it will stand in the next cycle (the accepted instruction if one
-enters it), is compared with the entries as they will stand in the next
-cycle (held entries that are not retiring, plus the writes being pushed), so
-the registered result always equals a search of the current holders and
-queue. ``aby_mrf_checker`` asserts that equality for every valid holder. The queue also keeps the written bit of every register row.
+older write-back. The queue also keeps the written bit of every register row.
 The first write of a row is stored with all lanes enabled and zeros in the
 lanes its mask leaves off. Port k is ready when at least k + 1 entries are
 free, whatever the other ports do.

@@ -73,9 +73,6 @@ module aby_mrf
   warp_t [WQ_DEPTH-1:0] wq_entry_warp;
   reg_t [WQ_DEPTH-1:0] wq_entry_rd;
   logic [WQ_COUNT_W-1:0] wq_count;
-  logic [WQ_DEPTH-1:0] wq_next_valid;
-  warp_t [WQ_DEPTH-1:0] wq_next_warp;
-  reg_t [WQ_DEPTH-1:0] wq_next_rd;
   logic [WARPS-1:0][REGS-1:0][BEATS-1:0] written;
 
   aby_mrf_wq #(
@@ -98,9 +95,6 @@ module aby_mrf
     .entry_valid(wq_entry_valid),
     .entry_warp (wq_entry_warp),
     .entry_rd   (wq_entry_rd),
-    .next_valid (wq_next_valid),
-    .next_warp  (wq_next_warp),
-    .next_rd    (wq_next_rd),
     .count      (wq_count),
     .busy       (wq.busy),
     .written    (written)
@@ -155,6 +149,8 @@ module aby_mrf
     any_blocked = 1'b0;
     for (int h = 0; h < HOLDERS; h++) begin
       for (int j = 0; j < SOURCES; j++) begin
+        req_blocked[h][j] =
+          queued(hold_inst[h].warp, hold_src[h][j], wq_entry_valid, wq_entry_warp, wq_entry_rd);
         req_beat[h][j] = '0;
         for (int b = BEATS - 1; b >= 0; b--) begin
           if (hold_pend[h][j][b]) begin
@@ -518,31 +514,6 @@ module aby_mrf
         end
       end
       accept_collector[i] = older_collector || (|accept_pend[i]);
-    end
-  end
-
-  // Queue search a cycle ahead. Every holder, as it will stand next cycle, is
-  // searched against the queue as it will stand next cycle, so req_blocked
-  // always equals a search of the current holders and queue, and the entry
-  // compares stay off the bank arbitration path.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      req_blocked <= '0;
-    end else begin
-      for (int h = 0; h < HOLDERS; h++) begin
-        for (int j = 0; j < SOURCES; j++) begin
-          req_blocked[h][j] <=
-            queued(hold_inst[h].warp, hold_src[h][j], wq_next_valid, wq_next_warp, wq_next_rd);
-        end
-      end
-      for (int i = 0; i < ISSUE_W; i++) begin
-        if (accept[i]) begin
-          for (int j = 0; j < SOURCES; j++) begin
-            req_blocked[accept_holder[i]][j] <=
-              queued(operand.inst[i].warp, in_src[i][j], wq_next_valid, wq_next_warp, wq_next_rd);
-          end
-        end
-      end
     end
   end
 

@@ -35,7 +35,6 @@ module aby_mrf_checker
   input logic  [       HOLDERS-1:0][        SOURCES-1:0][$clog2(MRF_BANKS)-1:0] hold_bank,
   input issue_t [      HOLDERS-1:0]                                 hold_inst,
   input logic                                                       any_blocked,
-  input logic  [       HOLDERS-1:0][        SOURCES-1:0]            req_blocked,
   input logic  [       ISSUE_W-1:0]                                 accept,
   input logic  [       ISSUE_W-1:0]                                 accept_collector
 );
@@ -84,26 +83,6 @@ module aby_mrf_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       (|dbg_grant) && wq_entry_valid[e] |-> wq_entry_warp[e] != dbg_warp || wq_entry_rd[e] != dbg_reg)
     else $error("aby_mrf: debug read passed a queued write");
-  end
-
-  // The registered search agrees with a search of the queue as it is
-  for (genvar h = 0; h < HOLDERS; h++) begin : g_blocked
-    for (genvar j = 0; j < SOURCES; j++) begin : g_source
-      logic found;
-
-      always_comb begin
-        found = 1'b0;
-        for (int e = 0; e < WQ_DEPTH; e++) begin
-          if (wq_entry_valid[e] && wq_entry_warp[e] == hold_warp[h] &&
-              wq_entry_rd[e] == hold_src[h][j]) begin
-            found = 1'b1;
-          end
-        end
-      end
-
-      assert property (@(posedge clk) disable iff (!rst_n) hold_valid[h] |-> req_blocked[h][j] == found)
-      else $error("aby_mrf: holder %0d source %0d queue search is stale", h, j);
-    end
   end
 
   // A holder leaves only after all of its reads
@@ -193,7 +172,6 @@ bind aby_mrf aby_mrf_checker #(
   .hold_bank     (hold_bank),
   .hold_inst     (hold_inst),
   .any_blocked   (any_blocked),
-  .req_blocked   (req_blocked),
   .accept        (accept),
   .accept_collector(accept_collector)
 );

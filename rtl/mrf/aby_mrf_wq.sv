@@ -28,9 +28,6 @@ module aby_mrf_wq
   output logic  [      DEPTH-1:0]                      entry_valid,
   output warp_t [      DEPTH-1:0]                      entry_warp,
   output reg_t  [      DEPTH-1:0]                      entry_rd,
-  output logic  [      DEPTH-1:0]                      next_valid,
-  output warp_t [      DEPTH-1:0]                      next_warp,
-  output reg_t  [      DEPTH-1:0]                      next_rd,
   output logic  [$clog2(DEPTH):0]                      count,
   output logic  [      WARPS-1:0]                      busy,
   output logic  [      WARPS-1:0][REGS-1:0][BEATS-1:0] written
@@ -194,27 +191,18 @@ module aby_mrf_wq
     end
   end
 
-  // Entries as they will stand next cycle
-  always_comb begin
-    next_valid = entry_valid_q & ~pop_entry;
-    next_warp  = entry_warp_q;
-    next_rd    = entry_rd_q;
-    for (int k = 0; k < PORTS; k++) begin
-      if (port_push[k]) begin
-        next_valid[port_slot[k]] = 1'b1;
-        next_warp[port_slot[k]]  = port_warp[k];
-        next_rd[port_slot[k]]    = port_rd[k];
-      end
-    end
-  end
-
   // Control state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       count <= '0;
       entry_valid_q <= '0;
     end else begin
-      entry_valid_q <= next_valid;
+      entry_valid_q <= entry_valid_q & ~pop_entry;
+      for (int k = 0; k < PORTS; k++) begin
+        if (port_push[k]) begin
+          entry_valid_q[port_slot[k]] <= 1'b1;
+        end
+      end
       count <= count + push_count - COUNT_W'(pop_count);
     end
   end

@@ -217,11 +217,15 @@ Faults (``aby_fault_if``)
   records the first fault, counts the rest and kills the CTA.
 
 Counters (``aby_count_if``)
-  Event counts of the current cycle, summed into 64-bit counters. The
-  scheduler reports FMA-family instructions accepted at its issue port, and
-  the load-store unit reports each shared-memory pass that leaves threads for
-  a later pass. The RFC reports its hits, misses and elided writes one cycle
-  after they happen.
+  Event counts, summed into 64-bit counters. Most units report the events of
+  the current cycle. The MRF registers its read, write and bank-conflict
+  events and reports them one cycle after the arbitration that made them, so
+  that the adders stay off the arbitration path, and the RFC reports its hits,
+  misses and elided writes one cycle after they happen. The last write of a
+  kernel still reaches its counter at least a cycle before the kernel's done
+  status can be read. The scheduler reports FMA-family instructions accepted at
+  its issue port, and the load-store unit reports each shared-memory pass that
+  leaves threads for a later pass.
 
 Debug (``aby_debug_if``)
   ``halted`` is high once a requested halt has drained. The control unit
@@ -770,7 +774,7 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
    * - MRF read arbitration
      - write-queue search (18 sources against 8 entries), blocked and any-blocked, write-first, oldest-first among 18 requests, holder and source select, 18-way row mux, bank row mux, address pins
      - about 27
-     - Arbitrate in a first C cycle and access the macros in a second, with the granted row, lane enables and holder registered between them. The write-first decision can use the blocked state of the previous cycle, because it only sets priority. MRF reads take one cycle more.
+     - Done without a new stage. The bank winner's holder and source are an OR of the one-hot grants, and the counter events are registered and summed by an adder tree in the next cycle. ``make synth`` (large build) then gives ``aby_mrf`` a worst setup slack of +591 ps, on the path from ``operand.inst`` to ``operand.ready``, where it was -1,402 ps with the same-cycle counter sum.
 
 One change was cheap and safe enough to make before measured figures. The
 beat of a small-build read is ORed into the collector's row rather than

@@ -75,8 +75,7 @@ module aby_fetch
   always_comb begin
     for (int w = 0; w < WARPS; w++) begin
       eligible[w] = started[w] && ibuf.active[w] && ctx.warp_valid[w] && !waiting[w]
-        && !waiting_any[w] && ((occupancy[w] + inflight[w]) < slots_t'(ENTRIES))
-        && !ctx.halt_req;
+        && !waiting_any[w] && ((occupancy[w] + inflight[w]) < slots_t'(ENTRIES));
       for (int b = 0; b < BANKS; b++) begin
         request[b][w] = eligible[w] && (fetch_pc[w][BANK_BIT] == 1'(b));
       end
@@ -107,16 +106,31 @@ module aby_fetch
         .clk        (clk),
         .rst_n      (rst_n),
         .request    (request[b]),
-        .enable     (lookup_ready),
+        .enable     (lookup_ready && !ctx.halt_req),
         .grant_valid(grant_valid[b]),
         .grant      (grant[b]),
         .grant_index(grant_warp[b])
     );
 
+    // Picked warp's PC through an AND-OR select on the one-hot grant, which
+    // is shallower than a mux tree on the encoded index
+    logic [WARPS-1:0] empty;
+
+    always_comb begin
+      for (int bit_index = 0; bit_index < 32; bit_index++) begin
+        logic [WARPS-1:0] column;
+        for (int w = 0; w < WARPS; w++) begin
+          column[w] = fetch_pc[w][bit_index];
+        end
+        pick_pc[b][bit_index] = |(grant[b] & column);
+      end
+      for (int w = 0; w < WARPS; w++) begin
+        empty[w] = (occupancy[w] == '0) && (inflight[w] == '0);
+      end
+    end
+
     // Two instructions when aligned and both entries are free
-    assign pick_pc[b] = fetch_pc[grant_warp[b]];
-    assign pick_pair[b] = !pick_pc[b][PAIR_BIT]
-      && (occupancy[grant_warp[b]] == '0) && (inflight[grant_warp[b]] == '0);
+    assign pick_pair[b] = !pick_pc[b][PAIR_BIT] && |(grant[b] & empty);
   end
 
   aby_fetch_icache #(

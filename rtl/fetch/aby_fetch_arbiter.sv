@@ -14,27 +14,27 @@ module aby_fetch_arbiter #(
 
   localparam int unsigned INDEX_W = $clog2(REQUESTERS);
 
-  // Requests above the last grant win over the rest
+  // Lowest set bit of the requests above the last grant, placed below all
+  // requests. One add finds it, so both searches share a single carry tree
+  // and no priority chain or second-level select is built.
   logic [REQUESTERS-1:0] above_last;
-  logic [REQUESTERS-1:0] masked;
-  logic [REQUESTERS-1:0] pick_from;
+  logic [2*REQUESTERS-1:0] doubled;
+  logic [2*REQUESTERS-1:0] lowest;
+  logic [REQUESTERS-1:0] winner;
 
-  assign masked = request & above_last;
-  assign pick_from = (masked != '0) ? masked : request;
+  assign doubled = {request, request & above_last};
+  assign lowest  = doubled & (~doubled + 1'b1);
+  assign winner  = lowest[REQUESTERS-1:0] | lowest[2*REQUESTERS-1:REQUESTERS];
+  assign grant   = enable ? winner : '0;
 
-  // Lowest set bit
+  // Index bits as OR trees over the one-hot winner
   always_comb begin
-    grant = '0;
-    grant_index = '0;
-    for (int i = REQUESTERS - 1; i >= 0; i--) begin
-      if (pick_from[i]) begin
-        grant = '0;
-        grant[i] = 1'b1;
-        grant_index = INDEX_W'(i);
+    for (int bit_index = 0; bit_index < INDEX_W; bit_index++) begin
+      logic [REQUESTERS-1:0] positions;
+      for (int i = 0; i < REQUESTERS; i++) begin
+        positions[i] = i[bit_index];
       end
-    end
-    if (!enable) begin
-      grant = '0;
+      grant_index[bit_index] = |(winner & positions);
     end
   end
 

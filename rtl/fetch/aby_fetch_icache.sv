@@ -113,9 +113,33 @@ module aby_fetch_icache
     assign lookup_set[b]  = lookup_pc[b][LINE_OFF_W+:SET_W];
     assign lookup_tag[b]  = lookup_pc[b][31-:TAG_W];
 
+    // Tags of the looked-up set through an AND-OR select on the decoded set
+    logic [SETS-1:0] set_select;
+    tag_t [WAYS-1:0] set_tag;
+    logic [WAYS-1:0] set_valid;
+
+    always_comb begin
+      for (int s = 0; s < SETS; s++) begin
+        set_select[s] = lookup_set[b] == set_t'(s);
+      end
+      for (int k = 0; k < WAYS; k++) begin
+        logic [SETS-1:0] valid_column;
+        for (int s = 0; s < SETS; s++) begin
+          valid_column[s] = tag_valid[s][k];
+        end
+        set_valid[k] = |(set_select & valid_column);
+        for (int t = 0; t < TAG_W; t++) begin
+          logic [SETS-1:0] tag_column;
+          for (int s = 0; s < SETS; s++) begin
+            tag_column[s] = tag_value[s][k][t];
+          end
+          set_tag[k][t] = |(set_select & tag_column);
+        end
+      end
+    end
+
     for (genvar k = 0; k < WAYS; k++) begin : g_way
-      assign way_hit[b][k] = tag_valid[lookup_set[b]][k]
-        && (tag_value[lookup_set[b]][k] == lookup_tag[b]);
+      assign way_hit[b][k] = set_valid[k] && (set_tag[k] == lookup_tag[b]);
     end
 
     always_comb begin

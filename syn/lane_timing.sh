@@ -27,7 +27,7 @@ done
 libs+=("$FLOW_HOME/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib")
 export LIBS="${libs[*]}"
 
-common="$root/rtl/cfg/large/aby_cfg_pkg.sv $root/rtl/common/aby_pkg.sv"
+common="$root/rtl/cfg/large/aby_cfg_pkg.sv $root/rtl/common/aby_pkg.sv $root/rtl/fpu/aby_fpu_pkg.sv"
 for unit in "$@"; do
   case "$unit" in
     fma) TOP=aby_fpu_fma SOURCES="$common $root/rtl/fpu/aby_fpu_fma.sv" ;;

@@ -787,3 +787,16 @@ synthesis of the flat unit did not finish: ABC received the whole 49,152-bit
 array with its 48-way read muxes as one module. With the split, each slot is
 mapped on its own, and a source read is a 6-way select inside the slot
 followed by an 8-way OR.
+
+The fetch pick in F1 is written for depth. The synthesis flow maps without
+restructuring, so a priority loop over 48 warps stays a ripple of about 20
+gates. Each bank's round-robin arbiter therefore finds its winner with one
+add over the doubled request vector (the requests above the last grant below
+all requests), which the adder mapping builds as a carry tree. The picked
+warp's PC and the tags of the looked-up set are read through AND-OR selects
+on the one-hot grant and the decoded set, and the halt request gates the
+arbiter's enable rather than every warp's eligibility. This took the large
+``aby_fetch`` from -568.5 ps to +214.1 ps (``make synth SYN_SMALL=
+SYN_LARGE=aby_fetch``). Its worst path still runs from a warp's ``warp_valid`` through
+the pick, the tag compare and the hit into that warp's ``inflight`` count,
+45 cells deep.

@@ -839,3 +839,16 @@ load-store unit drives ``req_line`` and ``req_mask`` through its lead-lane
 select and 32 line compares. The whole path from the coalescer's pending mask
 through the L1 and back into the coalescer is therefore timed only by a
 synthesis of the whole SM.
+
+The fetch pick in F1 is written for depth. The synthesis flow maps without
+restructuring, so a priority loop over 48 warps stays a ripple of about 20
+gates. Each bank's round-robin arbiter therefore finds its winner with one
+add over the doubled request vector (the requests above the last grant below
+all requests), which the adder mapping builds as a carry tree. The picked
+warp's PC and the tags of the looked-up set are read through AND-OR selects
+on the one-hot grant and the decoded set, and the halt request gates the
+arbiter's enable rather than every warp's eligibility. This took the large
+``aby_fetch`` from -568.5 ps to +214.1 ps (``make synth SYN_SMALL=
+SYN_LARGE=aby_fetch``). Its worst path still runs from a warp's ``warp_valid`` through
+the pick, the tag compare and the hit into that warp's ``inflight`` count,
+45 cells deep.

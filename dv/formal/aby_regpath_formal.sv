@@ -1,7 +1,29 @@
+// The proof comes in three parts, each an induction that assumes what the
+// parts before it proved: the age orders, then the control lemmas, then the
+// values. Without a part the checks are the coherence property alone.
+`ifdef ABY_REGPATH_ORDER
+`define ABY_ORDER(label, expr) label: assert (expr);
+`define ABY_LEMMA(label, expr)
+`define ABY_VALUE(label, expr)
+`elsif ABY_REGPATH_LEMMAS
+`define ABY_ORDER(label, expr) label: assume (expr);
+`define ABY_LEMMA(label, expr) label: assert (expr);
+`define ABY_VALUE(label, expr)
+`elsif ABY_REGPATH_VALUES
+`define ABY_ORDER(label, expr) label: assume (expr);
+`define ABY_LEMMA(label, expr) label: assume (expr);
+`define ABY_VALUE(label, expr) label: assert (expr);
+`else
+`define ABY_ORDER(label, expr)
+`define ABY_LEMMA(label, expr)
+`define ABY_VALUE(label, expr) label: assert (expr);
+`endif
+
 // Register coherence of aby_rfc, aby_mrf and its write queue. We follow one
-// symbolic thread of one symbolic warp register, keep a shadow of its latest
-// write and check every dispatched operand that reads it. The scheduler,
-// units and load-store unit are free inputs held to their interface rules.
+// thread of one warp register, both chosen by the solver, keep a shadow of
+// its latest write and check every dispatched operand that reads it. The
+// scheduler, the units and the load-store unit are free inputs held to the
+// interface rules, and the property itself looks at the unit ports only.
 module aby_regpath_formal
   import aby_pkg::*;
 #(
@@ -10,63 +32,111 @@ module aby_regpath_formal
     input logic clk,
     input logic rst_n,
 
-    // Tracked warp, register and thread, fixed for a run
-    input warp_t            track_warp,
-    input reg_t             track_reg,
-    input logic      [ 1:0] track_thread,
-    input logic             bypass,
+    // Choices fixed for a run
+    input warp_t                    track_warp,
+    input reg_t                     track_reg,
+    input logic  [$clog2(THREADS)-1:0] track_thread,
+    input logic                     bypass,
 
     // Scheduler side
-    input logic             issue_valid,
-    input warp_t            issue_warp,
-    input mask_t            issue_mask,
-    input unit_e            issue_unit,
-    input logic       [2:0] issue_src_en,
-    input reg_t       [2:0] issue_src,
-    input logic             issue_rd_en,
-    input reg_t             issue_rd,
-    input logic             issue_fma_acc,
-    input logic             issue_dead,
-    input logic             issue_global,
-    input logic             assign_req,
-    input warp_t            assign_warp,
-    input rfc_slot_t        assign_slot,
-    input logic             flush_req,
-    input warp_t            flush_warp,
+    input logic        issue_valid,
+    input warp_t       issue_warp,
+    input mask_t       issue_mask,
+    input unit_e       issue_unit,
+    input logic  [2:0] issue_src_en,
+    input reg_t  [2:0] issue_src,
+    input logic        issue_rd_en,
+    input reg_t        issue_rd,
+    input logic        issue_fma_acc,
+    input logic        issue_dead,
+    input logic        issue_global,
+    input logic        assign_req,
+    input warp_t       assign_warp,
+    input rfc_slot_t   assign_slot,
+    input logic        flush_req,
+    input warp_t       flush_warp,
 
     // Units
-    input logic       [3:0] exec_ready,
-    input logic       [3:0] wb_valid,
-    input warp_t      [3:0] wb_warp,
-    input reg_t       [3:0] wb_rd,
-    input logic       [3:0] wb_rd_en,
-    input logic       [3:0] wb_wr_en,
-    input logic       [3:0] wb_fma_acc,
-    input beat_t      [3:0] wb_beat,
-    input logic       [3:0] wb_last,
-    input mask_t      [3:0] wb_mask,
+    input logic       [3:0]                          exec_ready,
+    input logic       [3:0]                          wb_valid,
+    input warp_t      [3:0]                          wb_warp,
+    input reg_t       [3:0]                          wb_rd,
+    input logic       [3:0]                          wb_rd_en,
+    input logic       [3:0]                          wb_wr_en,
+    input logic       [3:0]                          wb_fma_acc,
+    input beat_t      [3:0]                          wb_beat,
+    input logic       [3:0]                          wb_last,
+    input mask_t      [3:0]                          wb_mask,
     input logic       [3:0][LANES-1:0][VALUE_W-1:0] wb_value,
-    input logic             load_valid,
-    input warp_t            load_warp,
-    input reg_t             load_reg,
-    input beat_t            load_beat,
-    input lane_mask_t       load_mask,
-    input logic       [LANES-1:0][VALUE_W-1:0] load_value
+    input logic                                      load_valid,
+    input warp_t                                     load_warp,
+    input reg_t                                      load_reg,
+    input beat_t                                     load_beat,
+    input lane_mask_t                                load_mask,
+    input logic       [LANES-1:0][VALUE_W-1:0]       load_value
 );
 
+  localparam int unsigned UNITS = 4;
+  localparam int unsigned SOURCES = 3;
   localparam int unsigned REGS_USED = 8;
   localparam int unsigned ROWS_PER_WARP = REGS_USED / MRF_BANKS * BEATS;
-  localparam int unsigned COUNT_W = 4;
-  localparam int unsigned PORT_LSU = 3;
+  localparam int unsigned HOLDERS = COLLECTORS + ISSUE_W;
+  localparam int unsigned WQ_DEPTH = 8;
+  localparam int unsigned NB_W = $clog2(MRF_BANKS);
+  localparam int unsigned THREAD_W = $clog2(THREADS);
+  localparam int unsigned LANE_W = $clog2(LANES);
 
-  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [MRF_ROW_W-1:0] row_t;
+  typedef logic [NB_W-1:0] bank_t;
 
-  issue_t issue_inst;
-  lane_data_t [3:0] wb_data;
-  lane_data_t load_data;
-  logic [WARPS-1:0] has_slot;
-  rfc_slot_t [WARPS-1:0] slot_of;
+  // Reset once, in the first cycle
+  logic first_cycle = 1'b1;
 
+  always_ff @(posedge clk) begin
+    first_cycle <= 1'b0;
+  end
+
+  always_comb begin
+    assume (first_cycle != rst_n);
+  end
+
+  // Tracked warp, register and thread and the bypass bit are free inputs held
+  // for the run, because read_slang ignores the anyconst attribute
+  warp_t track_warp_q;
+  reg_t track_reg_q;
+  logic [THREAD_W-1:0] track_thread_q;
+  logic bypass_q;
+
+  always_ff @(posedge clk) begin
+    track_warp_q <= track_warp;
+    track_reg_q <= track_reg;
+    track_thread_q <= track_thread;
+    bypass_q <= bypass;
+  end
+
+  always_comb begin
+    if (!first_cycle) begin
+      assume (track_warp == track_warp_q && track_reg == track_reg_q
+              && track_thread == track_thread_q && bypass == bypass_q);
+    end
+  end
+
+  beat_t track_beat;
+  logic [LANE_W-1:0] track_lane;
+  bank_t track_bank;
+  row_t track_row;
+
+  assign track_beat = beat_t'(track_thread >> LANE_W);
+  assign track_lane = track_thread[LANE_W-1:0];
+  assign track_bank = bank_t'(track_warp) + bank_t'(track_reg);
+  assign track_row = row_t'(32'(track_warp) * ROWS_PER_WARP + (32'(track_reg) / MRF_BANKS) * BEATS)
+                   | row_t'(track_beat);
+
+  always_comb begin
+    assume (32'(track_reg) < REGS_USED);
+  end
+
+  // Design under proof
   aby_ctx_if ctx ();
   aby_launch_if launch ();
   aby_issue_if issue ();
@@ -125,7 +195,7 @@ module aby_regpath_formal
       .dbg     (dbg.mrf)
   );
 
-  // Kernel context: no launch, kill or debug read in this proof
+  // Kernel context: no launch, kill, halt or debug read
   always_comb begin
     ctx.kparam = '0;
     ctx.kparam.rows_per_warp = 7'(ROWS_PER_WARP);
@@ -162,66 +232,37 @@ module aby_regpath_formal
   assign dbg.rd_req = 1'b0;
 
   // Unit ports
-  assign issue.valid = issue_valid;
-  assign issue.inst = issue_inst;
+  lane_data_t [UNITS-1:0] wb_data;
+  lane_data_t load_data;
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      for (int p = 0; p < UNITS; p++) begin
+        wb_data[p][l] = 32'(wb_value[p][l]);
+      end
+      load_data[l] = 32'(load_value[l]);
+    end
+  end
+
   assign exec_alu.ready = exec_ready[0];
   assign exec_fpu.ready = exec_ready[1];
   assign exec_div.ready = exec_ready[2];
   assign exec_lsu.ready = exec_ready[3];
 
   always_comb begin
-    wb_alu.valid = wb_valid[0];
-    wb_alu.warp = wb_warp[0];
-    wb_alu.rd = wb_rd[0];
-    wb_alu.rd_en = wb_rd_en[0];
-    wb_alu.wr_en = wb_wr_en[0];
-    wb_alu.fma_acc = wb_fma_acc[0];
-    wb_alu.beat = wb_beat[0];
-    wb_alu.last = wb_last[0];
-    wb_alu.mask = wb_mask[0];
-    wb_alu.data = wb_data[0];
-    wb_alu.seq = '0;
-    wb_alu.pc = '0;
-    wb_alu.rd_fp = 1'b0;
-    wb_fpu.valid = wb_valid[1];
-    wb_fpu.warp = wb_warp[1];
-    wb_fpu.rd = wb_rd[1];
-    wb_fpu.rd_en = wb_rd_en[1];
-    wb_fpu.wr_en = wb_wr_en[1];
-    wb_fpu.fma_acc = wb_fma_acc[1];
-    wb_fpu.beat = wb_beat[1];
-    wb_fpu.last = wb_last[1];
-    wb_fpu.mask = wb_mask[1];
-    wb_fpu.data = wb_data[1];
-    wb_fpu.seq = '0;
-    wb_fpu.pc = '0;
-    wb_fpu.rd_fp = 1'b0;
-    wb_div.valid = wb_valid[2];
-    wb_div.warp = wb_warp[2];
-    wb_div.rd = wb_rd[2];
-    wb_div.rd_en = wb_rd_en[2];
-    wb_div.wr_en = wb_wr_en[2];
-    wb_div.fma_acc = wb_fma_acc[2];
-    wb_div.beat = wb_beat[2];
-    wb_div.last = wb_last[2];
-    wb_div.mask = wb_mask[2];
-    wb_div.data = wb_data[2];
-    wb_div.seq = '0;
-    wb_div.pc = '0;
-    wb_div.rd_fp = 1'b0;
-    wb_lsu.valid = wb_valid[3];
-    wb_lsu.warp = wb_warp[3];
-    wb_lsu.rd = wb_rd[3];
-    wb_lsu.rd_en = wb_rd_en[3];
-    wb_lsu.wr_en = wb_wr_en[3];
-    wb_lsu.fma_acc = wb_fma_acc[3];
-    wb_lsu.beat = wb_beat[3];
-    wb_lsu.last = wb_last[3];
-    wb_lsu.mask = wb_mask[3];
-    wb_lsu.data = wb_data[3];
-    wb_lsu.seq = '0;
-    wb_lsu.pc = '0;
-    wb_lsu.rd_fp = 1'b0;
+    {wb_lsu.valid, wb_div.valid, wb_fpu.valid, wb_alu.valid} = wb_valid;
+    {wb_lsu.warp, wb_div.warp, wb_fpu.warp, wb_alu.warp} = wb_warp;
+    {wb_lsu.rd, wb_div.rd, wb_fpu.rd, wb_alu.rd} = wb_rd;
+    {wb_lsu.rd_en, wb_div.rd_en, wb_fpu.rd_en, wb_alu.rd_en} = wb_rd_en;
+    {wb_lsu.wr_en, wb_div.wr_en, wb_fpu.wr_en, wb_alu.wr_en} = wb_wr_en;
+    {wb_lsu.fma_acc, wb_div.fma_acc, wb_fpu.fma_acc, wb_alu.fma_acc} = wb_fma_acc;
+    {wb_lsu.beat, wb_div.beat, wb_fpu.beat, wb_alu.beat} = wb_beat;
+    {wb_lsu.last, wb_div.last, wb_fpu.last, wb_alu.last} = wb_last;
+    {wb_lsu.mask, wb_div.mask, wb_fpu.mask, wb_alu.mask} = wb_mask;
+    {wb_lsu.data, wb_div.data, wb_fpu.data, wb_alu.data} = wb_data;
+    {wb_lsu.seq, wb_div.seq, wb_fpu.seq, wb_alu.seq} = '0;
+    {wb_lsu.pc, wb_div.pc, wb_fpu.pc, wb_alu.pc} = '0;
+    {wb_lsu.rd_fp, wb_div.rd_fp, wb_fpu.rd_fp, wb_alu.rd_fp} = '0;
     mrfwr_lsu.valid = load_valid;
     mrfwr_lsu.warp = load_warp;
     mrfwr_lsu.rd = load_reg;
@@ -231,103 +272,83 @@ module aby_regpath_formal
     mrfwr_lsu.seq = '0;
   end
 
-  logic [3:0] wb_ready;
-  logic [3:0] wb_fire;
-  logic [3:0] done_valid;
-  warp_t [3:0] done_warp;
-  reg_t [3:0] done_rd;
-  logic [3:0] done_rd_en;
-
-  assign wb_ready = {wb_lsu.ready, wb_div.ready, wb_fpu.ready, wb_alu.ready};
-  assign wb_fire = wb_valid & wb_ready;
-  assign done_valid = done.valid;
-  assign done_warp = done.warp;
-  assign done_rd = done.rd;
-  assign done_rd_en = done.rd_en;
-
-  // Reset once, at the start, and fixed choices
-  logic first_cycle = 1'b1;
-  warp_t track_warp_q;
-  reg_t track_reg_q;
-  logic [1:0] track_thread_q;
-  logic bypass_q;
-
-  always_ff @(posedge clk) begin
-    first_cycle <= 1'b0;
-    track_warp_q <= track_warp;
-    track_reg_q <= track_reg;
-    track_thread_q <= track_thread;
-    bypass_q <= bypass;
-  end
+  logic [UNITS-1:0] wb_fire;
+  logic [UNITS-1:0] exec_valid;
+  logic [UNITS-1:0] exec_fire;
+  issue_t [UNITS-1:0] exec_inst;
+  beat_t [UNITS-1:0] exec_beat;
+  lane_data_t [UNITS-1:0][SOURCES-1:0] exec_operand;
+  logic load_fire;
+  logic operand_fire;
 
   always_comb begin
-    assume (first_cycle != rst_n);
-    if (!first_cycle) begin
-      assume (track_warp == track_warp_q);
-      assume (track_reg == track_reg_q);
-      assume (track_thread == track_thread_q);
-      assume (bypass == bypass_q);
-    end
-    assume (32'(track_reg) < REGS_USED);
+    wb_fire = wb_valid & {wb_lsu.ready, wb_div.ready, wb_fpu.ready, wb_alu.ready};
+    exec_valid = {exec_lsu.valid, exec_div.valid, exec_fpu.valid, exec_alu.valid};
+    exec_fire = exec_valid & exec_ready;
+    exec_inst = {exec_lsu.inst, exec_div.inst, exec_fpu.inst, exec_alu.inst};
+    exec_beat = {exec_lsu.beat, exec_div.beat, exec_fpu.beat, exec_alu.beat};
+    exec_operand[0] = {exec_alu.c, exec_alu.b, exec_alu.a};
+    exec_operand[1] = {exec_fpu.c, exec_fpu.b, exec_fpu.a};
+    exec_operand[2] = {exec_div.c, exec_div.b, exec_div.a};
+    exec_operand[3] = {exec_lsu.c, exec_lsu.b, exec_lsu.a};
+    load_fire = rst_n && load_valid && mrfwr_lsu.ready;
+    operand_fire = operand.valid[0] && operand.ready[0];
   end
 
-  // Tracked thread position
-  beat_t track_beat;
-  logic [$clog2(LANES)-1:0] track_lane;
-
-  assign track_beat = beat_t'(32'(track_thread) / LANES);
-  assign track_lane = track_thread[$clog2(LANES)-1:0];
-
-  // Scheduler model: slot ownership, one flush at a time
-  logic [RFC_SLOTS-1:0] slot_taken;
+  // Scheduler model: slot owners, one flush at a time
+  logic [RFC_SLOTS-1:0] held;
+  warp_t [RFC_SLOTS-1:0] holder_warp;
+  logic [WARPS-1:0] has_slot;
+  rfc_slot_t [WARPS-1:0] slot_of;
   logic flushing;
   warp_t flushing_warp;
-  logic flush_sent;
   logic assign_fire;
   logic flush_fire;
 
-  assign assign_fire = rst_n && assign_req;
-  assign flush_fire = rst_n && flush_req;
+  always_comb begin
+    has_slot = '0;
+    slot_of = '0;
+    for (int s = 0; s < RFC_SLOTS; s++) begin
+      if (held[s]) begin
+        has_slot[holder_warp[s]] = 1'b1;
+        slot_of[holder_warp[s]] = rfc_slot_t'(s);
+      end
+    end
+    assign_fire = rst_n && assign_req;
+    flush_fire = rst_n && flush_req;
+    slot.assign_valid = assign_fire;
+    slot.assign_slot = assign_slot;
+    slot.assign_warp = assign_warp;
+    slot.flush_valid = flush_fire;
+    slot.flush_slot = slot_of[flush_warp];
+    slot.flush_drop = 1'b0;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      has_slot <= '0;
-      slot_taken <= '0;
+      held <= '0;
       flushing <= 1'b0;
-      flush_sent <= 1'b0;
-      slot.assign_valid <= 1'b0;
-      slot.flush_valid <= 1'b0;
     end else begin
-      slot.assign_valid <= assign_fire;
       if (assign_fire) begin
-        has_slot[assign_warp] <= 1'b1;
-        slot_of[assign_warp] <= assign_slot;
-        slot_taken[assign_slot] <= 1'b1;
-        slot.assign_slot <= assign_slot;
-        slot.assign_warp <= assign_warp;
+        held[assign_slot] <= 1'b1;
+        holder_warp[assign_slot] <= assign_warp;
       end
       if (flush_fire) begin
         flushing <= 1'b1;
         flushing_warp <= flush_warp;
-        slot.flush_valid <= 1'b1;
-        slot.flush_slot <= slot_of[flush_warp];
-        slot.flush_drop <= 1'b0;
-      end else if (slot.flush_valid && slot.flush_ready) begin
-        slot.flush_valid <= 1'b0;
       end
       if (slot.flush_done) begin
         flushing <= 1'b0;
-        has_slot[flushing_warp] <= 1'b0;
-        slot_taken[slot.flush_done_slot] <= 1'b0;
+        held[slot.flush_done_slot] <= 1'b0;
       end
     end
   end
 
-  // Values are carried and masked per lane, never computed on, and every bit
-  // of a word is treated alike. The checks compare the low VALUE_W bits only,
-  // which show any stale or misplaced read, and the rest drop out of the
-  // model. The other instruction fields do not reach the register path's
-  // decisions and are held at zero.
+  // Issued instruction. The register path never looks at the PC, so its low
+  // bit carries the tracked thread's liveness at issue to the unit port.
+  issue_t issue_inst;
+  logic shadow_live;
+
   always_comb begin
     issue_inst = '0;
     issue_inst.warp = issue_warp;
@@ -340,9 +361,8 @@ module aby_regpath_formal
     issue_inst.uop.rd_en = issue_rd_en;
     issue_inst.uop.fma_acc = issue_fma_acc;
     issue_inst.uop.is_mem = issue_unit == UNIT_LSU;
-    // The register path ignores this bit, so it carries the global flag to R
-    // and the holders for the harness
     issue_inst.uop.is_global_wr = issue_unit == UNIT_LSU && issue_rd_en && issue_global;
+    issue_inst.uop.pc[0] = shadow_live;
     if (issue_dead) begin
       issue_inst.uop.dead = 1'b1;
       issue_inst.uop.dead_en = issue_src_en;
@@ -351,951 +371,390 @@ module aby_regpath_formal
     end
     issue_inst.has_slot = has_slot[issue_warp];
     issue_inst.slot = slot_of[issue_warp];
-    for (int l = 0; l < LANES; l++) begin
-      for (int p = 0; p < 4; p++) begin
-        wb_data[p][l] = 32'(wb_value[p][l]);
-      end
-      load_data[l] = 32'(load_value[l]);
-    end
   end
 
-  // Tracked warp: short-latency work in flight and the writer of the tracked
-  // register. A global load counts only as the tracked writer, because the
-  // scheduler demotes a warp with global loads in flight.
-  count_t short_count;
-  count_t global_count;
-  logic writer_busy;
-  logic writer_dispatched;
-  logic writer_global;
-  logic writer_fma;
-  unit_e writer_unit;
-  mask_t writer_mask;
-  beat_t writer_beat;
-  logic writer_data_done;
+  assign issue.valid = issue_valid;
+  assign issue.inst = issue_inst;
 
   wire issue_fire = rst_n && issue_valid && issue.ready[0];
+
+  // Register uses of an instruction
+  function automatic logic reads_reg(issue_t inst, reg_t register);
+    return (inst.uop.rs1_en && inst.uop.rs1 == register)
+        || (inst.uop.rs2_en && inst.uop.rs2 == register)
+        || (inst.uop.rs3_en && inst.uop.rs3 == register);
+  endfunction
+
+  function automatic logic kills_reg(issue_t inst, reg_t register);
+    return inst.uop.dead && ((inst.uop.dead_en[0] && inst.uop.rs1 == register)
+                             || (inst.uop.dead_en[1] && inst.uop.rs2 == register)
+                             || (inst.uop.dead_en[2] && inst.uop.rs3 == register));
+  endfunction
+
+  function automatic logic writes_reg(issue_t inst, reg_t register);
+    return inst.uop.rd_en && inst.uop.rd == register;
+  endfunction
+
+  function automatic logic shape_ok(issue_t inst);
+    return inst.mask != '0 && inst.uop.unit inside {UNIT_ALU, UNIT_FPU, UNIT_DIV, UNIT_LSU}
+        && 32'(inst.uop.rs1) < REGS_USED && 32'(inst.uop.rs2) < REGS_USED
+        && 32'(inst.uop.rs3) < REGS_USED && 32'(inst.uop.rd) < REGS_USED
+        && (!inst.uop.fma_acc || (inst.uop.unit == UNIT_FPU && inst.uop.rs3_en
+                                  && inst.uop.rs3 == inst.uop.rd && inst.uop.rd_en))
+        && (!inst.uop.dead || (inst.uop.unit == UNIT_ALU && !inst.uop.rd_en));
+  endfunction
+
+  // Tracked writer: the one instruction in flight that writes the tracked
+  // register. Its results come beat by beat on its own port after the beat
+  // was dispatched, and a global load sends its data to the write queue and
+  // then completes without a write.
+  logic writer_busy;
+  unit_e writer_unit;
+  mask_t writer_mask;
+  logic writer_fma;
+  logic writer_global;
+  logic [1:0] writer_sent;
+  logic [1:0] writer_written;
+
   wire issue_track = issue_inst.warp == track_warp;
-  wire issue_load = issue_inst.uop.unit == UNIT_LSU && issue_inst.uop.rd_en;
-  wire issue_is_global = issue_load && issue_global;
-  wire issue_writes_track = issue_track && issue_inst.uop.rd_en && issue_inst.uop.rd == track_reg;
+  wire issue_writer = issue_track && writes_reg(issue_inst, track_reg);
 
-  logic [3:0] done_track;
-  logic [3:0] done_global;
-  logic [3:0] wb_track;
-
-  always_comb begin
-    for (int p = 0; p < 4; p++) begin
-      done_track[p] = rst_n && done_valid[p] && done_warp[p] == track_warp;
-      done_global[p] = p == PORT_LSU && wb_rd_en[p] && !wb_wr_en[p];
-      wb_track[p] = wb_valid[p] && wb_wr_en[p] && wb_warp[p] == track_warp && wb_rd[p] == track_reg;
-    end
-  end
-
-  logic [2:0] short_done;
-  logic [2:0] global_done;
+  logic [UNITS-1:0] exec_writer;
+  logic [UNITS-1:0] wb_writer;
+  logic load_writer;
+  logic writer_done;
 
   always_comb begin
-    short_done = '0;
-    global_done = '0;
-    for (int p = 0; p < 4; p++) begin
-      if (done_track[p] && !done_global[p]) begin
-        short_done = short_done + 1'b1;
-      end
-      if (done_track[p] && done_global[p]) begin
-        global_done = global_done + 1'b1;
+    writer_done = 1'b0;
+    for (int u = 0; u < UNITS; u++) begin
+      exec_writer[u] = exec_fire[u] && exec_inst[u].warp == track_warp
+                     && writes_reg(exec_inst[u], track_reg);
+      wb_writer[u] = wb_valid[u] && wb_warp[u] == track_warp && wb_rd[u] == track_reg
+                   && (wb_wr_en[u] || wb_rd_en[u]);
+      if (wb_writer[u] && wb_fire[u] && wb_last[u]) begin
+        writer_done = 1'b1;
       end
     end
-  end
-
-  wire load_track = load_valid && load_warp == track_warp && load_reg == track_reg;
-  wire load_fire = rst_n && load_valid && mrfwr_lsu.ready;
-
-  // Dispatch of the tracked writer's last beat
-  logic [3:0] exec_valid;
-  logic [3:0] exec_fire;
-  issue_t [3:0] exec_inst;
-  beat_t [3:0] exec_beat;
-  lane_data_t [3:0][2:0] exec_operand;
-
-  always_comb begin
-    exec_valid = {exec_lsu.valid, exec_div.valid, exec_fpu.valid, exec_alu.valid};
-    exec_inst = {exec_lsu.inst, exec_div.inst, exec_fpu.inst, exec_alu.inst};
-    exec_beat = {exec_lsu.beat, exec_div.beat, exec_fpu.beat, exec_alu.beat};
-    exec_operand[0] = {exec_alu.c, exec_alu.b, exec_alu.a};
-    exec_operand[1] = {exec_fpu.c, exec_fpu.b, exec_fpu.a};
-    exec_operand[2] = {exec_div.c, exec_div.b, exec_div.a};
-    exec_operand[3] = {exec_lsu.c, exec_lsu.b, exec_lsu.a};
-    exec_fire = exec_valid & exec_ready;
-  end
-
-  logic writer_last_dispatch;
-
-  always_comb begin
-    writer_last_dispatch = 1'b0;
-    for (int u = 0; u < 4; u++) begin
-      if (exec_fire[u] && exec_inst[u].warp == track_warp && exec_inst[u].uop.rd_en
-          && exec_inst[u].uop.rd == track_reg && int'(exec_beat[u]) == BEATS - 1) begin
-        writer_last_dispatch = 1'b1;
-      end
-    end
+    load_writer = load_valid && load_warp == track_warp && load_reg == track_reg;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      short_count <= '0;
-      global_count <= '0;
       writer_busy <= 1'b0;
-      writer_dispatched <= 1'b0;
-      writer_data_done <= 1'b0;
-      writer_beat <= '0;
-      writer_global <= 1'b0;
-      writer_fma <= 1'b0;
-      writer_unit <= UNIT_ALU;
-      writer_mask <= '0;
+      writer_sent <= '0;
+      writer_written <= '0;
     end else begin
-      short_count <= short_count + count_t'(issue_fire && issue_track && !issue_is_global)
-                   - count_t'(short_done);
-      global_count <= global_count + count_t'(issue_fire && issue_track && issue_is_global)
-                    - count_t'(global_done);
-      if (issue_fire && issue_writes_track) begin
+      if (issue_fire && issue_writer) begin
         writer_busy <= 1'b1;
-        writer_dispatched <= 1'b0;
-        writer_global <= issue_is_global;
-        writer_fma <= issue_inst.uop.fma_acc;
         writer_unit <= issue_inst.uop.unit;
         writer_mask <= issue_inst.mask;
-        writer_beat <= '0;
-        writer_data_done <= 1'b0;
+        writer_fma <= issue_inst.uop.fma_acc;
+        writer_global <= issue_inst.uop.is_global_wr;
+        writer_sent <= '0;
+        writer_written <= '0;
       end else begin
-        if (writer_last_dispatch) begin
-          writer_dispatched <= 1'b1;
+        if (|exec_writer) begin
+          writer_sent <= writer_sent + 1'b1;
         end
-        for (int p = 0; p < 4; p++) begin
-          if (wb_fire[p] && wb_track[p]) begin
-            writer_beat <= writer_beat + 1'b1;
-          end
-          if (done_track[p] && done_rd_en[p] && done_rd[p] == track_reg) begin
-            writer_busy <= 1'b0;
-          end
+        if ((|(wb_writer & wb_fire & wb_wr_en)) || (load_fire && load_writer)) begin
+          writer_written <= writer_written + 1'b1;
         end
-        if (load_fire && load_track) begin
-          writer_beat <= writer_beat + 1'b1;
-          if (int'(load_beat) == BEATS - 1) begin
-            writer_data_done <= 1'b1;
-          end
+        if (writer_done) begin
+          writer_busy <= 1'b0;
         end
-      end
-    end
-  end
-
-  // Short work of the tracked warp not yet dispatched, which cannot complete
-  count_t short_waiting;
-
-  always_comb begin
-    short_waiting = count_t'(u_rfc.r_valid[0] && u_rfc.r_inst[0].warp == track_warp
-                             && !u_rfc.r_inst[0].uop.is_global_wr);
-    for (int h = 0; h < COLLECTORS + ISSUE_W; h++) begin
-      short_waiting = short_waiting + count_t'(u_mrf.hold_valid[h]
-                                               && u_mrf.hold_inst[h].warp == track_warp
-                                               && !u_mrf.hold_inst[h].uop.is_global_wr);
-    end
-  end
-
-  // Shape of every instruction the scheduler may send
-  function automatic logic shape_ok(issue_t inst);
-    return inst.mask != '0 && inst.uop.unit inside {UNIT_ALU, UNIT_FPU, UNIT_LSU}
-        && 32'(inst.uop.rs1) < REGS_USED && 32'(inst.uop.rs2) < REGS_USED
-        && 32'(inst.uop.rs3) < REGS_USED && 32'(inst.uop.rd) < REGS_USED
-        && (!inst.uop.fma_acc || (inst.uop.unit == UNIT_FPU && inst.uop.rs3_en
-                                  && inst.uop.rs3 == inst.uop.rd))
-        && (!inst.uop.is_global_wr || (inst.uop.unit == UNIT_LSU && inst.uop.rd_en))
-        && (!inst.uop.dead || (inst.uop.unit == UNIT_ALU && !inst.uop.rd_en && !inst.uop.rs1_en
-                               && !inst.uop.rs2_en && !inst.uop.rs3_en));
-  endfunction
-
-  // Scheduler rules: handshake, slot fields, scoreboard on the tracked
-  // register, registers within the warp's allocation, nothing issued for a
-  // warp under flush, flush and promotion only with no short work in flight
-  issue_t issue_inst_q;
-  logic issue_held_q;
-
-  always_ff @(posedge clk) begin
-    issue_inst_q <= issue_inst;
-    issue_held_q <= rst_n && issue_valid && !issue.ready[0];
-  end
-
-  wire uses_track = issue_track && (
-      (issue_inst.uop.rs1_en && issue_inst.uop.rs1 == track_reg)
-      || (issue_inst.uop.rs2_en && issue_inst.uop.rs2 == track_reg)
-      || (issue_inst.uop.rs3_en && issue_inst.uop.rs3 == track_reg)
-      || (issue_inst.uop.dead && (
-          (issue_inst.uop.dead_en[0] && issue_inst.uop.rs1 == track_reg)
-          || (issue_inst.uop.dead_en[1] && issue_inst.uop.rs2 == track_reg)
-          || (issue_inst.uop.dead_en[2] && issue_inst.uop.rs3 == track_reg)))
-      || (issue_inst.uop.rd_en && issue_inst.uop.rd == track_reg));
-
-  // Two warps with different bank offsets share the path, the tracked one and
-  // its neighbour, and the divider port stays idle. This keeps the search
-  // within reach while every structure is still shared by two warps.
-  always_comb begin
-    if (rst_n) begin
-      assume (!issue_valid || issue_warp == track_warp || issue_warp == (track_warp ^ warp_t'(1)));
-      assume (!wb_valid[2]);
-      for (int p = 0; p < 4; p++) begin
-        assume (!wb_valid[p] || 32'(wb_rd[p]) < REGS_USED);
-      end
-      assume (!load_valid || 32'(load_reg) < REGS_USED);
-      assume (!load_valid || load_warp == track_warp || load_warp == (track_warp ^ warp_t'(1)));
-      assume (!assign_req || assign_warp == track_warp || assign_warp == (track_warp ^ warp_t'(1)));
-    end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      assume (!issue_held_q || (issue_valid && issue_inst == issue_inst_q));
-      if (issue_valid) begin
-        assume (shape_ok(issue_inst));
-        assume (!uses_track || !writer_busy);
-        assume (!(flushing && issue_inst.warp == flushing_warp));
-      end
-      if (assign_req) begin
-        assume (!bypass && !slot_taken[assign_slot] && !has_slot[assign_warp]);
-        assume (!slot.assign_valid && !(flushing && flushing_warp == assign_warp));
-        assume (assign_warp != track_warp || (short_count == '0 && !issue_valid));
-      end
-      if (flush_req) begin
-        assume (!flushing && has_slot[flush_warp] && !slot.assign_valid);
-        assume (flush_warp != track_warp || (short_count == '0 && !issue_valid));
-      end
-    end
-  end
-
-  // Unit rules for the tracked warp: completions belong to issued work, and
-  // the tracked register is written only by its writer, beat by beat, after
-  // that writer was dispatched
-  always_comb begin
-    if (rst_n) begin
-      assume (count_t'(short_done) + short_waiting <= short_count);
-      assume (count_t'(global_done) <= global_count);
-      for (int p = 0; p < 4; p++) begin
-        if (wb_valid[p]) begin
-          assume (!wb_wr_en[p] || wb_beat[p] != '0 || wb_last[p] == (BEATS == 1));
-        end
-        if (wb_valid[p] && wb_warp[p] == track_warp) begin
-          assume (!(flushing && flushing_warp == track_warp && wb_wr_en[p]));
-        end
-        if (wb_track[p]) begin
-          assume (writer_busy && writer_dispatched && !writer_global);
-          assume (int'(writer_unit) == p);
-          assume (wb_fma_acc[p] == writer_fma && wb_mask[p] == writer_mask);
-          assume (wb_beat[p] == writer_beat && wb_last[p] == (int'(wb_beat[p]) == BEATS - 1));
-          assume (wb_rd_en[p]);
-        end
-        if (done_track[p] && done_rd_en[p] && done_rd[p] == track_reg) begin
-          assume (writer_busy && writer_dispatched);
-          assume (writer_global == done_global[p]);
-          assume (int'(writer_unit) == p && (writer_global || wb_track[p]));
-          assume (!writer_global || writer_data_done);
-        end
-      end
-      if (load_track) begin
-        assume (writer_busy && writer_dispatched && writer_global && !writer_data_done);
-        assume (load_beat == writer_beat);
-        assume (load_mask == writer_mask[int'(load_beat)*LANES+:LANES]);
-      end
-      for (int p = 0; p < 4; p++) begin
-        for (int q = 0; q < 4; q++) begin
-          if (p != q) begin
-            assume (!(wb_track[p] && wb_track[q]));
-          end
-        end
-        assume (!(wb_track[p] && load_track));
       end
     end
   end
 
   // Shadow of the tracked thread's latest write. A DEAD hint that covers the
-  // thread leaves its value undefined for every instruction that passes the R
-  // stage after it, until the next write. The R stage is in issue order, so
-  // this is the same as program order within the warp.
+  // thread leaves it undefined from the hint's issue to the next write, which
+  // matches the RFC's R-stage order because R is in issue order.
   logic [VALUE_W-1:0] shadow;
-  logic shadow_live;
-  logic dead_at_r;
-
-  wire r_track = u_rfc.r_fire[0] && u_rfc.r_inst[0].warp == track_warp;
-
-  always_comb begin
-    dead_at_r = r_track && u_rfc.r_inst[0].uop.dead && u_rfc.r_inst[0].mask[track_thread]
-              && ((u_rfc.r_inst[0].uop.dead_en[0] && u_rfc.r_inst[0].uop.rs1 == track_reg)
-                  || (u_rfc.r_inst[0].uop.dead_en[1] && u_rfc.r_inst[0].uop.rs2 == track_reg)
-                  || (u_rfc.r_inst[0].uop.dead_en[2] && u_rfc.r_inst[0].uop.rs3 == track_reg));
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       shadow <= '0;
       shadow_live <= 1'b1;
     end else begin
-      if (dead_at_r) begin
+      if (issue_fire && issue_track && kills_reg(issue_inst, track_reg)
+          && issue_inst.mask[track_thread]) begin
         shadow_live <= 1'b0;
       end
-      for (int p = 0; p < 4; p++) begin
-        if (wb_fire[p] && wb_track[p] && wb_beat[p] == track_beat && wb_mask[p][track_thread]) begin
+      for (int p = 0; p < UNITS; p++) begin
+        if (wb_writer[p] && wb_fire[p] && wb_wr_en[p] && wb_beat[p] == track_beat
+            && wb_mask[p][track_thread]) begin
           shadow <= wb_value[p][track_lane];
           shadow_live <= 1'b1;
         end
       end
-      if (load_fire && load_track && load_beat == track_beat && load_mask[track_lane]) begin
+      if (load_fire && load_writer && load_beat == track_beat && load_mask[track_lane]) begin
         shadow <= load_value[track_lane];
         shadow_live <= 1'b1;
       end
     end
   end
 
-  // Liveness of the tracked thread as each holder's instruction passed R
-  localparam int unsigned HOLDERS = COLLECTORS + ISSUE_W;
-
-  logic [HOLDERS-1:0] checked;
+  // Scheduler and unit rules
+  issue_t issue_inst_q;
+  logic issue_held_q;
+  logic [THREAD_W:0] writer_beat_threads;
 
   always_ff @(posedge clk) begin
-    if (u_mrf.accept[0]) begin
-      checked[u_mrf.accept_holder[0]] <= shadow_live;
+    issue_inst_q <= issue_inst;
+    issue_held_q <= rst_n && issue_valid && !issue.ready[0];
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      // Issue holds its instruction until taken, and the scoreboard keeps
+      // every use of the tracked register behind its writer
+      assume (!issue_held_q || (issue_valid && issue_inst == issue_inst_q));
+      if (issue_valid) begin
+        assume (shape_ok(issue_inst));
+        assume (!(flushing && issue_warp == flushing_warp));
+        assume (!(issue_track && writer_busy && (reads_reg(issue_inst, track_reg)
+                                                 || kills_reg(issue_inst, track_reg)
+                                                 || writes_reg(issue_inst, track_reg))));
+      end
+
+      // A slot goes to a warp without one, and a warp is flushed or given a
+      // slot only with its short-latency writer finished
+      if (assign_req) begin
+        assume (!bypass && !held[assign_slot] && !has_slot[assign_warp] && !flush_req);
+        assume (!(flushing && flushing_warp == assign_warp));
+        assume (!(assign_warp == track_warp && writer_busy && !writer_global));
+        assume (!(issue_valid && issue_warp == assign_warp));
+      end
+      if (flush_req) begin
+        assume (!flushing && has_slot[flush_warp]);
+        assume (!(flush_warp == track_warp && writer_busy && !writer_global));
+        assume (!(issue_valid && issue_warp == flush_warp));
+      end
+
+      // Every register lies in the warp's allocation
+      for (int p = 0; p < UNITS; p++) begin
+        assume (!wb_valid[p] || 32'(wb_rd[p]) < REGS_USED);
+      end
+      assume (!load_valid || 32'(load_reg) < REGS_USED);
+
+      // Only the writer writes the tracked register, beat by beat after the
+      // beat was dispatched, with its own mask, and a global load completes
+      // after its data
+      for (int p = 0; p < UNITS; p++) begin
+        if (wb_writer[p]) begin
+          assume (writer_busy && int'(writer_unit) == p && wb_beat[p] == beat_t'(writer_written));
+          assume (wb_fma_acc[p] == writer_fma && wb_mask[p] == writer_mask);
+          if (writer_global) begin
+            assume (!wb_wr_en[p] && wb_last[p] && 32'(writer_written) == BEATS);
+          end else begin
+            assume (wb_wr_en[p] && 32'(writer_sent) > 32'(writer_written));
+            assume (wb_last[p] == (32'(writer_written) == BEATS - 1));
+          end
+        end
+        for (int q = 0; q < p; q++) begin
+          assume (!(wb_writer[p] && wb_writer[q]));
+        end
+        assume (!(wb_writer[p] && load_writer));
+      end
+      if (load_writer) begin
+        assume (writer_busy && writer_global && load_beat == beat_t'(writer_written));
+        assume (32'(writer_sent) > 32'(writer_written));
+        assume (load_mask == beat_mask_slice(writer_mask, load_beat));
+      end
     end
   end
 
   // Every dispatched read of the tracked thread returns the shadow
-  logic [3:0][2:0] read_track;
+  logic [UNITS-1:0][SOURCES-1:0] read_track;
 
   always_comb begin
-    for (int u = 0; u < 4; u++) begin
-      read_track[u][0] = exec_inst[u].uop.rs1_en && exec_inst[u].uop.rs1 == track_reg;
-      read_track[u][1] = exec_inst[u].uop.rs2_en && exec_inst[u].uop.rs2 == track_reg;
-      read_track[u][2] = exec_inst[u].uop.rs3_en && exec_inst[u].uop.rs3 == track_reg;
-      for (int j = 0; j < 3; j++) begin
-        read_track[u][j] = read_track[u][j] && exec_fire[u] && exec_inst[u].warp == track_warp
-                         && exec_beat[u] == track_beat && exec_inst[u].mask[track_thread]
-                         && checked[u_mrf.unit_holder[u]];
+    for (int u = 0; u < UNITS; u++) begin
+      for (int j = 0; j < SOURCES; j++) begin
+        read_track[u][j] = exec_fire[u] && exec_inst[u].warp == track_warp
+                         && exec_inst[u].uop.pc[0] && exec_beat[u] == track_beat
+                         && exec_inst[u].mask[track_thread];
       end
+      read_track[u][0] &= exec_inst[u].uop.rs1_en && exec_inst[u].uop.rs1 == track_reg;
+      read_track[u][1] &= exec_inst[u].uop.rs2_en && exec_inst[u].uop.rs2 == track_reg;
+      read_track[u][2] &= exec_inst[u].uop.rs3_en && exec_inst[u].uop.rs3 == track_reg;
     end
   end
 
-  for (genvar u = 0; u < 4; u++) begin : g_unit
-    for (genvar j = 0; j < 3; j++) begin : g_source
+  for (genvar u = 0; u < UNITS; u++) begin : g_unit
+    for (genvar j = 0; j < SOURCES; j++) begin : g_source
       always_comb begin
         if (rst_n) begin
-          read_returns_latest: assert (!read_track[u][j] || exec_operand[u][j][track_lane][VALUE_W-1:0] == shadow);
-        end
-      end
-    end
-  end
-
-  // The tracked writer's path: its R stage, whether it dropped a full RFC
-  // entry there, and whether its first beat went into the RFC
-  logic writer_r_done;
-  logic writer_dropped;
-  logic writer_in_rfc;
-  logic writer_alloc;
-
-  wire r_writer = r_track && u_rfc.r_inst[0].uop.rd_en && u_rfc.r_inst[0].uop.rd == track_reg;
-
-  logic [3:0] wb_first_track;
-
-  always_comb begin
-    for (int p = 0; p < 4; p++) begin
-      wb_first_track[p] = wb_fire[p] && wb_track[p] && wb_beat[p] == '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      writer_r_done <= 1'b0;
-      writer_dropped <= 1'b0;
-      writer_in_rfc <= 1'b0;
-      writer_alloc <= 1'b0;
-    end else begin
-      if (issue_fire && issue_writes_track) begin
-        writer_r_done <= 1'b0;
-        writer_dropped <= 1'b0;
-        writer_in_rfc <= 1'b0;
-        writer_alloc <= 1'b0;
-      end else begin
-        if (r_writer) begin
-          writer_r_done <= 1'b1;
-          writer_dropped <= (|u_rfc.r_load_entry[0]) && u_rfc.r_load_full[0];
-        end
-        for (int p = 0; p < 4; p++) begin
-          if (wb_first_track[p]) begin
-            writer_in_rfc <= u_rfc.w_kind[p] == 2'd1 || u_rfc.w_kind[p] == 2'd2;
-            writer_alloc <= u_rfc.w_kind[p] == 2'd2;
-          end
-        end
-      end
-    end
-  end
-
-  // Completions of other instructions of the tracked warp never use up the
-  // writer's own count
-  logic writer_completes;
-
-  always_comb begin
-    writer_completes = 1'b0;
-    for (int p = 0; p < 4; p++) begin
-      if (done_track[p] && done_rd_en[p] && done_rd[p] == track_reg) begin
-        writer_completes = 1'b1;
-      end
-    end
-    if (rst_n && writer_busy && !writer_global && !writer_completes && writer_dispatched) begin
-      assume (count_t'(short_done) + short_waiting < short_count);
-    end
-    if (rst_n && writer_busy && writer_global && !writer_completes) begin
-      assume (count_t'(global_done) < global_count);
-    end
-  end
-
-  // Where the tracked thread's value sits: an RFC entry of the warp's slot,
-  // the youngest write-queue entry that enables its lane, or its bank row
-  localparam int unsigned WQ_DEPTH = 8;
-  localparam int unsigned NB_W = $clog2(MRF_BANKS);
-
-  typedef logic [MRF_ROW_W-1:0] row_t;
-
-  logic [RFC_SLOTS-1:0] mine;
-  logic [RFC_SLOTS-1:0][RFC_ENTRIES-1:0] rfc_match;
-  logic [RFC_SLOTS*RFC_ENTRIES-1:0] rfc_match_flat;
-  logic rfc_has;
-  logic rfc_pending;
-  logic [VALUE_W-1:0] rfc_value;
-
-  always_comb begin
-    rfc_has = 1'b0;
-    rfc_pending = 1'b0;
-    rfc_value = '0;
-    for (int s = 0; s < RFC_SLOTS; s++) begin
-      mine[s] = u_rfc.owner_valid[s] && u_rfc.owner[s] == track_warp;
-      for (int k = 0; k < RFC_ENTRIES; k++) begin
-        rfc_match[s][k] = mine[s] && u_rfc.valid[s][k] && u_rfc.tag[s][k] == track_reg;
-        if (rfc_match[s][k]) begin
-          rfc_has = 1'b1;
-          rfc_pending = u_rfc.pending[s][k];
-          rfc_value = u_rfc.data[s][k][track_thread][VALUE_W-1:0];
-        end
-      end
-    end
-  end
-
-  assign rfc_match_flat = rfc_match;
-
-  logic [MRF_BANKS-1:0] track_bank;
-  row_t track_row_base;
-  row_t track_row;
-  logic [WQ_DEPTH-1:0] queue_match;
-  logic [WQ_DEPTH-1:0] queue_youngest;
-  logic [WQ_DEPTH-1:0] queue_any;
-  logic queue_has;
-  logic [VALUE_W-1:0] queue_value;
-  logic track_written;
-  logic [MRF_BANKS-1:0][LANES-1:0][VALUE_W-1:0] bank_cell;
-  logic [MRF_BANKS-1:0][LANES-1:0][VALUE_W-1:0] bank_out;
-  logic [VALUE_W-1:0] bank_value;
-  logic [VALUE_W-1:0] mrf_value;
-
-  // The formal configuration has one physical bank of LANES lanes per
-  // logical bank
-  for (genvar bank = 0; bank < MRF_BANKS; bank++) begin : g_bank
-    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-      assign bank_cell[bank][lane] =
-        u_mrf.g_phys[bank].u_bank.g_lane[lane].u_sram.g_flops.mem[track_row][VALUE_W-1:0];
-      assign bank_out[bank][lane] =
-        u_mrf.g_phys[bank].u_bank.g_lane[lane].u_sram.rdata[VALUE_W-1:0];
-    end
-  end
-
-  always_comb begin
-    track_bank = '0;
-    track_bank[NB_W'(track_warp) + NB_W'(track_reg)] = 1'b1;
-    track_row_base = row_t'(32'(track_warp) * ROWS_PER_WARP + (32'(track_reg) / MRF_BANKS) * BEATS);
-    track_row = track_row_base | row_t'(track_beat);
-    bank_value = bank_cell[NB_W'(track_warp) + NB_W'(track_reg)][track_lane];
-    track_written = u_mrf.u_wq.written[track_warp][track_reg][track_beat];
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      queue_any[e] = u_mrf.u_wq.entry_valid_q[e] && u_mrf.u_wq.entry_warp_q[e] == track_warp
-                   && u_mrf.u_wq.entry_rd_q[e] == track_reg;
-      queue_match[e] = queue_any[e] && u_mrf.u_wq.entry_beat_q[e] == track_beat
-                     && u_mrf.u_wq.entry_enable_q[e][track_lane];
-    end
-    queue_has = |queue_match;
-    queue_value = '0;
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      queue_youngest[e] = queue_match[e] && !(|(queue_match & u_mrf.u_wq.older_q[e]));
-      if (queue_youngest[e]) begin
-        queue_value = queue_value | u_mrf.u_wq.entry_data_q[e][track_lane][VALUE_W-1:0];
-      end
-    end
-    mrf_value = queue_has ? queue_value : (track_written ? bank_value : '0);
-  end
-
-  // Gaps in which the shadow runs ahead of the register path: between the
-  // beats of a writer that allocated an entry, and between the R stage of a
-  // full-mask global load that dropped the entry and the arrival of its data
-  wire alloc_gap = writer_busy && writer_alloc && writer_beat <= track_beat;
-  wire load_gap = writer_busy && writer_dropped && !writer_data_done && writer_beat <= track_beat;
-
-  // Holders that read the tracked register
-  logic [HOLDERS-1:0][2:0] hold_reads;
-  logic [HOLDERS-1:0][2:0] hold_return;
-  logic [HOLDERS-1:0] hold_reader;
-  logic [HOLDERS-1:0] hold_writer;
-  logic r_reader;
-
-  always_comb begin
-    for (int h = 0; h < HOLDERS; h++) begin
-      hold_reader[h] = 1'b0;
-      hold_writer[h] = u_mrf.hold_valid[h] && u_mrf.hold_inst[h].warp == track_warp
-                     && u_mrf.hold_inst[h].uop.rd_en && u_mrf.hold_inst[h].uop.rd == track_reg;
-      for (int j = 0; j < 3; j++) begin
-        hold_reads[h][j] = u_mrf.hold_valid[h] && u_mrf.hold_inst[h].warp == track_warp
-                         && u_mrf.hold_src[h][j] == track_reg
-                         && (j == 0 ? u_mrf.hold_inst[h].uop.rs1_en
-                             : j == 1 ? u_mrf.hold_inst[h].uop.rs2_en
-                             : u_mrf.hold_inst[h].uop.rs3_en);
-        hold_reader[h] = hold_reader[h] || hold_reads[h][j];
-        hold_reads[h][j] = hold_reads[h][j] && u_mrf.hold_inst[h].mask[track_thread] && checked[h];
-        hold_return[h][j] = 1'b0;
-        for (int bank = 0; bank < MRF_BANKS; bank++) begin
-          if (u_mrf.ret_valid[bank] && u_mrf.ret_holder[bank] == 3'(h)
-              && u_mrf.ret_source[bank] == 2'(j) && u_mrf.ret_beat[bank] == track_beat) begin
-            hold_return[h][j] = 1'b1;
-          end
-        end
-      end
-    end
-    r_reader = u_rfc.r_valid[0] && u_rfc.r_inst[0].warp == track_warp
-             && ((u_rfc.r_inst[0].uop.rs1_en && u_rfc.r_inst[0].uop.rs1 == track_reg)
-                 || (u_rfc.r_inst[0].uop.rs2_en && u_rfc.r_inst[0].uop.rs2 == track_reg)
-                 || (u_rfc.r_inst[0].uop.rs3_en && u_rfc.r_inst[0].uop.rs3 == track_reg)
-                 || (u_rfc.r_inst[0].uop.dead && (
-                     (u_rfc.r_inst[0].uop.dead_en[0] && u_rfc.r_inst[0].uop.rs1 == track_reg)
-                     || (u_rfc.r_inst[0].uop.dead_en[1] && u_rfc.r_inst[0].uop.rs2 == track_reg)
-                     || (u_rfc.r_inst[0].uop.dead_en[2] && u_rfc.r_inst[0].uop.rs3 == track_reg))));
-  end
-
-  logic [RFC_SLOTS-1:0][RFC_ENTRIES-1:0] dead_thread;
-  logic r_writer_held;
-  logic readers_older;
-
-  always_comb begin
-    for (int s = 0; s < RFC_SLOTS; s++) begin
-      for (int k = 0; k < RFC_ENTRIES; k++) begin
-        dead_thread[s][k] = u_rfc.dead[s][k][track_thread];
-      end
-    end
-    r_writer_held = u_rfc.r_valid[0] && u_rfc.r_inst[0].warp == track_warp
-                  && u_rfc.r_inst[0].uop.rd_en && u_rfc.r_inst[0].uop.rd == track_reg;
-    readers_older = 1'b1;
-    for (int h = 0; h < HOLDERS; h++) begin
-      for (int k = 0; k < HOLDERS; k++) begin
-        if (h != k && hold_reader[h] && hold_writer[k]) begin
-          readers_older &= u_mrf.older[h][k];
+          `ABY_VALUE(read_returns_latest, !read_track[u][j]
+                                       || exec_operand[u][j][track_lane][VALUE_W-1:0] == shadow)
         end
       end
     end
   end
 
 `ifdef ABY_REGPATH_INVARIANTS
-  // Invariants that make the coherence property inductive
-  logic [RFC_SLOTS-1:0] slot_mapped;
-  logic slots_agree;
+  // Where the tracked thread's latest value sits. We read the state that the
+  // specification names: RFC owners, tags, filled and dead masks and data,
+  // the flush walker, write-queue entries, age matrix and written bits, the
+  // holders (collectors and dispatch registers) and the bank cells.
+  logic [RFC_SLOTS-1:0][RFC_ENTRIES-1:0] entry_match;
+  logic rfc_has;
+  logic rfc_filled;
+  logic rfc_dead;
+  logic [VALUE_W-1:0] rfc_value;
 
   always_comb begin
-    slots_agree = 1'b1;
+    rfc_has = 1'b0;
+    rfc_filled = 1'b0;
+    rfc_dead = 1'b0;
+    rfc_value = '0;
     for (int s = 0; s < RFC_SLOTS; s++) begin
-      slot_mapped[s] = (u_rfc.owner_valid[s] && has_slot[u_rfc.owner[s]]
-                        && slot_of[u_rfc.owner[s]] == rfc_slot_t'(s))
-                     || (slot.assign_valid && slot.assign_slot == rfc_slot_t'(s))
-                     || (slot.flush_done && slot.flush_done_slot == rfc_slot_t'(s));
-      slots_agree &= slot_taken[s] == slot_mapped[s];
-      slots_agree &= !u_rfc.owner_valid[s] || (has_slot[u_rfc.owner[s]]
-                                               && slot_of[u_rfc.owner[s]] == rfc_slot_t'(s));
-      slots_agree &= !(u_rfc.owner_valid[s] && slot.assign_valid && slot.assign_slot == rfc_slot_t'(s));
-      slots_agree &= !(u_rfc.owner_valid[s] && slot.flush_done && slot.flush_done_slot == rfc_slot_t'(s));
-    end
-    for (int w = 0; w < WARPS; w++) begin
-      if (has_slot[w]) begin
-        slots_agree &= slot_taken[slot_of[w]];
-        slots_agree &= (u_rfc.owner_valid[slot_of[w]] && u_rfc.owner[slot_of[w]] == warp_t'(w))
-                     || (slot.assign_valid && slot.assign_slot == slot_of[w]
-                         && slot.assign_warp == warp_t'(w))
-                     || (slot.flush_done && slot.flush_done_slot == slot_of[w]
-                         && flushing_warp == warp_t'(w));
+      for (int k = 0; k < RFC_ENTRIES; k++) begin
+        entry_match[s][k] = u_rfc.owner_valid[s] && u_rfc.owner[s] == track_warp
+                          && u_rfc.valid[s][k] && u_rfc.tag[s][k] == track_reg;
       end
     end
-    slots_agree &= !(bypass && (slot_taken != '0 || u_rfc.owner_valid != '0));
-    if (slot.assign_valid) begin
-      slots_agree &= has_slot[slot.assign_warp] && slot_of[slot.assign_warp] == slot.assign_slot;
+    for (int k = 0; k < RFC_ENTRIES; k++) begin
+      if (entry_match[0][k]) begin
+        rfc_has = 1'b1;
+        rfc_filled = u_rfc.filled[0][k][track_thread];
+        rfc_dead = u_rfc.dead[0][k][track_thread];
+        rfc_value = u_rfc.g_slot[0].u_data.data[k][track_thread][VALUE_W-1:0];
+      end
+      if (entry_match[1][k]) begin
+        rfc_has = 1'b1;
+        rfc_filled = u_rfc.filled[1][k][track_thread];
+        rfc_dead = u_rfc.dead[1][k][track_thread];
+        rfc_value = u_rfc.g_slot[1].u_data.data[k][track_thread][VALUE_W-1:0];
+      end
     end
   end
 
-  always_comb begin
+  // MRF view: the youngest queued write that enables the thread's lane, else
+  // the bank cell once the row is written, else zero
+  logic [WQ_DEPTH-1:0] queue_reg;
+  logic [WQ_DEPTH-1:0] queue_match;
+  logic [WQ_DEPTH-1:0] queue_youngest;
+  logic queue_has;
+  logic [VALUE_W-1:0] queue_value;
+  logic track_written;
+  logic [MRF_BANKS-1:0][LANES-1:0][VALUE_W-1:0] bank_cell;
+  logic [MRF_BANKS-1:0][LANES-1:0][VALUE_W-1:0] bank_out;
+  logic [VALUE_W-1:0] mrf_value;
 
+  // The formal configuration has two logical banks of one two-lane physical
+  // bank each. Hierarchical names take literal indices only, because Yosys
+  // resolves a genvar index in them to the first instance.
+  assign bank_cell[0][0] = u_mrf.g_phys[0].u_bank.g_lane[0].u_sram.g_flops.mem[track_row][VALUE_W-1:0];
+  assign bank_cell[0][1] = u_mrf.g_phys[0].u_bank.g_lane[1].u_sram.g_flops.mem[track_row][VALUE_W-1:0];
+  assign bank_cell[1][0] = u_mrf.g_phys[1].u_bank.g_lane[0].u_sram.g_flops.mem[track_row][VALUE_W-1:0];
+  assign bank_cell[1][1] = u_mrf.g_phys[1].u_bank.g_lane[1].u_sram.g_flops.mem[track_row][VALUE_W-1:0];
+  assign bank_out[0][0] = u_mrf.g_phys[0].u_bank.g_lane[0].u_sram.rdata[VALUE_W-1:0];
+  assign bank_out[0][1] = u_mrf.g_phys[0].u_bank.g_lane[1].u_sram.rdata[VALUE_W-1:0];
+  assign bank_out[1][0] = u_mrf.g_phys[1].u_bank.g_lane[0].u_sram.rdata[VALUE_W-1:0];
+  assign bank_out[1][1] = u_mrf.g_phys[1].u_bank.g_lane[1].u_sram.rdata[VALUE_W-1:0];
+
+  always_comb begin
+    track_written = u_mrf.u_wq.written[track_warp][track_reg][track_beat];
+    queue_value = '0;
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      queue_reg[e] = u_mrf.u_wq.entry_valid_q[e] && u_mrf.u_wq.entry_warp_q[e] == track_warp
+                   && u_mrf.u_wq.entry_rd_q[e] == track_reg;
+      queue_match[e] = queue_reg[e] && u_mrf.u_wq.entry_beat_q[e] == track_beat
+                     && u_mrf.u_wq.entry_enable_q[e][track_lane];
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      queue_youngest[e] = queue_match[e] && !(|(queue_match & u_mrf.u_wq.older_q[e]));
+      if (queue_youngest[e]) begin
+        queue_value = queue_value | u_mrf.u_wq.entry_data_q[e][track_lane][VALUE_W-1:0];
+      end
+    end
+    queue_has = |queue_match;
+    mrf_value = queue_has ? queue_value : (track_written ? bank_cell[track_bank][track_lane] : '0);
+  end
+
+  // A load removes the register's entry at R and its data for the thread's
+  // beat may come later, so the MRF view is stale until then
+  logic r_valid;
+  issue_t r_inst;
+  logic r_writer;
+
+  assign r_valid = u_rfc.r_valid[0];
+  assign r_inst = operand.inst[0];
+  assign r_writer = r_valid && r_inst.warp == track_warp && writes_reg(r_inst, track_reg);
+
+  wire load_gap = writer_busy && writer_unit == UNIT_LSU && writer_mask[track_thread]
+                && 32'(writer_written) <= 32'(track_beat) && !r_writer;
+
+  always_comb begin
     if (rst_n) begin
-
-      slots_match_owners: assert (slots_agree);
-
+      `ABY_LEMMA(entry_once, $countones(entry_match) <= 1)
+      `ABY_LEMMA(entry_not_dead, !(rfc_has && rfc_filled && shadow_live) || !rfc_dead)
+      `ABY_VALUE(entry_holds_shadow, !(rfc_has && rfc_filled && shadow_live) || rfc_value == shadow)
+      `ABY_VALUE(mrf_holds_shadow, !(!(rfc_has && rfc_filled) && shadow_live && !load_gap)
+                                || mrf_value == shadow)
     end
-
   end
+
+  // RFC bookkeeping
+  logic slots_agree;
+  logic entries_sane;
+  logic walked_clear;
 
   always_comb begin
-
-    if (rst_n) begin
-
-      flush_phase_one: assert (32'(slot.flush_valid) + 32'(u_rfc.flush_busy) + 32'(slot.flush_done) == 32'(flushing));
-
+    slots_agree = !(bypass && held != '0);
+    for (int s = 0; s < RFC_SLOTS; s++) begin
+      slots_agree &= held[s] == (u_rfc.owner_valid[s]
+                                 || (slot.flush_done && slot.flush_done_slot == rfc_slot_t'(s)));
+      slots_agree &= !held[s] || holder_warp[s] == u_rfc.owner[s];
+      for (int t = 0; t < s; t++) begin
+        slots_agree &= !(held[s] && held[t] && holder_warp[s] == holder_warp[t]);
+      end
     end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      flush_names_slot: assert (!flushing || (has_slot[flushing_warp]
-                      && (!slot.flush_valid || (slot.flush_slot == slot_of[flushing_warp]
-                                                && !slot.flush_drop))
-                      && (!u_rfc.flush_busy || (u_rfc.flush_slot == slot_of[flushing_warp]
-                                                && !u_rfc.flush_drop))
-                      && (!slot.flush_done || slot.flush_done_slot == slot_of[flushing_warp])));
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      flush_without_short_writer: assert (!(flushing && flushing_warp == track_warp) || !(writer_busy && !writer_global));
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      short_counts_waiting: assert (short_waiting <= short_count);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      r_stage_single: assert (!u_rfc.r_behind[0]);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      r_stage_shape: assert (!u_rfc.r_valid[0] || shape_ok(u_rfc.r_inst[0]));
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      r_reader_slot: assert (!(u_rfc.r_valid[0] && u_rfc.r_inst[0].warp == track_warp && mine != '0
-          && !(u_rfc.r_inst[0].has_slot && mine[u_rfc.r_inst[0].slot]))
-        || (u_rfc.r_inst[0].uop.is_global_wr && !rfc_has && !(writer_busy && !writer_global)));
-
-    end
-
-  end
-
-  logic holders_shaped;
-
-  always_comb begin
-    holders_shaped = 1'b1;
-    for (int h = 0; h < HOLDERS; h++) begin
-      holders_shaped &= !u_mrf.hold_valid[h] || shape_ok(u_mrf.hold_inst[h]);
-    end
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      holder_shape: assert (holders_shaped);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      entry_once: assert ((rfc_match_flat & (rfc_match_flat - 1'b1)) == '0);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      entry_dirty: assert (!rfc_has || |(rfc_match & u_rfc.dirty));
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      entry_live: assert (!(rfc_has && shadow_live) || !(|(rfc_match & dead_thread)));
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      entry_pending: assert (!rfc_has || rfc_pending == (writer_busy && writer_in_rfc && writer_beat != '0));
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      entry_holds_shadow: assert (!(rfc_has && shadow_live && !alloc_gap) || rfc_value == shadow);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      mrf_holds_shadow: assert (!(!rfc_has && shadow_live && !load_gap) || mrf_value == shadow);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      writer_in_rfc_has_entry: assert (!(writer_busy && writer_in_rfc && writer_beat != '0) || rfc_has);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      load_writer_no_entry: assert (!(writer_busy && writer_r_done && writer_unit == UNIT_LSU
-          && (writer_global || (!writer_in_rfc && writer_beat == '0))) || !rfc_has);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      short_writer_counted: assert (!(writer_busy && !writer_global && writer_dispatched) || short_waiting < short_count);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      global_writer_counted: assert (!(writer_busy && writer_global) || global_count != '0);
-
-    end
-
-  end
-
-  // The tracked writer sits at R, then in exactly one holder, then in its unit
-  wire writer_one_holder = hold_writer != '0 && (hold_writer & (hold_writer - 1'b1)) == '0;
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      writer_place: assert ((!(writer_busy && !writer_r_done) || (r_writer_held && hold_writer == '0))
-        && (!(writer_busy && writer_r_done && !writer_dispatched)
-            || (!r_writer_held && writer_one_holder))
-        && (!(!writer_busy || writer_dispatched) || (!r_writer_held && hold_writer == '0)));
-
-    end
-
-  end
-
-  function automatic logic writer_same(issue_t inst);
-    return inst.uop.unit == writer_unit && inst.mask == writer_mask
-        && inst.uop.fma_acc == writer_fma && inst.uop.is_global_wr == writer_global;
-  endfunction
-
-  logic writer_copies;
-
-  always_comb begin
-    writer_copies = !r_writer_held || writer_same(u_rfc.r_inst[0]);
-    for (int h = 0; h < HOLDERS; h++) begin
-      writer_copies &= !hold_writer[h] || writer_same(u_mrf.hold_inst[h]);
-    end
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      writer_fields: assert (writer_copies);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      writer_steps: assert ((!writer_alloc || (writer_in_rfc && (&writer_mask) && !writer_fma))
-        && (!(writer_busy && writer_beat == '0 && !writer_global) || !writer_in_rfc)
-        && (!(writer_busy && writer_global) || !writer_in_rfc)
-        && (!(writer_busy && writer_beat != '0) || writer_dispatched)
-        && (!writer_data_done || (writer_global && writer_dispatched))
-        && (!writer_dispatched || writer_r_done)
-        && (!writer_global || writer_unit == UNIT_LSU)
-        && (!writer_dropped || ((&writer_mask) && writer_unit == UNIT_LSU && writer_r_done)));
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      r_reader_alone: assert (!r_reader || !writer_busy || r_writer_held);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      readers_before_write: assert (hold_reader == '0 || !(writer_busy && writer_dispatched));
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      readers_before_writer: assert (readers_older);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      load_data_after_drop: assert (!(writer_busy && writer_global && writer_data_done) || writer_r_done);
-
-    end
-
-  end
-
-  // Holders keep the shadow from their R stage to dispatch
-  for (genvar h = 0; h < HOLDERS; h++) begin : g_holder
-    for (genvar j = 0; j < 3; j++) begin : g_source
-      always_comb begin
-        if (rst_n) begin
-          holder_place: assert (!hold_reads[h][j] || (u_mrf.hold_bank[h][j] == NB_W'(track_warp) + NB_W'(track_reg)
-                                  && u_mrf.hold_row[h][j] == track_row_base));
+    slots_agree &= flushing == (u_rfc.flush_busy || slot.flush_done);
+    slots_agree &= !flushing || (has_slot[flushing_warp] && !u_rfc.flush_drop
+                                 && (!u_rfc.flush_busy || u_rfc.flush_slot == slot_of[flushing_warp])
+                                 && (!slot.flush_done
+                                     || slot.flush_done_slot == slot_of[flushing_warp]));
+    slots_agree &= !(u_rfc.flush_busy && slot.flush_done);
+    slots_agree &= !(flushing && flushing_warp == track_warp && writer_busy && !writer_global);
+    slots_agree &= !(slot.flush_done && u_rfc.owner_valid[slot.flush_done_slot]);
+    entries_sane = 32'(u_rfc.flush_index) < RFC_ENTRIES;
+    walked_clear = 1'b1;
+    for (int s = 0; s < RFC_SLOTS; s++) begin
+      entries_sane &= 32'(u_rfc.fifo[s]) < RFC_ENTRIES;
+      for (int k = 0; k < RFC_ENTRIES; k++) begin
+        entries_sane &= !u_rfc.valid[s][k]
+                      || (u_rfc.owner_valid[s] && u_rfc.dirty[s][k] && 32'(u_rfc.tag[s][k]) < REGS_USED);
+        if (u_rfc.flush_busy && u_rfc.flush_slot == rfc_slot_t'(s) && k < 32'(u_rfc.flush_index)) begin
+          walked_clear &= !u_rfc.valid[s][k];
         end
       end
-
-      always_comb begin
-
-        if (rst_n) begin
-
-          holder_value: assert (!(hold_reads[h][j] && !u_mrf.hold_pend[h][j][track_beat] && !hold_return[h][j])
-            || u_mrf.hold_data[h][j][track_thread][VALUE_W-1:0] == shadow);
-
-        end
-
-      end
-
-      always_comb begin
-
-        if (rst_n) begin
-
-          holder_return: assert (!(hold_reads[h][j] && hold_return[h][j])
-            || bank_out[NB_W'(track_warp) + NB_W'(track_reg)][track_lane] == shadow);
-
-        end
-
-      end
-
-      always_comb begin
-
-        if (rst_n) begin
-
-          holder_pending: assert (!(hold_reads[h][j] && u_mrf.hold_pend[h][j][track_beat])
-            || (!rfc_has && track_written && mrf_value == shadow));
-
-        end
-
-      end
     end
   end
 
-  // Write queue: count, bank, written bits and a strict total age order
+  always_comb begin
+    if (rst_n) begin
+      `ABY_LEMMA(rfc_slots_agree, slots_agree)
+      `ABY_LEMMA(rfc_entries_sane, entries_sane)
+      `ABY_LEMMA(rfc_walked_clear, walked_clear)
+      `ABY_LEMMA(rfc_one_lane, !u_rfc.r_behind[0])
+    end
+  end
+
+  // Write queue: count, bank, written bits, allocation and a strict total
+  // age order
   logic queue_sane;
+  logic queue_allocated;
 
   always_comb begin
-    logic [$clog2(WQ_DEPTH):0] held;
-    held = '0;
+    logic [$clog2(WQ_DEPTH):0] entries;
+    entries = '0;
     queue_sane = 1'b1;
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      held = held + u_mrf.u_wq.entry_valid_q[e];
+      entries = entries + u_mrf.u_wq.entry_valid_q[e];
       if (u_mrf.u_wq.entry_valid_q[e]) begin
         queue_sane &= u_mrf.u_wq.entry_bank_q[e]
-                    == NB_W'(u_mrf.u_wq.entry_warp_q[e]) + NB_W'(u_mrf.u_wq.entry_rd_q[e]);
+                    == bank_t'(u_mrf.u_wq.entry_warp_q[e]) + bank_t'(u_mrf.u_wq.entry_rd_q[e]);
         queue_sane &= u_mrf.u_wq.written[u_mrf.u_wq.entry_warp_q[e]][u_mrf.u_wq.entry_rd_q[e]]
                                          [u_mrf.u_wq.entry_beat_q[e]];
         queue_sane &= !u_mrf.u_wq.older_q[e][e];
@@ -1303,7 +762,7 @@ module aby_regpath_formal
           if (i != e && u_mrf.u_wq.entry_valid_q[i]) begin
             queue_sane &= u_mrf.u_wq.older_q[e][i] != u_mrf.u_wq.older_q[i][e];
             for (int k = 0; k < WQ_DEPTH; k++) begin
-              if (u_mrf.u_wq.entry_valid_q[k]) begin
+              if (k != e && k != i && u_mrf.u_wq.entry_valid_q[k]) begin
                 queue_sane &= !(u_mrf.u_wq.older_q[e][i] && u_mrf.u_wq.older_q[i][k])
                             || u_mrf.u_wq.older_q[e][k];
               end
@@ -1312,78 +771,23 @@ module aby_regpath_formal
         end
       end
     end
-    queue_sane &= held == u_mrf.u_wq.count;
+    queue_sane &= entries == u_mrf.u_wq.count;
+    queue_allocated = 1'b1;
     for (int e = 0; e < WQ_DEPTH; e++) begin
-      queue_sane &= !u_mrf.u_wq.entry_valid_q[e] || 32'(u_mrf.u_wq.entry_rd_q[e]) < REGS_USED;
-    end
-  end
-
-  // Registers stay within the warp's allocation, so rows never alias
-  logic tags_allocated;
-
-  always_comb begin
-    tags_allocated = 1'b1;
-    for (int s = 0; s < RFC_SLOTS; s++) begin
-      for (int k = 0; k < RFC_ENTRIES; k++) begin
-        tags_allocated &= !u_rfc.valid[s][k] || 32'(u_rfc.tag[s][k]) < REGS_USED;
-      end
+      queue_allocated &= !u_mrf.u_wq.entry_valid_q[e] || 32'(u_mrf.u_wq.entry_rd_q[e]) < REGS_USED;
     end
   end
 
   always_comb begin
-
     if (rst_n) begin
-
-      tags_in_allocation: assert (tags_allocated);
-
-    end
-
-  end
-
-  logic walked_clear;
-
-  always_comb begin
-    walked_clear = 1'b1;
-    for (int k = 0; k < RFC_ENTRIES; k++) begin
-      if (u_rfc.flush_busy && k < 32'(u_rfc.flush_index)) begin
-        walked_clear &= !u_rfc.valid[u_rfc.flush_slot][k];
-      end
+      `ABY_ORDER(write_queue_sane, queue_sane)
+      `ABY_LEMMA(write_queue_allocated, queue_allocated)
     end
   end
 
-  always_comb begin
-
-    if (rst_n) begin
-
-      flush_walk_behind: assert (walked_clear);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      rfc_pointers: assert (32'(u_rfc.flush_index) < RFC_ENTRIES && 32'(u_rfc.fifo[0]) < RFC_ENTRIES
-        && 32'(u_rfc.fifo[RFC_SLOTS-1]) < RFC_ENTRIES);
-
-    end
-
-  end
-
-  always_comb begin
-
-    if (rst_n) begin
-
-      write_queue_sane: assert (queue_sane);
-
-    end
-
-  end
-
-  // Holders: a strict total age order
+  // Holders: strict total age order, reads in flight and the tracked writer
   logic holders_ordered;
+  logic returns_sane;
 
   always_comb begin
     holders_ordered = 1'b1;
@@ -1401,83 +805,178 @@ module aby_regpath_formal
         end
       end
     end
+    returns_sane = 1'b1;
+    for (int b = 0; b < MRF_BANKS; b++) begin
+      returns_sane &= !u_mrf.ret_valid[b] || (32'(u_mrf.ret_holder[b]) < HOLDERS
+                                              && u_mrf.hold_valid[u_mrf.ret_holder[b]]);
+    end
   end
 
   always_comb begin
-
     if (rst_n) begin
-
-      holder_age_order: assert (holders_ordered);
-
+      `ABY_ORDER(holder_age_order, holders_ordered)
+      `ABY_LEMMA(holder_returns, returns_sane)
     end
+  end
 
+  // Readers of the tracked thread, at R and in the holders
+  logic [HOLDERS-1:0][SOURCES-1:0] hold_reads;
+  logic [HOLDERS-1:0] hold_reader;
+  logic [HOLDERS-1:0] hold_writer;
+  logic r_reader;
+
+  always_comb begin
+    for (int h = 0; h < HOLDERS; h++) begin
+      issue_t inst;
+      inst = u_mrf.hold_inst[h];
+      hold_writer[h] = u_mrf.hold_valid[h] && inst.warp == track_warp && writes_reg(inst, track_reg);
+      hold_reads[h][0] = inst.uop.rs1_en && inst.uop.rs1 == track_reg;
+      hold_reads[h][1] = inst.uop.rs2_en && inst.uop.rs2 == track_reg;
+      hold_reads[h][2] = inst.uop.rs3_en && inst.uop.rs3 == track_reg;
+      for (int j = 0; j < SOURCES; j++) begin
+        hold_reads[h][j] &= u_mrf.hold_valid[h] && inst.warp == track_warp;
+      end
+      hold_reader[h] = |hold_reads[h];
+    end
+    r_reader = r_valid && r_inst.warp == track_warp
+             && (reads_reg(r_inst, track_reg) || kills_reg(r_inst, track_reg));
+  end
+
+  // The writer sits at R, then in one holder, then in its unit, and every
+  // reader of the register is older than it
+  logic writer_placed;
+
+  always_comb begin
+    logic [3:0] copies;
+    copies = 4'(r_writer);
+    for (int h = 0; h < HOLDERS; h++) begin
+      copies = copies + 4'(hold_writer[h]);
+    end
+    writer_placed = copies == 4'(writer_busy && 32'(writer_sent) < BEATS);
+    writer_placed &= !r_writer || (r_inst.uop.unit == writer_unit && r_inst.mask == writer_mask
+                                   && r_inst.uop.fma_acc == writer_fma
+                                   && r_inst.uop.is_global_wr == writer_global);
+    writer_placed &= !(writer_busy && writer_sent != '0) || !r_writer;
+    writer_placed &= 32'(writer_sent) <= BEATS && writer_written <= writer_sent;
+    writer_placed &= !(writer_busy && writer_global) || writer_unit == UNIT_LSU;
+    writer_placed &= !(writer_busy && writer_fma) || writer_unit == UNIT_FPU;
+    for (int h = 0; h < HOLDERS; h++) begin
+      writer_placed &= !hold_writer[h] || u_mrf.hold_beat[h] == beat_t'(writer_sent);
+      for (int k = 0; k < HOLDERS; k++) begin
+        if (h != k) begin
+          writer_placed &= !(hold_reader[h] && hold_writer[k]) || u_mrf.older[h][k];
+        end
+      end
+      writer_placed &= !(hold_reader[h] && !hold_writer[h] && writer_busy && writer_sent != '0);
+    end
+    writer_placed &= !r_reader || !writer_busy || r_writer;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      `ABY_LEMMA(writer_in_order, writer_placed)
+      `ABY_LEMMA(r_live_at_issue, !(r_valid && r_inst.warp == track_warp && reads_reg(r_inst, track_reg))
+                               || r_inst.uop.pc[0] == shadow_live)
+      `ABY_LEMMA(r_dead_after_hint, !(r_valid && r_inst.warp == track_warp && kills_reg(r_inst, track_reg)
+                                   && r_inst.mask[track_thread]) || !shadow_live)
+      `ABY_LEMMA(r_shape, !r_valid || shape_ok(r_inst))
+      `ABY_LEMMA(load_removed_entry, !(writer_busy && writer_unit == UNIT_LSU && !r_writer
+                                    && (writer_global || writer_written == '0)) || !rfc_has)
+      `ABY_LEMMA(r_slot_stale, !((r_reader || r_writer)
+                              && !(r_inst.has_slot && u_rfc.owner_valid[r_inst.slot]
+                                   && u_rfc.owner[r_inst.slot] == track_warp)) || !rfc_has)
+    end
+  end
+
+  // A reader keeps the shadow from R to dispatch: in its holder once read,
+  // in the bank's read register while the read returns, and in the MRF view
+  // with no RFC copy while the read waits
+  for (genvar h = 0; h < HOLDERS; h++) begin : g_holder
+    for (genvar j = 0; j < SOURCES; j++) begin : g_source
+      logic checked;
+      logic returning;
+      logic returning_elsewhere;
+      logic waiting;
+
+      always_comb begin
+        checked = hold_reads[h][j] && u_mrf.hold_inst[h].uop.pc[0]
+                && u_mrf.hold_inst[h].mask[track_thread] && u_mrf.hold_beat[h] <= track_beat;
+        returning = 1'b0;
+        returning_elsewhere = 1'b0;
+        for (int b = 0; b < MRF_BANKS; b++) begin
+          if (u_mrf.ret_valid[b] && 32'(u_mrf.ret_holder[b]) == h && 32'(u_mrf.ret_source[b]) == j
+              && u_mrf.ret_beat[b] == track_beat) begin
+            if (bank_t'(b) == track_bank) begin
+              returning = 1'b1;
+            end else begin
+              returning_elsewhere = 1'b1;
+            end
+          end
+        end
+        waiting = u_mrf.hold_pend[h][j][track_beat];
+        if (rst_n) begin
+          `ABY_LEMMA(holder_place, !hold_reads[h][j] || (u_mrf.hold_bank[h][j] == track_bank
+                                && u_mrf.hold_row[h][j] == (track_row & ~row_t'(BEATS - 1))
+                                && !returning_elsewhere))
+          `ABY_VALUE(holder_value, !(checked && !waiting && !returning)
+                                || u_mrf.hold_data[h][j][track_thread][VALUE_W-1:0] == shadow)
+          `ABY_VALUE(holder_return, !(checked && returning)
+                                 || (!waiting && bank_out[track_bank][track_lane] == shadow))
+          `ABY_LEMMA(holder_return_fresh, !(checked && returning) || !waiting)
+          `ABY_LEMMA(holder_waits, !(checked && waiting) || (!(rfc_has && rfc_filled) && track_written))
+          `ABY_VALUE(holder_waits_value, !(checked && waiting) || mrf_value == shadow)
+        end
+      end
+    end
   end
 `endif
 
   // Reachability of the cases the proof is for, run in the cover task
-  logic flushed_since_write;
-  logic load_wrote;
-  logic partial_wrote;
-  logic dead_seen;
-  logic any_read;
-  logic read_queued;
+  logic wrote_partial;
+  logic wrote_load;
+  logic flushed;
+  logic killed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flushed_since_write <= 1'b0;
-      load_wrote <= 1'b0;
-      partial_wrote <= 1'b0;
-      dead_seen <= 1'b0;
+      wrote_partial <= 1'b0;
+      wrote_load <= 1'b0;
+      flushed <= 1'b0;
+      killed <= 1'b0;
     end else begin
       if (slot.flush_done && flushing_warp == track_warp) begin
-        flushed_since_write <= 1'b1;
+        flushed <= 1'b1;
       end
-      if (dead_at_r) begin
-        dead_seen <= 1'b1;
+      if (issue_fire && issue_track && kills_reg(issue_inst, track_reg)) begin
+        killed <= 1'b1;
       end
-      for (int p = 0; p < 4; p++) begin
-        if (wb_fire[p] && wb_track[p]) begin
-          flushed_since_write <= 1'b0;
-          load_wrote <= 1'b0;
-          partial_wrote <= !(&wb_mask[p]);
+      for (int p = 0; p < UNITS; p++) begin
+        if (wb_writer[p] && wb_fire[p] && wb_wr_en[p]) begin
+          wrote_partial <= !(&writer_mask);
+          wrote_load <= 1'b0;
+          flushed <= 1'b0;
         end
       end
-      if (load_fire && load_track) begin
-        flushed_since_write <= 1'b0;
-        load_wrote <= 1'b1;
-        partial_wrote <= !(&writer_mask);
+      if (load_fire && load_writer) begin
+        wrote_partial <= !(&writer_mask);
+        wrote_load <= 1'b1;
+        flushed <= 1'b0;
       end
     end
   end
 
-  always_comb begin
-    any_read = |read_track;
-    read_queued = 1'b0;
-    for (int h = 0; h < HOLDERS; h++) begin
-      for (int j = 0; j < 3; j++) begin
-        if (hold_reads[h][j] && u_mrf.hold_pend[h][j][track_beat] && u_mrf.req_blocked[h][j]) begin
-          read_queued = 1'b1;
-        end
-      end
-    end
-  end
-
-  wire dead_dropped = u_rfc.flush_step && u_rfc.flush_elide
-                      && u_rfc.owner[u_rfc.flush_slot] == track_warp
-                      && u_rfc.tag[u_rfc.flush_slot][u_rfc.flush_entry] == track_reg;
+  wire any_read = |read_track;
 
   read_after_write: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && !load_wrote);
+    any_read && shadow != '0 && !wrote_load);
   read_after_partial_write: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && partial_wrote);
+    any_read && shadow != '0 && wrote_partial);
   read_after_flush: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && flushed_since_write);
+    any_read && shadow != '0 && flushed);
   read_after_load: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && load_wrote);
-  read_held_by_queue: cover property (@(posedge clk) disable iff (!rst_n) read_queued);
-  dead_entry_dropped: cover property (@(posedge clk) disable iff (!rst_n) dead_dropped);
-  read_after_dead: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && dead_seen);
+    any_read && shadow != '0 && wrote_load);
+  read_after_dead_and_write: cover property (@(posedge clk) disable iff (!rst_n)
+    any_read && shadow != '0 && killed);
   read_bypassed: cover property (@(posedge clk) disable iff (!rst_n)
     any_read && shadow != '0 && bypass);
 

@@ -1,31 +1,36 @@
 [tasks]
+order
+lemmas
 prove
 bmc
 cover
 
 [options]
+order: mode prove
+order: depth 1
+lemmas: mode prove
+lemmas: depth 1
 prove: mode prove
-prove: depth 2
+prove: depth 1
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 12
 cover: mode cover
-cover: depth 24
+cover: depth 16
 
 [engines]
+order: smtbmc yices
+lemmas: smtbmc yices
 prove: smtbmc yices
-bmc: abc bmc3
+bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-prove: read_slang -D ABY_REGPATH_INVARIANTS --top aby_regpath_formal -f files.f
+order: read_slang -D ABY_REGPATH_INVARIANTS -D ABY_REGPATH_ORDER --top aby_regpath_formal -f files.f
+lemmas: read_slang -D ABY_REGPATH_INVARIANTS -D ABY_REGPATH_LEMMAS --top aby_regpath_formal -f files.f
+prove: read_slang -D ABY_REGPATH_INVARIANTS -D ABY_REGPATH_VALUES --top aby_regpath_formal -f files.f
 bmc: read_slang --top aby_regpath_formal -f files.f
 cover: read_slang --top aby_regpath_formal -f files.f
 prep -top aby_regpath_formal
-flatten
-memory_map
-opt -full
-techmap
-opt -fast
 
 [files]
 files.f

@@ -1,21 +1,41 @@
-// The proof comes in three parts, each an induction that assumes what the
-// parts before it proved: the age orders, then the control lemmas, then the
-// values. Without a part the checks are the coherence property alone.
+// The proof comes in four parts, each an induction that assumes what the
+// parts before it proved: the age orders, the control lemmas, where the
+// value sits, and the reads. Without a part the checks are the coherence property alone.
 `ifdef ABY_REGPATH_ORDER
 `define ABY_ORDER(label, expr) label: assert (expr);
 `define ABY_LEMMA(label, expr)
+`define ABY_ENTRY(label, expr)
+`define ABY_VIEW(label, expr)
 `define ABY_VALUE(label, expr)
 `elsif ABY_REGPATH_LEMMAS
 `define ABY_ORDER(label, expr) label: assume (expr);
 `define ABY_LEMMA(label, expr) label: assert (expr);
+`define ABY_ENTRY(label, expr)
+`define ABY_VIEW(label, expr)
+`define ABY_VALUE(label, expr)
+`elsif ABY_REGPATH_ENTRY
+`define ABY_ORDER(label, expr) label: assume (expr);
+`define ABY_LEMMA(label, expr) label: assume (expr);
+`define ABY_ENTRY(label, expr) label: assert (expr);
+`define ABY_VIEW(label, expr)
+`define ABY_VALUE(label, expr)
+`elsif ABY_REGPATH_VIEW
+`define ABY_ORDER(label, expr) label: assume (expr);
+`define ABY_LEMMA(label, expr) label: assume (expr);
+`define ABY_ENTRY(label, expr) label: assume (expr);
+`define ABY_VIEW(label, expr) label: assert (expr);
 `define ABY_VALUE(label, expr)
 `elsif ABY_REGPATH_VALUES
 `define ABY_ORDER(label, expr) label: assume (expr);
 `define ABY_LEMMA(label, expr) label: assume (expr);
+`define ABY_ENTRY(label, expr) label: assume (expr);
+`define ABY_VIEW(label, expr) label: assume (expr);
 `define ABY_VALUE(label, expr) label: assert (expr);
 `else
 `define ABY_ORDER(label, expr)
 `define ABY_LEMMA(label, expr)
+`define ABY_ENTRY(label, expr)
+`define ABY_VIEW(label, expr)
 `define ABY_VALUE(label, expr) label: assert (expr);
 `endif
 
@@ -689,8 +709,8 @@ module aby_regpath_formal
     if (rst_n) begin
       `ABY_LEMMA(entry_once, $countones(entry_match) <= 1)
       `ABY_LEMMA(entry_not_dead, !(rfc_has && rfc_filled && shadow_live) || !rfc_dead)
-      `ABY_VALUE(entry_holds_shadow, !(rfc_has && rfc_filled && shadow_live) || rfc_value == shadow)
-      `ABY_VALUE(mrf_holds_shadow, !(!(rfc_has && rfc_filled) && shadow_live && !load_gap)
+      `ABY_ENTRY(entry_holds_shadow, !(rfc_has && rfc_filled && shadow_live) || rfc_value == shadow)
+      `ABY_VIEW(mrf_holds_shadow, !(!(rfc_has && rfc_filled) && shadow_live && !load_gap)
                                 || mrf_value == shadow)
     end
   end

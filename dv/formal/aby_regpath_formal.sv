@@ -1,6 +1,12 @@
-// The proof comes in four parts, each an induction that assumes what the
-// parts before it proved: the age orders, the control lemmas, where the
-// value sits, and the reads. Without a part the checks are the coherence property alone.
+// Register coherence of aby_rfc, aby_mrf and its write queue. We follow one
+// thread of one warp register, both chosen by the solver, keep a shadow of
+// its latest write and check every dispatched operand that reads it. The
+// scheduler, the units and the load-store unit are free inputs held to the
+// interface rules, and the property itself looks at the unit ports only.
+
+// The proof comes in five parts, each an induction that assumes what the
+// parts before it proved: the age orders, the control lemmas, the RFC copy,
+// the MRF view and the reads. Without a part only the property is checked.
 `ifdef ABY_REGPATH_ORDER
 `define ABY_ORDER(label, expr) label: assert (expr);
 `define ABY_LEMMA(label, expr)
@@ -39,11 +45,6 @@
 `define ABY_VALUE(label, expr) label: assert (expr);
 `endif
 
-// Register coherence of aby_rfc, aby_mrf and its write queue. We follow one
-// thread of one warp register, both chosen by the solver, keep a shadow of
-// its latest write and check every dispatched operand that reads it. The
-// scheduler, the units and the load-store unit are free inputs held to the
-// interface rules, and the property itself looks at the unit ports only.
 module aby_regpath_formal
   import aby_pkg::*;
 #(

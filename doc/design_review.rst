@@ -137,7 +137,8 @@ hold part of a register (L11 to L14), the scheduler's registered ready set
 and its rule that forces a demotion only when the pool has stopped turning
 over (L15 to L17), and a collector hand-off to the dispatch registers (L18 to
 L20). The hand-off was built and measured with each fault fixed, then left
-out of the design because it did not raise the FMA issue rate.
+out of the design because it did not raise the FMA issue rate. Row L21 is a
+fault that the proof of the promotion bound found in the scheduler itself.
 
 .. list-table::
    :header-rows: 1
@@ -248,3 +249,8 @@ out of the design because it did not raise the FMA issue rate.
      - minor
      - No change, because the hand-off was not adopted and the Register path text still describes the design. A later hand-off must add the dispatch buffers, the hand-off conditions and the narrower reading of rule 6 to that section in the same change.
      - Document only
+   * - L21
+     - A warp without an RFC slot reaches a barrier in the cycle in which a debug halt flushes the active pool. It goes to pending and starts a demotion in the same cycle, so it stays marked demoting while pending. After the resume it waits at its barrier, the forced-demotion rule counts it against the starved warps, and one starved warp is never given a place while the active warps spin.
+     - major
+     - No demotion starts during the halt flush, which moves every active warp to pending anyway.
+     - ``make formal`` task ``sched:progress`` (``demoting_is_active`` and ``promote_within_bound`` by k-induction); ``aby_sched_checker`` asserts in every test that a demoting warp is active

@@ -130,6 +130,14 @@ clock and separate minimum and maximum delays on every port). The small build
 is synthesized whole and the large build unit by unit at full size, each unit
 with its interface ports flattened and 500 ps boundary delays.
 
+`make gate-sim` runs the small build's netlist. Yosys first replaces every
+cell with its logic (`dv/gate/aby_gate_expand.tcl`), because Verilator 5.052
+takes time quadratic in the number of cell instances of a module, and the
+platform's flop, latch and clock-gate models are replaced by
+`dv/gate/aby_gate_cells.v`, because Verilator rejects their UDPs and their
+flops never load in Icarus. `gate-saxpy` compares the whole final memory with
+a reference-model run of the case, because a netlist has no retire monitor.
+
 Spike is not served by any package here. `qemu-riscv32` from Debian's
 `qemu-user` is an RV32IMF implementation written independently of this
 project, so it stands in for Spike: `make isa-check` runs single-thread
@@ -153,7 +161,8 @@ table.
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test-unit` |
 | top-level tests against the reference model, both builds | 101 of 101 runs pass (51 large, 50 small), none listed as a known failure; the reference model alone passes all 114 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make test-top` |
-| random programs outside CI | large: seeds 25 to 120, 96 of 96 pass on the tree before the scheduler, RFC and instruction-fill changes of this tree; small: seeds 1 to 120 with the current generator, 130 of 130 runs pass (with the kernel and fault cases) on the tree before the scheduler and RFC changes; stress variants (faults in CTAs of 2 to 7 warps, wide CTAs with atomics, depth-7 divergence, partial warps, FCSR traffic, bus errors, long loops) 26 of 26 large and 77 of 78 small, the failure being the instruction-fill error fixed in this tree | `make random SEEDS=25-120`, `make -f dv/top.mk random RANDGEN_FLAGS=...` |
+| random programs outside CI, on this tree's testbench and the RTL before this tree's timing restructures (L1, load-store unit, RFC, MRF, fetch, scheduler halt flush) | small: seeds 9 to 115, 107 of 107 pass; large: seeds 9 to 12, 4 of 4 (the rest of the large range did not run); stress variants on the small build (faults in CTAs of 2 to 7 warps, wide CTAs with atomics, depth-8 divergence, partial warps, FCSR traffic, bus errors), 24 of 24 pass | `make random SEEDS=9-200` (stopped after small seed 78), `make -f dv/top.mk random BUILDS=small SEEDS=79-200` (stopped after seed 115) and `BUILDS=large SEEDS=9-200` (stopped after seed 12), `dv/tests/run_case` with generator flags |
+| random programs outside CI, earlier trees | large: seeds 25 to 120, 96 of 96 pass on the tree before the scheduler, RFC and instruction-fill changes of this tree; small: seeds 1 to 120 with the current generator, 130 of 130 runs pass (with the kernel and fault cases) on the tree before the scheduler and RFC changes; stress variants (faults in CTAs of 2 to 7 warps, wide CTAs with atomics, depth-7 divergence, partial warps, FCSR traffic, bus errors, long loops) 26 of 26 large and 77 of 78 small, the failure being the instruction-fill error fixed in this tree | `make random SEEDS=25-120`, `make -f dv/top.mk random RANDGEN_FLAGS=...` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` |
 | coverage of `rtl/` over the unit tests and every top-level case of `make test`, both builds (123 runs) | 98.4% of line points and 99.5% of branches (`aby_lsu` lines 96.8%), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them; 680 s with 8 jobs | `make coverage` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` |
@@ -164,8 +173,8 @@ table.
 | L1 streaming loads at a 200-cycle L2 latency | large 26.3, small 8.5 bytes a cycle (32 aimed for in the large build) | `make unit TEST=l1d` |
 | L1 histogram atomics at a 200-cycle L2 latency | large 0.45, small 0.44 lanes a cycle (0.11 with one atomic at a time) | `make unit TEST=l1d` |
 | L1 ordering model | 504,824 states, no error, no deadlock | `make model` |
-| FP lane slack at 2,500 ps, one lane, ideal clock, earlier tree | FMA +560 ps, compare/convert +1261 ps, SFU +606 ps | `make lane-timing` |
-| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit | `aby_sched` +459 ps (223,446 cells), `aby_mrf` -1,402 ps (788,142 cells, 31,469 flops, 128 macros), `aby_rfc` synthesized as one module to 1,813,336 cells and not timed; `aby_alu` +808 ps (461,585 cells), `aby_div` +1,245 ps (45,491), `aby_simt` +904 ps (89,516) with the flow's own ABC script on an earlier tree; five units and the small build not finished | `make synth` |
+| FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
+| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_l1d` +264.2 ps (651,593; 41,919; 39), `aby_lsu` +579.7 ps (399,167; 22,580; 64), `aby_fetch` +214.1 ps (155,282; 17,852; 16), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_simt` +545.9 ps (133,170; 12,360; 9); `aby_sched` +459 ps (223,446 cells) on the tree before its halt-flush demotion condition; `aby_alu` +808 ps (461,585 cells) and `aby_div` +1,245 ps (45,491) with the flow's own ABC script on an earlier tree; `aby_rfc`, `aby_fpu` and the small build not finished | `make synth` (one unit: `make synth SYN_SMALL= SYN_LARGE=<unit>`) |
 
 The targets were measured by `make measure` on the measurement cases of
 `dv/tests/cases/measure`, each run against a fixed 200-cycle L2 with no
@@ -245,16 +254,17 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   were left out of the design. A pipelined shared-load path taking a new
   instruction about every two cycles is needed before the collectors and
   forced demotions become the limits.
-- `aby_mrf` misses 2,500 ps by 1,402 ps (`make synth`, large build). Its ten
-  worst paths run from a write-queue entry through the queue's read search and
-  the bank arbitration into the same-cycle ripple count of bank conflicts and
-  reads, 85 cells deep. No pipelining has been tried yet, and the arbitration
-  path itself has no figure because the counter paths mask it.
 - `aby_rfc` has no slack figure. Synthesized as one module it came to
   1,813,336 cells, mostly the 49,152-bit data array in flops, and slow-corner
   timing ran out of memory. The data array now sits in one module per slot
-  (`aby_rfc_slot_data`) so that it can be mapped a slot at a time, but that
-  version has not been synthesized.
+  (`aby_rfc_slot_data`) with eight read ports instead of thirteen, and the
+  victim, tag-hit and write-queue grant logic is computed side by side instead
+  of port after port. That version has not finished synthesis. The source read
+  at R (tag compare, cover check, 6-way entry select, 8-way slot OR) and the
+  path from the write-back ports through victim choice to the write queue are
+  expected to be the worst paths. Reading the source data in the cycle after R
+  is planned and not reviewed or built, because it costs every all-hit
+  instruction a cycle.
 - `make synth` maps with `syn/abc_fast.script` (one `&nf` pass, no choice
   computation) in place of the flow's area script, because the choice step did
   not finish on the register-path and L1 units in an hour. The slacks are
@@ -262,21 +272,34 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   optimistic for the lack of placement, wire delay and clock skew. The
   `aby_alu`, `aby_div` and `aby_simt` figures come from the flow's own script
   on an earlier tree.
-- `aby_l1d`, `aby_lsu`, `aby_fetch`, `aby_ctrl`, `aby_fpu` of the large build
-  and the whole small build have no synthesis figures, so the gate-level
-  targets (`make gate-sim`) have not run on a netlist. `make pnr` is not
+- `aby_fpu`, `aby_div` and `aby_alu` have no figure from the current flow.
+  The FPU run was stopped by the machine's out-of-memory killer in ABC, and
+  the divider and ALU runs did not get started. The small build has not been
+  synthesized with the RFC split, so `make gate-sim` has not run on an
+  `aby_sm` netlist; its testbenches were checked on stand-ins only (the RTL
+  with the fakeram models passes `gate-saxpy` in 8,705 cycles, and stub
+  modules with an unreset or Z output fail `gate-reset`). `make pnr` is not
   built.
+- Each unit is timed on its own with 500 ps of its neighbour's logic on every
+  port. The data-memory request from the load-store unit's lead-lane select
+  and line compares through the L1's accept decision and back is the boundary
+  where that is least safe, and it is timed only by a synthesis of the whole
+  SM, which has not run.
+- Do not pass `-t` in `YOSYS_FLAGS` to `make synth`: the flow reads module
+  lists back from Yosys output, and the timestamps make it fail with "module
+  not found".
 - Yosys 0.69 crashes in `fsm_extract` on the flat small SM, so the flattened
   synthesis pass runs with `-nofsm`.
-- `make formal` proves pool conservation and the issue bound only. Register
-  coherence (`regpath:prove`, k-induction with about 40 helper invariants) did
-  not finish its induction step with any engine, and a bounded run reached
-  frame 7 of the 9 that a checked read needs. The promotion bound
-  (`sched:progress`) reached frame 363 of a bounded run without a
-  counterexample and is undecided. Neither task is in CI, so both properties
-  are checked only by the bound checkers in simulation. The coherence
-  harness reads RFC internals that the partial-entry change has altered and
-  will need rework.
+- Register coherence is not proved. The harness tracks one warp, register
+  and thread chosen by the solver and splits the induction into five parts.
+  `regpath:order`, `regpath:lemmas` and `regpath:entry` pass unbounded (193 s,
+  263 s and 58 s on a loaded machine), but `regpath:view` and `regpath:prove`,
+  the parts that cover the write queue, the banks and the reads themselves,
+  did not finish their inductive step in 24 minutes. No regpath task is in
+  `make formal`, so the property is checked only by `aby_mrf_coherence_checker`
+  in the top-level simulations. A planted fault in the RFC's beat-to-thread
+  map fails `regpath:entry` in 29 s, but no bounded trace from reset has been
+  found for it yet.
 - A demotion waits for every memory instruction of the warp until the
   load-store unit has checked it, and the unit checks in order, so behind a
   global atomic or a store that spans 32 lines a demotion can take hundreds to
@@ -296,9 +319,11 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
 - The counter cross-check at the end of every top-level test compares cycles,
   issue slots, RFC hits and misses, L1 hits and misses, FMA issues and
   shared-memory replays exactly, MRF reads and writes within bounds from the
-  MRF's RAM accesses, and demotions and elided writes within bounds (elided
-  writes have only an upper bound, the registers the model's DEAD hints leave
-  dead). Bank conflicts are not cross-checked, because neither the
+  MRF's RAM accesses, and demotions and elided writes within bounds. Elided
+  writes have only an upper bound, one for each register named by an issued
+  DEAD hint, because an RFC entry that holds some threads of a register is
+  elided on its own, so one register can be elided once on each side of a
+  divergent branch. Bank conflicts are not cross-checked, because neither the
   specification nor any interface fixes when a collector requests a read.
 - In random programs with a fault, a store of the killed CTA still in flight
   at the kill is checked only to leave its own or an older value, and words

@@ -139,6 +139,10 @@ over (L15 to L17), and a collector hand-off to the dispatch registers (L18 to
 L20). The hand-off was built and measured with each fault fixed, then left
 out of the design because it did not raise the FMA issue rate. Row L21 is a
 fault that the proof of the promotion bound found in the scheduler itself.
+Rows L22 to L29 come from the review of a plan to read the RFC's source data
+in the cycle after R, for timing. The plan was not built, so none of these
+faults is in the design, and a later version of the plan must carry each fix
+and its test.
 
 .. list-table::
    :header-rows: 1
@@ -254,3 +258,43 @@ fault that the proof of the promotion bound found in the scheduler itself.
      - major
      - No demotion starts during the halt flush, which moves every active warp to pending anyway.
      - ``make formal`` task ``sched:progress`` (``demoting_is_active`` and ``promote_within_bound`` by k-induction); ``aby_sched_checker`` asserts in every test that a demoting warp is active
+   * - L22
+     - An FMADD with three RFC hits waits at R while four results of its warp reach write-back. If the exclusion of hit entries from victim choice follows the lane's fire signal, whether the FMADD fires sets the FP port's victim, which sets the FPU's ready and so whether the FMADD fires. No value is stable, and lint and elaboration report a loop.
+     - critical
+     - Exclude the hit entries of every lane that offers an instruction (``operand.valid``), whether or not it is taken.
+     - ``make lint`` and ``make elab``, and regpath cases with a hitting FP or ALU instruction at R while its warp's results allocate
+   * - L23
+     - An instruction whose sources all hit is placed in a collector behind an older collector of its warp. The collector has nothing to read from the MRF, so it dispatches in the cycle after its accept with the previous occupant's operands, before the RFC data arrives.
+     - critical
+     - A capture bit on every holder, collectors included, gates dispatch.
+     - regpath case alternating MRF-reading and all-hit instructions of one warp, and an ``aby_mrf_checker`` assertion on every holder
+   * - L24
+     - Each dispatch register can take an instruction only every second cycle (every third in the small build), so the regpath write stream under bypass falls from 1.89 to at most 1.0 writes a cycle.
+     - major
+     - Two dispatch registers per issue lane, or a capture register in front of the one there is.
+     - regpath throughput limits and ``make measure``
+   * - L25
+     - The coherence proof's holder value property fails in the capture cycle, and no lemma covers an entry invalidated between the select and the read.
+     - major
+     - The capture state, a lemma for it and a value property go into the coherence harness in the same change.
+     - ``make formal`` coherence tasks
+   * - L26
+     - A port that had no victim is held for one cycle, but in that cycle it can still be refused for want of a write-queue place, so the shortage returns.
+     - minor
+     - Keep the hold until the port's result is taken.
+     - regpath case with the flush walker and a merge taking the write-queue ports
+   * - L27
+     - The victim budget counts two firing lanes of one slot, which cannot occur, so the directed test written from it cannot be built. The real worst case is one lane holding back four entries (an AMOCAS with three hits and its destination) plus one from the waiting lane.
+     - minor
+     - Restate the budget and test it with FMADD and AMOCAS cases.
+     - regpath directed cases and a cover point
+   * - L28
+     - The registered source select keeps its value after the read, so the read tree and operand bus keep switching, and it is control state without a reset.
+     - minor
+     - Clear the select when the lane does not fire, and reset it.
+     - checker assertion and a reset under traffic
+   * - L29
+     - The interface text still says that operand data travels with the handshake.
+     - minor
+     - State the exception once in the interface document.
+     - Document only

@@ -174,7 +174,7 @@ table.
 | L1 histogram atomics at a 200-cycle L2 latency | large 0.45, small 0.44 lanes a cycle (0.11 with one atomic at a time) | `make unit TEST=l1d` |
 | L1 ordering model | 504,824 states, no error, no deadlock | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
-| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_l1d` +264.2 ps (651,593; 41,919; 39), `aby_lsu` +579.7 ps (399,167; 22,580; 64), `aby_fetch` +214.1 ps (155,282; 17,852; 16), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_simt` +545.9 ps (133,170; 12,360; 9), `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0), `aby_alu` +248.1 ps (318,577; 6,848; 0); `aby_sched` +459 ps (223,446 cells) on the tree before its halt-flush demotion condition; `aby_rfc` and the small build not finished | `make synth` (one unit: `make synth SYN_SMALL= SYN_LARGE=<unit>`) |
+| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_l1d` +264.2 ps (651,593; 41,919; 39), `aby_lsu` +579.7 ps (399,167; 22,580; 64), `aby_fetch` +214.1 ps (155,282; 17,852; 16), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_simt` +545.9 ps (133,170; 12,360; 9), `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0), `aby_alu` +248.1 ps (318,577; 6,848; 0), `aby_rfc` -2,168.2 ps (872,283; 53,115; 0); `aby_sched` +459 ps (223,446 cells) on the tree before its halt-flush demotion condition; the small build not finished | `make synth` (one unit: `make synth SYN_SMALL= SYN_LARGE=<unit>`) |
 
 The targets were measured by `make measure` on the measurement cases of
 `dv/tests/cases/measure`, each run against a fixed 200-cycle L2 with no
@@ -254,15 +254,16 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   were left out of the design. A pipelined shared-load path taking a new
   instruction about every two cycles is needed before the collectors and
   forced demotions become the limits.
-- `aby_rfc` has no slack figure. Synthesized as one module it came to
-  1,813,336 cells, mostly the 49,152-bit data array in flops, and slow-corner
-  timing ran out of memory. The data array now sits in one module per slot
-  (`aby_rfc_slot_data`) with eight read ports instead of thirteen, and the
-  victim, tag-hit and write-queue grant logic is computed side by side instead
-  of port after port. That version has not finished synthesis. The source read
-  at R (tag compare, cover check, 6-way entry select, 8-way slot OR) and the
-  path from the write-back ports through victim choice to the write queue are
-  expected to be the worst paths. A plan to read the source data in the cycle
+- `aby_rfc` misses 2,500 ps by 2,168 ps (`make synth`, large build, 872,283
+  cells). Its worst paths run from the instruction register at R through the
+  source tag match and the R-stage write-back decision (a merge or a load's
+  spill) to the data of write-queue port 0, 105 cells deep. Two attempts were
+  made: the data array in one module per slot, which brought the unit from
+  1,813,336 cells that could not be timed to a timed netlist, and eight read
+  ports a slot instead of thirteen, with victims, tag hits and write-queue
+  grants computed side by side instead of port after port. Closing the
+  remaining paths needs a stage between the R-stage decision and the write
+  queue, and on the source read. A plan to read the source data in the cycle
   after R was reviewed and not built. The review found a combinational loop
   through the victim exclusion of firing lanes, stale operands from a
   collector that dispatches before its data is captured, and half the

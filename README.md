@@ -255,15 +255,17 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   instruction about every two cycles is needed before the collectors and
   forced demotions become the limits.
 - `aby_rfc` misses 2,500 ps by 2,168 ps (`make synth`, large build, 872,283
-  cells). Its worst paths run from the instruction register at R through the
-  source tag match and the R-stage write-back decision (a merge or a load's
-  spill) to the data of write-queue port 0, 105 cells deep. Two attempts were
+  cells). Its worst paths run from the instruction held at R
+  (`operand.inst`) to the data of write-queue port 0, 105 cells deep. The
+  flattened netlist does not name the logic between, which must include the
+  source match, the R-stage write-back choice (a merge or a load's spill), the
+  write-queue grant count and the port's entry select. Two attempts were
   made: the data array in one module per slot, which brought the unit from
   1,813,336 cells that could not be timed to a timed netlist, and eight read
   ports a slot instead of thirteen, with victims, tag hits and write-queue
   grants computed side by side instead of port after port. Closing the
-  remaining paths needs a stage between the R-stage decision and the write
-  queue, and on the source read. A plan to read the source data in the cycle
+  remaining paths needs a pipeline stage on the RFC's side of the write
+  queue and on the source read. A plan to read the source data in the cycle
   after R was reviewed and not built. The review found a combinational loop
   through the victim exclusion of firing lanes, stale operands from a
   collector that dispatches before its data is captured, and half the

@@ -174,7 +174,7 @@ table.
 | L1 histogram atomics at a 200-cycle L2 latency | large 0.45, small 0.44 lanes a cycle (0.11 with one atomic at a time) | `make unit TEST=l1d` |
 | L1 ordering model | 504,824 states, no error, no deadlock | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
-| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_l1d` +264.2 ps (651,593; 41,919; 39), `aby_lsu` +579.7 ps (399,167; 22,580; 64), `aby_fetch` +214.1 ps (155,282; 17,852; 16), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_simt` +545.9 ps (133,170; 12,360; 9), `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0), `aby_alu` +248.1 ps (318,577; 6,848; 0), `aby_rfc` -2,168.2 ps (872,283; 53,115; 0); `aby_sched` +459 ps (223,446 cells) on the tree before its halt-flush demotion condition; the small build not finished | `make synth` (one unit: `make synth SYN_SMALL= SYN_LARGE=<unit>`) |
+| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_l1d` +264.2 ps (651,593; 41,919; 39), `aby_lsu` +579.7 ps (399,167; 22,580; 64), `aby_fetch` +214.1 ps (155,282; 17,852; 16), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_simt` +545.9 ps (133,170; 12,360; 9), `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0), `aby_alu` +248.1 ps (318,577; 6,848; 0), `aby_rfc` -2,168.2 ps (872,283; 53,115; 0), `aby_sched` -580.1 ps (169,087; 19,001; 0); the small build not finished | `make synth` (one unit: `make synth SYN_SMALL= SYN_LARGE=<unit>`) |
 
 The targets were measured by `make measure` on the measurement cases of
 `dv/tests/cases/measure`, each run against a fixed 200-cycle L2 with no
@@ -275,6 +275,13 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   not finish on the register-path and L1 units in an hour. The slacks are
   somewhat pessimistic for it (about 9% more delay on an integer lane) and
   optimistic for the lack of placement, wire delay and clock skew.
+- `aby_sched` misses 2,500 ps by 580 ps (`make synth`, large build). Its worst
+  paths run from the instruction-buffer head port (`ibuf.head`) through the
+  pick and issue into the scoreboard's `busy` and `long_latency` bits, 58 to
+  60 cells deep. The same unit had +459 ps on an earlier tree, before the
+  change that shares the terms of the current and next-cycle ready bits and
+  the halt-flush demotion condition, and which of the two moved the path has
+  not been found.
 - The small build has not been
   synthesized with the RFC split, so `make gate-sim` has not run on an
   `aby_sm` netlist. Its testbenches were checked on stand-ins only (the RTL

@@ -346,6 +346,11 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   are hit. The same effect leaves a few line points of `aby_fpu_fma`,
   `aby_fpu_misc` and `aby_fetch_decode` shown unhit, without an exclusion.
 - M18 of the deliberate test bugs is waived as equivalent.
+- Each top-level run has a 900 s wall-clock limit besides its cycle
+  watchdog. On a machine at a load average near 30, the large build's
+  `random_3`, `random_5` and `regs_max` passed it while still making progress
+  (`random_5` took 741 s alone there, against 157 s in `.ci/run` on a quiet
+  machine), so a loaded host can fail them without a design fault.
 - `.ci/run` took 3,020 s (about 50 minutes) on a clean clone on 8 cores
   against the half hour aimed for. `make test` took about 31 minutes of it,
   `make coverage` 680 s and `make formal` about 180 s, and the rest went to

@@ -278,10 +278,11 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
 - `aby_sched` misses 2,500 ps by 580 ps (`make synth`, large build). Its worst
   paths run from the instruction-buffer head port (`ibuf.head`) through the
   pick and issue into the scoreboard's `busy` and `long_latency` bits, 58 to
-  60 cells deep. The same unit had +459 ps on an earlier tree, before the
+  60 cells deep. The tree before the halt-flush demotion condition gives the
+  same -580.1 ps, and the unit had +459 ps on an earlier tree, before the
   change that shares the terms of the current and next-cycle ready bits and
-  the halt-flush demotion condition, and which of the two moved the path has
-  not been found.
+  moves the warp one-hot encoder into the package, so that change is the
+  likely cause. It has not been confirmed or fixed.
 - The small build has not been
   synthesized with the RFC split, so `make gate-sim` has not run on an
   `aby_sm` netlist. Its testbenches were checked on stand-ins only (the RTL

@@ -164,7 +164,7 @@ table.
 | random programs outside CI, on this tree's testbench and the RTL before this tree's timing restructures (L1, load-store unit, RFC, MRF, fetch, scheduler halt flush) | small: seeds 9 to 115, 107 of 107 pass; large: seeds 9 to 12, 4 of 4 (the rest of the large range did not run); stress variants on the small build (faults in CTAs of 2 to 7 warps, wide CTAs with atomics, depth-8 divergence, partial warps, FCSR traffic, bus errors), 24 of 24 pass | `make random SEEDS=9-200` (stopped after small seed 78), `make -f dv/top.mk random BUILDS=small SEEDS=79-200` (stopped after seed 115) and `BUILDS=large SEEDS=9-200` (stopped after seed 12), `dv/tests/run_case` with generator flags |
 | random programs outside CI, earlier trees | large: seeds 25 to 120, 96 of 96 pass on the tree before the scheduler, RFC and instruction-fill changes of this tree; small: seeds 1 to 120 with the current generator, 130 of 130 runs pass (with the kernel and fault cases) on the tree before the scheduler and RFC changes; stress variants (faults in CTAs of 2 to 7 warps, wide CTAs with atomics, depth-7 divergence, partial warps, FCSR traffic, bus errors, long loops) 26 of 26 large and 77 of 78 small, the failure being the instruction-fill error fixed in this tree | `make random SEEDS=25-120`, `make -f dv/top.mk random RANDGEN_FLAGS=...` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` |
-| coverage of `rtl/` over the unit tests and every top-level case of `make test`, both builds (123 runs) | 98.4% of line points and 99.5% of branches (`aby_lsu` lines 96.8%), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them; 680 s with 8 jobs | `make coverage` |
+| coverage of `rtl/` over the unit tests and every top-level case of `make test`, both builds (123 runs) | 98.5% of line points and 99.5% of branches (lowest unit `aby_fetch`, 96.8% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them; 1,046 s with 8 jobs | `make coverage` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` |
 | proofs at 4 warps and 2 lanes | pool conservation and the issue bound proved unbounded by k-induction (175 s and 5 s) | `make formal` |
 | SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |

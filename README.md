@@ -166,7 +166,7 @@ table.
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` |
 | coverage of `rtl/` over the unit tests and every top-level case of `make test`, both builds (123 runs) | 98.5% of line points and 99.5% of branches (lowest unit `aby_fetch`, 96.8% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them; 1,046 s with 8 jobs | `make coverage` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` |
-| proofs at 4 warps and 2 lanes | pool conservation and the issue bound proved unbounded by k-induction (175 s and 5 s) | `make formal` |
+| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound proved unbounded by k-induction (135 s, 7 s and 42 s) | `make formal` |
 | SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
 | MRF write queue at two results a cycle under bypass | large 1.89 writes retired a cycle with no write-back stall (1.00 and 1,085 stall cycles with one retire a cycle) | `make unit TEST=regpath` |
@@ -352,10 +352,11 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   `random_3`, `random_5` and `regs_max` passed it while still making progress
   (`random_5` took 741 s alone there, against 157 s in `.ci/run` on a quiet
   machine), so a loaded host can fail them without a design fault.
-- `.ci/run` took 3,020 s (about 50 minutes) on a clean clone on 8 cores
-  against the half hour aimed for. `make test` took about 31 minutes of it,
-  `make coverage` 680 s and `make formal` about 180 s, and the rest went to
-  installs, lint, elaboration and `make mutants`.
+- `.ci/run` took 4,534 s (about 75 minutes) on a clean clone of this tree
+  on 8 cores, while four single-threaded synthesis runs shared the machine,
+  against the half hour aimed for. The tree before took 3,020 s on a quiet
+  machine. `make coverage` took 1,046 s of it and `make formal` 184 s, and
+  most of the rest went to `make test`.
 
 ## Layout
 

@@ -199,6 +199,19 @@ package aby_pkg;
     LSU_FENCE   = 6'd18
   } lsu_op_e;
 
+  // Why a warp register write goes to the MRF. Only the testbench reads it,
+  // for the breakdown of MRF traffic, so synthesis drops it.
+  typedef enum logic [2:0] {
+    MRFWR_LOAD     = 3'd0,
+    MRFWR_LAUNCH   = 3'd1,
+    MRFWR_EVICT    = 3'd2,
+    MRFWR_FLUSH    = 3'd3,
+    MRFWR_PARTIAL  = 3'd4,
+    MRFWR_ACCUM    = 3'd5,
+    MRFWR_UNCACHED = 3'd6,
+    MRFWR_SPILL    = 3'd7
+  } mrfwr_cause_e;
+
   // Coalesced global access kinds
   typedef enum logic [1:0] {
     DMEM_LOAD = 2'd0,

@@ -442,6 +442,7 @@ module aby_ctrl
   assign hidden_wr.mask = '1;
   assign hidden_wr.data = hidden_data;
   assign hidden_wr.seq = '0;
+  assign hidden_wr.cause = MRFWR_LAUNCH;
 
   assign ctx.rfc_bypass = rfc_bypass_q;
   assign ctx.active_limit = active_limit_q;

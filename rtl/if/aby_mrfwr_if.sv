@@ -10,6 +10,7 @@ interface aby_mrfwr_if;
   lane_mask_t mask;
   lane_data_t data;
   seq_t seq;
+  mrfwr_cause_e cause;
 
   modport src (
     output valid,
@@ -19,6 +20,7 @@ interface aby_mrfwr_if;
     output mask,
     output data,
     output seq,
+    output cause,
     input ready
   );
 
@@ -30,6 +32,7 @@ interface aby_mrfwr_if;
     input mask,
     input data,
     input seq,
+    input cause,
     output ready
   );
 endinterface

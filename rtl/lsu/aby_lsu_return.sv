@@ -156,6 +156,7 @@ module aby_lsu_return
     mrfwr.warp = tag_done[stage_tag].warp;
     mrfwr.rd = tag_done[stage_tag].rd;
     mrfwr.seq = tag_done[stage_tag].seq;
+    mrfwr.cause = MRFWR_LOAD;
     mrfwr.beat = stage_beat;
     mrfwr.mask = stage_mask[int'(stage_beat)*LANES+:LANES];
     for (int l = 0; l < LANES; l++) begin

@@ -103,6 +103,7 @@ module aby_rfc
   lane_mask_t [WRITES-1:0] wr_mask;
   lane_data_t [WRITES-1:0] wr_data;
   seq_t [WRITES-1:0] wr_seq;
+  mrfwr_cause_e [WRITES-1:0] wr_cause;
   logic [WRITES-1:0] wr_from_entry;
   rfc_slot_t [WRITES-1:0] wr_slot;
   entry_t [WRITES-1:0] wr_entry;
@@ -489,6 +490,7 @@ module aby_rfc
   entry_t [WRITERS-1:0] writer_entry;
   logic [WRITERS-1:0][1:0] writer_port;
   seq_t [WRITERS-1:0] writer_seq;
+  mrfwr_cause_e [WRITERS-1:0] writer_cause;
 
   always_comb begin
     flush_active = flush_busy && !flush_drop;
@@ -506,6 +508,7 @@ module aby_rfc
     writer_entry = '0;
     writer_port = '0;
     writer_seq = '0;
+    writer_cause = {WRITERS{MRFWR_FLUSH}};
 
     // Flush walker, one entry per cycle
     writer_need[0] = flush_need;
@@ -527,6 +530,7 @@ module aby_rfc
       writer_threads[1+i] = live_threads(r_inst[i].slot, r_wb_entry[i]);
       writer_slot[1+i] = r_inst[i].slot;
       writer_entry[1+i] = r_wb_entry[i];
+      writer_cause[1+i] = MRFWR_SPILL;
     end
 
     // Results: a dirty victim is written back, a direct write takes one beat
@@ -542,6 +546,7 @@ module aby_rfc
         writer_rd[w] = tag[w_slot[p]][w_victim[p]];
         writer_threads[w] = live_threads(w_slot[p], w_victim[p]);
         writer_entry[w] = w_victim[p];
+        writer_cause[w] = MRFWR_EVICT;
       end else begin
         writer_demand[w] = (w_kind[p] == WB_DIRECT) ? 2'd1 : 2'd0;
         writer_rd[w] = w_rd[p];
@@ -549,6 +554,13 @@ module aby_rfc
         writer_threads[w] = w_threads[p];
         writer_port[w] = 2'(p);
         writer_seq[w] = w_seq[p];
+        if (!w_slot_ok[p]) begin
+          writer_cause[w] = MRFWR_UNCACHED;
+        end else if (w_fma_acc[p]) begin
+          writer_cause[w] = MRFWR_ACCUM;
+        end else begin
+          writer_cause[w] = MRFWR_PARTIAL;
+        end
       end
     end
   end
@@ -593,6 +605,7 @@ module aby_rfc
     wr_beat = '0;
     wr_mask = '0;
     wr_seq = '0;
+    wr_cause = {WRITES{MRFWR_FLUSH}};
     wr_from_entry = '0;
     wr_slot = '0;
     wr_entry = '0;
@@ -609,6 +622,7 @@ module aby_rfc
           wr_beat[q] = wr_beat[q] | beat;
           wr_mask[q] = wr_mask[q] | beat_mask_slice(writer_threads[w], beat);
           wr_seq[q] = wr_seq[q] | writer_seq[w];
+          wr_cause[q] = writer_cause[w];
           wr_from_entry[q] = wr_from_entry[q] | writer_from_entry[w];
           wr_slot[q] = wr_slot[q] | writer_slot[w];
           wr_entry[q] = wr_entry[q] | writer_entry[w];
@@ -641,6 +655,7 @@ module aby_rfc
   assign mrfwr0.mask = wr_mask[0];
   assign mrfwr0.data = wr_data[0];
   assign mrfwr0.seq = wr_seq[0];
+  assign mrfwr0.cause = wr_cause[0];
   assign mrfwr1.valid = wr_valid[1];
   assign mrfwr1.warp = wr_warp[1];
   assign mrfwr1.rd = wr_rd[1];
@@ -648,6 +663,7 @@ module aby_rfc
   assign mrfwr1.mask = wr_mask[1];
   assign mrfwr1.data = wr_data[1];
   assign mrfwr1.seq = wr_seq[1];
+  assign mrfwr1.cause = wr_cause[1];
 
   // Completion
   logic [PORTS-1:0] w_accept;

@@ -189,7 +189,8 @@ SIMT control (``aby_simt_if``, ``aby_branch_if``, ``aby_redirect_if``)
 Load-store to scheduler (``aby_lsu_sched_if``)
   ``check_valid`` pulses once per memory instruction, FENCE included, when
   every lane has passed the address checks, or with ``check_fault`` when one
-  has failed. The scheduler issues nothing more from the warp until then.
+  has failed. It comes exactly ``LSU_CHECK_LATENCY`` cycles after the unit
+  accepts the instruction's last beat. The scheduler issues nothing more from the warp until then.
   ``check_long`` says that the instruction will complete without writing a
   register through write-back (a global load or atomic, a FENCE, a store or a
   faulting access). Such an instruction has read its operands and will not
@@ -406,6 +407,211 @@ instructions in order. Behind a global access that waits for the L1 (a
 32-line scattered store, or an atomic while the L1 runs one atomic at a
 time) that can take hundreds to thousands of cycles, which is why the
 checker leaves drain cycles out rather than assume a figure for them.
+
+Load-store unit
+---------------
+
+``aby_lsu`` is a pipeline. Address generation and the checks of every lane
+take fixed stages that never stall, so the check result reaches the
+scheduler ``LSU_CHECK_LATENCY`` cycles after the unit accepts the
+instruction, whatever older instructions are doing. Checked instructions
+then wait in two in-order queues, one for the shared-memory banks and one
+for the coalescer, and each queue runs at its own pace.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - module
+     - work
+   * - G
+     - ``aby_lsu_agen``
+     - gather the beats of an instruction, add ``imm`` to each thread's address
+   * - K
+     - ``aby_lsu_agen``
+     - class each active thread as shared or global, window, alignment and size checks, lowest faulting lane, shared word address at the CTA's base
+   * - Q
+     - ``aby_lsu_agen``, ``aby_lsu``
+     - report the check to the scheduler and any fault, allocate a return tag, push into the shared queue, the global queue or both, first line of the global part
+   * - P
+     - ``aby_lsu_smem``
+     - plan one bank pass for the head of the shared queue: a leader per bank, broadcast of equal words, replay of the rest
+   * - B
+     - ``aby_lsu_smem``
+     - bank read or word write, then the modify write of a byte, halfword or atomic pass in the next cycle
+   * - D
+     - ``aby_lsu_smem``, ``aby_lsu_result``
+     - load and atomic data of the pass into the instruction's result entry, commit after the last pass
+   * - L
+     - ``aby_lsu_coalesce``
+     - one 128-byte line request a cycle from the head of the global queue, lowest pending lane first
+   * - R
+     - ``aby_lsu_return``
+     - returned lines and the shared part of mixed loads to the MRF write queue, line counts and completion of tagged instructions
+
+Timing
+~~~~~~
+
+All figures are in cycles and hold in both builds. An instruction is accepted
+in the cycle its last beat is taken on ``exec``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - last beat accepted
+     - ``check_valid`` (``LSU_CHECK_LATENCY``)
+     - 2
+   * - ``check_valid`` of a shared access
+     - its first bank pass, with both queues empty
+     - 1
+   * - ``check_valid`` of a global access
+     - its first line request, with the global queue empty
+     - 1
+   * - bank pass of a load
+     - its data in the result entry
+     - 2
+   * - last pass of a shared load or store
+     - its first write-back beat, with the port free
+     - 3
+
+The large build accepts an instruction every cycle and the small build every
+two cycles, because each instruction takes two beats. ``exec.ready`` is low
+only when a queue or the return tags could not take every instruction in G
+and Q plus one more. An instruction in G may need a place in either queue
+and a tag, and one in Q needs only what its check decided. ``ready`` does not
+depend on ``valid``, and the second beat in the small build is always taken.
+
+Check and report
+~~~~~~~~~~~~~~~~
+
+The check is the same as before. An address below the shared window's end is
+shared and must lie below the CTA's shared size, any other address must lie
+in the kernel's global window, and every lane must be aligned to its size.
+Q reports ``check_valid`` for every instruction, a FENCE included, with
+``check_fault`` and ``check_long`` as the boundary section defines them. A
+faulting instruction also drives the fault port in that cycle. ``check_long``
+is low only for an instruction whose active lanes are all shared and that
+writes its result through write-back (a shared load or atomic), and the
+other completions carry ``done_long``.
+
+An instruction leaves Q as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instruction
+     - shared queue
+     - global queue and tag
+   * - all active lanes shared
+     - yes
+     - no
+   * - all active lanes global
+     - no
+     - yes
+   * - lanes in both spaces
+     - yes
+     - yes
+   * - FENCE
+     - yes, as a marker
+     - yes, as a fence request
+   * - faulting, no active lane, or killed before Q
+     - yes, as an entry that accesses nothing
+     - no
+
+An entry that accesses nothing still passes P, B and D in one cycle each, so
+that every instruction completes in one place and exactly once.
+
+Shared-memory pipeline
+~~~~~~~~~~~~~~~~~~~~~~
+
+P works on the head of the shared queue with a pending mask, which is the
+shared lanes for a first pass and the lanes left over by the previous pass
+for a replay. Each bank serves its lowest pending lane and every other
+pending lane on the same word, the same rule as before. When lanes are left,
+the head stays and P replays it in the next cycle, so younger instructions
+wait behind a conflict. When none are left, the head is popped, and the next
+instruction's first pass can be planned in the following cycle. A
+conflict-free access therefore takes one pass, and a stream of them runs at
+one instruction a cycle in the large build. In the small build the 16 banks
+serve 32 threads, so a unit-stride access takes two passes.
+
+B drives the bank macros from the registered plan. Word stores write in B.
+Byte and halfword stores and atomics read in B and write the merged word or
+the atomic result in the next cycle, and P plans nothing in that cycle.
+Atomics serve one lane per bank per pass, so lanes on one word apply in lane
+order. D selects each served lane's word out of the read data and writes it
+into the instruction's result entry.
+
+``aby_lsu_result`` holds four result entries. P allocates one at the first
+pass of each instruction and plans nothing when none is free. An entry is
+committed with the last pass and leaves in order, either to write-back (a
+shared-only instruction) or to the return path (a mixed instruction or a
+FENCE marker). Write-back alternates between shared completions and tagged
+completions when both wait, and a shared load keeps the port for all of its
+beats.
+
+Global pipeline and return
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Q computes the first line of the global part (the line of its lowest global
+lane and the lanes on it) and stores it with the queue entry, so L can send a
+request in every cycle, also across instructions. While the L1 holds a
+request, L holds it unchanged and prepares nothing new. After the last line
+of the head is taken the head is popped. A FENCE sends one fence request.
+
+Every instruction in the global queue holds one of 32 return tags from Q
+until it completes. A tag counts the lines that still owe a response (loads,
+atomics and the fence request), remembers whether every line has been sent,
+and for a mixed instruction or a FENCE whether its shared part is still
+open. A store's lines owe no response, so a store is complete once the L1
+has taken its last line. The shared part of a mixed load passes the response
+stage like a returned line and is written to the MRF write queue with cause
+``MRFWR_LOAD``. A tag whose lines are all sent and answered and whose shared
+part is done completes on write-back with ``wr_en`` low and ``done_long``
+high, the lowest such tag first, and is freed then.
+
+FENCE
+~~~~~
+
+A FENCE enters both queues. Its marker leaves the shared queue only after
+every older shared access has finished its passes, and its fence request
+leaves the global queue only after every older global access has sent all
+of its lines. It completes when the marker is through and the L1 answers the
+fence request, which it does once every older write is acknowledged. So a
+FENCE completes only after every older memory instruction of its warp has
+left both queues, and the scheduler issues nothing more from the warp until
+then.
+
+Killed warps
+~~~~~~~~~~~~
+
+An instruction that has passed Q before its warp is killed is performed in
+full, which the memory model allows for an access in flight at a kill. This
+also keeps the faulting warp's older stores exact, because they are older
+than its fault and may still be queued. Its register writes are dropped:
+``wr_en`` is low on write-back and the return path drops its MRF writes,
+both checked against ``warp_killed`` when the write is offered. An
+instruction that reaches Q after the kill accesses nothing. Q also counts a
+CTA as killed from the cycle after it reports a fault of one of its warps
+until the control unit's ``kill_valid`` for that CTA, because
+``warp_killed`` rises two cycles after the fault. A younger instruction of
+another warp of that CTA, one cycle behind the faulting one, therefore
+accesses nothing either. Every instruction still completes once, so the
+scheduler and the control unit see the warp drain.
+
+What the scheduler sees
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The signals and their meanings on ``aby_lsu_sched_if`` are unchanged. The
+check now comes exactly ``LSU_CHECK_LATENCY`` cycles after the last beat is
+accepted, and the scheduler's short-latency count of a warp no longer waits
+behind another warp's global access. Completions of one warp's memory
+instructions may now come out of issue order, because the two queues run
+independently. A mixed instruction and a FENCE complete once, when both of
+their parts are done.
 
 L1 data cache
 -------------

@@ -221,6 +221,9 @@ package aby_pkg;
   } dmem_kind_e;
   localparam int unsigned DMEM_TAG_W = 6;
 
+  // Cycles from the load-store unit's acceptance of an instruction's last beat to its check_valid
+  localparam int unsigned LSU_CHECK_LATENCY = 2;
+
   // fcsr addresses
   localparam logic [11:0] CSR_FFLAGS = 12'h001;
   localparam logic [11:0] CSR_FRM = 12'h002;

@@ -298,3 +298,45 @@ and its test.
      - minor
      - State the exception once in the interface document.
      - Document only
+
+Load-store pipeline
+-------------------
+
+The plan that turned the load-store unit into a pipeline (fixed check
+latency, a shared queue and a global queue, FENCE and kill rules) was
+reviewed before it was built. Rows Q1 to Q5 are the faults shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - Q1
+     - Q's flag that counts a CTA as killed between its fault and ``kill_valid`` is set again by a fault of a warp whose CTA is already killed. No second ``kill_valid`` comes, so the next CTA in that slot has every memory access dropped.
+     - critical
+     - The flag is set only while the faulting warp is not killed, and it is also cleared at ``kernel_start``. ``aby_lsu_agen_checker`` asserts that a flagged CTA gets its ``kill_valid`` within one kill per CTA slot.
+     - ``dv/unit/lsu`` phase in which every warp of a CTA faults at one load, some after the kill, followed by accesses of the same CTA slot that must all be performed
+   * - Q2
+     - The text let P plan a pass into the modify-write cycle of a byte store or atomic, so a 32-lane AMOADD on one word would read the word while the previous lane's sum is written, and lose that sum.
+     - major
+     - P plans nothing in the cycle in which B reads for such a pass. The design already did this, and the text now says so.
+     - ``dv/unit/lsu`` 32-lane atomics on one word with each lane's old value, SB then LW of the same word and SB then another word of its bank back to back; ``aby_lsu_smem_checker`` asserts that no bank pass meets a modify write
+   * - Q3
+     - 32 return tags cap unit-stride streaming at 4 KB in flight, about 20.5 bytes a cycle at a 200-cycle L2, below what the L1's 64 MSHRs are sized for.
+     - major
+     - 64 return tags.
+     - ``make measure`` (SAXPY and SGEMM figures); no SM-level streaming figure is measured yet
+   * - Q4
+     - Acceptance reserves a global-queue place and a tag for every instruction in G, so global atomics that hold the L1's head also hold back shared accesses and their checks. The plan claimed the queues were independent.
+     - major
+     - The claims are narrowed: the specification states that acceptance can wait for global places and tags and gives the histogram example. No place after Q for untagged instructions was added.
+     - ``dv/unit/lsu`` kill phase, which holds the global queue full while shared accesses wait; no histogram measurement of the acceptance delay yet
+   * - Q5
+     - The boundary text kept the old rule that a warp issues nothing behind an unchecked memory instruction, against the revised architecture.
+     - minor
+     - The boundary text states the revised rule, and that results issued behind a faulting check belong to a killed CTA and are not compared.
+     - Document only here; the scheduler's tests cover issue behind an unchecked load

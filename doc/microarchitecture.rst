@@ -190,7 +190,10 @@ Load-store to scheduler (``aby_lsu_sched_if``)
   ``check_valid`` pulses once per memory instruction, FENCE included, when
   every lane has passed the address checks, or with ``check_fault`` when one
   has failed. It comes exactly ``LSU_CHECK_LATENCY`` cycles after the unit
-  accepts the instruction's last beat. The scheduler issues nothing more from the warp until then.
+  accepts the instruction's last beat. Until then the scheduler issues no
+  memory or control instruction of the warp. Integer, FP, SFU and divide
+  instructions may issue behind it. If the check faults, their results
+  belong to a killed CTA and are not compared.
   ``check_long`` says that the instruction will complete without writing a
   register through write-back (a global load or atomic, a FENCE, a store or a
   faulting access). Such an instruction has read its operands and will not
@@ -416,7 +419,8 @@ take fixed stages that never stall, so the check result reaches the
 scheduler ``LSU_CHECK_LATENCY`` cycles after the unit accepts the
 instruction, whatever older instructions are doing. Checked instructions
 then wait in two in-order queues, one for the shared-memory banks and one
-for the coalescer, and each queue runs at its own pace.
+for the coalescer, and each queue drains at its own pace. Acceptance is the
+one point where the two sides meet, as described under Timing.
 
 .. list-table::
    :header-rows: 1
@@ -464,25 +468,33 @@ in the cycle its last beat is taken on ``exec``.
    * - last beat accepted
      - ``check_valid`` (``LSU_CHECK_LATENCY``)
      - 2
-   * - ``check_valid`` of a shared access
-     - its first bank pass, with both queues empty
+   * - ``check_valid`` (Q)
+     - first pass planned (P), with the shared queue empty
      - 1
-   * - ``check_valid`` of a global access
-     - its first line request, with the global queue empty
+   * - P
+     - bank access (B), then read data written to the result entry (D)
+     - 1, then 1
+   * - D of the last pass
+     - first write-back beat, with the port free
      - 1
-   * - bank pass of a load
-     - its data in the result entry
+   * - ``check_valid`` (Q)
+     - first line request, with the global queue empty
      - 2
-   * - last pass of a shared load or store
-     - its first write-back beat, with the port free
-     - 3
+   * - bank pass of a byte or halfword store or an atomic
+     - next pass planned into B
+     - 2
 
 The large build accepts an instruction every cycle and the small build every
 two cycles, because each instruction takes two beats. ``exec.ready`` is low
 only when a queue or the return tags could not take every instruction in G
 and Q plus one more. An instruction in G may need a place in either queue
-and a tag, and one in Q needs only what its check decided. ``ready`` does not
-depend on ``valid``, and the second beat in the small build is always taken.
+and a tag, because its class is known only at K, and one in Q needs only
+what its check decided. So a full global queue or a shortage of tags also
+holds back shared accesses at acceptance, and with them their checks. For
+example, while global atomics of a histogram hold the L1's head, a shared
+load of another warp waits on ``exec`` until the global queue has two free
+places. ``ready`` does not depend on ``valid``, and the second beat in the
+small build is always taken.
 
 Check and report
 ~~~~~~~~~~~~~~~~
@@ -540,7 +552,9 @@ serve 32 threads, so a unit-stride access takes two passes.
 
 B drives the bank macros from the registered plan. Word stores write in B.
 Byte and halfword stores and atomics read in B and write the merged word or
-the atomic result in the next cycle, and P plans nothing in that cycle.
+the atomic result in the next cycle. P plans nothing in the cycle in which B
+reads for such a pass, so the modify write has the banks to itself and the
+next pass reads the written word.
 Atomics serve one lane per bank per pass, so lanes on one word apply in lane
 order. D selects each served lane's word out of the read data and writes it
 into the instruction's result entry.
@@ -562,7 +576,7 @@ request in every cycle, also across instructions. While the L1 holds a
 request, L holds it unchanged and prepares nothing new. After the last line
 of the head is taken the head is popped. A FENCE sends one fence request.
 
-Every instruction in the global queue holds one of 32 return tags from Q
+Every instruction in the global queue holds one of 64 return tags from Q
 until it completes. A tag counts the lines that still owe a response (loads,
 atomics and the fence request), remembers whether every line has been sent,
 and for a mixed instruction or a FENCE whether its shared part is still
@@ -596,8 +610,10 @@ than its fault and may still be queued. Its register writes are dropped:
 both checked against ``warp_killed`` when the write is offered. An
 instruction that reaches Q after the kill accesses nothing. Q also counts a
 CTA as killed from the cycle after it reports a fault of one of its warps
-until the control unit's ``kill_valid`` for that CTA, because
-``warp_killed`` rises two cycles after the fault. A younger instruction of
+until the control unit's ``kill_valid`` for that CTA (or the next
+``kernel_start``), because ``warp_killed`` rises two cycles after the fault.
+A fault of a warp that is already killed does not set this flag, since no
+second ``kill_valid`` would clear it. A younger instruction of
 another warp of that CTA, one cycle behind the faulting one, therefore
 accesses nothing either. Every instruction still completes once, so the
 scheduler and the control unit see the warp drain.
@@ -607,8 +623,9 @@ What the scheduler sees
 
 The signals and their meanings on ``aby_lsu_sched_if`` are unchanged. The
 check now comes exactly ``LSU_CHECK_LATENCY`` cycles after the last beat is
-accepted, and the scheduler's short-latency count of a warp no longer waits
-behind another warp's global access. Completions of one warp's memory
+accepted, so once accepted an instruction's check no longer waits behind
+another warp's global access. Acceptance itself can still wait for global
+queue places and tags, as described under Timing. Completions of one warp's memory
 instructions may now come out of issue order, because the two queues run
 independently. A mixed instruction and a FENCE complete once, when both of
 their parts are done.

@@ -10,9 +10,11 @@ rtl/l1d/aby_l1d_fill_checker.sv
 rtl/l1d/aby_l1d_mshr_checker.sv
 rtl/l1d/aby_l1d_reader_checker.sv
 rtl/l1d/aby_l1d_wq_checker.sv
+rtl/lsu/aby_lsu_fifo_checker.sv
 rtl/lsu/aby_lsu_agen_checker.sv
 rtl/lsu/aby_lsu_coalesce_checker.sv
 rtl/lsu/aby_lsu_smem_checker.sv
+rtl/lsu/aby_lsu_result_checker.sv
 rtl/lsu/aby_lsu_return_checker.sv
 rtl/lsu/aby_lsu_checker.sv
 rtl/mrf/aby_mrf_checker.sv

@@ -61,9 +61,11 @@ rtl/div/aby_div_lane.sv
 rtl/div/aby_div_round.sv
 rtl/div/aby_div.sv
 rtl/lsu/aby_lsu_pkg.sv
+rtl/lsu/aby_lsu_fifo.sv
 rtl/lsu/aby_lsu_agen.sv
 rtl/lsu/aby_lsu_coalesce.sv
 rtl/lsu/aby_lsu_smem.sv
+rtl/lsu/aby_lsu_result.sv
 rtl/lsu/aby_lsu_return.sv
 rtl/lsu/aby_lsu.sv
 rtl/l1d/aby_l1d_atomic.sv

@@ -20,3 +20,10 @@ lint_off -rule UNOPTFLAT -file "*rtl/if/aby_operand_if.sv"
 // register path picks the beat and reads the ready in one block, which looks
 // circular to the linter; make elab checks it bit by bit and finds no loop
 lint_off -rule UNOPTFLAT -file "*rtl/if/aby_exec_if.sv" -match "*exec_fpu.ready*"
+
+// Load-store queue entries are whole records, and each stage reads only the
+// fields it needs; the shared queue has no use for the entry behind its head
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu_smem.sv" -match "*'head'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu_result.sv" -match "*'alloc_entry'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu_coalesce.sv" -match "*'source'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu.sv" -match "*'shared_second'*"

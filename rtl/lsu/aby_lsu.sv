@@ -1,8 +1,9 @@
-// Load-store unit. An instruction is gathered and checked on every active
-// thread first, and only then do its shared threads go to the banks and its
-// global threads to the coalescer, both at once. Shared results are written
-// back by this instruction's own completion. Global loads and atomics hold a
-// tag on the return path and complete from there when their last line is in.
+// Load-store unit. Stages G, K and Q gather and check an instruction without
+// stalling, so the scheduler gets the check a fixed time after acceptance. Q
+// then pushes the instruction into an in-order shared queue, an in-order
+// global queue with a return tag, or both, and each queue drains at its own
+// pace. Dispatch is held back only when a queue or the tags could not take
+// every instruction in G and Q plus one more.
 module aby_lsu
   import aby_pkg::*;
   import aby_lsu_pkg::*;
@@ -19,267 +20,299 @@ module aby_lsu
     aby_count_if.lsu count
 );
 
-  localparam int unsigned WORD_ADDR_W = $clog2(SMEM_BYTES / 4);
+  localparam int unsigned SHARED_COUNT_W = $clog2(SHARED_QUEUE_DEPTH + 1);
+  localparam int unsigned GLOBAL_COUNT_W = $clog2(GLOBAL_QUEUE_DEPTH + 1);
+  localparam int unsigned TAG_COUNT_W = $clog2(LSU_TAGS + 1);
 
-  // Address generation and checks
-  logic gathered;
-  logic gather_taken;
-  mem_inst_t cur;
-  lsu_op_e cur_op;
-  logic cur_load;
-  logic cur_store;
-  logic cur_fence;
-  mask_t lane_shared;
-  mask_t lane_global;
-  logic check_fault;
-  logic [4:0] fault_lane;
-  fault_e fault_cause;
-  logic [THREADS-1:0][WORD_ADDR_W-1:0] smem_word;
-  logic [THREADS-1:0][1:0] smem_byte;
+  // Stages G, K and Q
+  logic accept_open;
+  logic g_valid;
+  logic q_valid;
+  mem_inst_t q_inst;
+  lsu_op_e q_op;
+  mask_t q_shared;
+  mask_t q_global;
+  logic q_fault;
+  logic [4:0] q_fault_lane;
+  fault_e q_fault_cause;
+  logic q_killed;
+  smem_words_t q_word;
+  lane_bytes_t q_byte;
+  logic [LINE_ADDR_W-1:0] q_first_line;
+  mask_t q_first_mask;
 
   aby_lsu_agen u_agen (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .exec       (exec),
-      .ctx        (ctx),
-      .gathered   (gathered),
-      .take       (gather_taken),
-      .cur        (cur),
-      .cur_op     (cur_op),
-      .cur_load   (cur_load),
-      .cur_store  (cur_store),
-      .cur_fence  (cur_fence),
-      .lane_shared(lane_shared),
-      .lane_global(lane_global),
-      .check_fault(check_fault),
-      .fault_lane (fault_lane),
-      .fault_cause(fault_cause),
-      .smem_word  (smem_word),
-      .smem_byte  (smem_byte)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .exec         (exec),
+      .ctx          (ctx),
+      .accept_open  (accept_open),
+      .g_valid      (g_valid),
+      .q_valid      (q_valid),
+      .q_inst       (q_inst),
+      .q_op         (q_op),
+      .q_shared     (q_shared),
+      .q_global     (q_global),
+      .q_fault      (q_fault),
+      .q_fault_lane (q_fault_lane),
+      .q_fault_cause(q_fault_cause),
+      .q_killed     (q_killed),
+      .q_word       (q_word),
+      .q_byte       (q_byte),
+      .q_first_line (q_first_line),
+      .q_first_mask (q_first_mask)
   );
 
-  // Current instruction
-  typedef enum logic [2:0] {
-    CUR_IDLE,
-    CUR_CHECK,
-    CUR_FENCE_WAIT,
-    CUR_RUN,
-    CUR_DATA,
-    CUR_COMPLETE,
-    CUR_HANDOFF
-  } cur_e;
+  // Routing at Q
+  logic q_clean;
+  logic q_fence;
+  logic q_store;
+  logic q_load;
+  logic q_has_shared;
+  logic q_has_global;
+  logic q_long;
+  logic to_global;
+  logic to_shared;
 
-  cur_e state;
-  logic needs_tag;
-  logic start_access;
-  logic has_shared;
-  mask_t lane_global_q;
-  logic tag_free_found;
-  logic [LSU_TAG_W-1:0] tag_free;
-  logic warp_busy;
-  logic smem_idle;
-  logic smem_done;
+  assign q_clean = !q_fault && !q_killed;
+  assign q_fence = (q_op == LSU_FENCE);
+  assign q_store = is_store_op(q_op);
+  assign q_load = is_load_op(q_op);
+  assign q_has_shared = |q_shared;
+  assign q_has_global = |q_global;
+  assign q_long = q_fault || q_fence || q_store || q_has_global || !q_has_shared;
+  assign to_global = q_clean && (q_fence || q_has_global);
+  assign to_shared = !(q_clean && !q_fence && q_has_global && !q_has_shared);
+
+  assign sched.check_valid = q_valid;
+  assign sched.check_warp  = q_inst.inst.warp;
+  assign sched.check_fault = q_fault;
+  assign sched.check_long  = q_long;
+
+  // Places for the instructions in G and Q and one more
+  logic [SHARED_COUNT_W-1:0] shared_count;
+  logic [GLOBAL_COUNT_W-1:0] global_count;
+  logic [TAG_COUNT_W-1:0] tags_used;
+  logic q_takes_shared;
+  logic q_takes_global;
+
+  assign q_takes_shared = q_valid && to_shared;
+  assign q_takes_global = q_valid && to_global;
+  assign accept_open =
+      (int'(shared_count) + int'(q_takes_shared) + int'(g_valid) < SHARED_QUEUE_DEPTH)
+      && (int'(global_count) + int'(q_takes_global) + int'(g_valid) < GLOBAL_QUEUE_DEPTH)
+      && (int'(tags_used) + int'(q_takes_global) + int'(g_valid) < LSU_TAGS);
+
+  // Queue entries
+  lsu_tag_t free_tag;
+  shared_entry_t shared_push;
+  global_entry_t global_push;
+  done_t q_done;
+
+  always_comb begin
+    q_done = '{
+        warp: q_inst.inst.warp,
+        seq: q_inst.inst.seq,
+        pc: q_inst.inst.uop.pc,
+        mask: q_inst.inst.mask,
+        rd: q_inst.inst.uop.rd,
+        rd_en: q_inst.inst.uop.rd_en && !q_fence,
+        rd_fp: q_inst.inst.uop.rd_fp
+    };
+
+    shared_push.done = q_done;
+    shared_push.op = q_op;
+    shared_push.done_long = q_long;
+    shared_push.has_data = q_clean && q_has_shared && !q_store;
+    shared_push.to_return = to_global;
+    shared_push.tag = free_tag;
+    shared_push.lanes = q_clean ? q_shared : '0;
+    shared_push.word = q_word;
+    shared_push.byte_offset = q_byte;
+    shared_push.data = q_inst.data;
+    shared_push.data2 = q_inst.data2;
+
+    global_push.kind = q_fence ? DMEM_FENCE : q_store ? DMEM_STORE : q_load ? DMEM_LOAD : DMEM_ATOMIC;
+    global_push.op = q_op;
+    global_push.warp = q_inst.inst.warp;
+    global_push.tag = free_tag;
+    global_push.lanes = q_global;
+    global_push.first_line = q_first_line;
+    global_push.first_mask = q_first_mask;
+    global_push.first_last = (q_global & ~q_first_mask) == '0;
+    global_push.addr = q_inst.addr;
+    // AMOCAS sends its compare value as data and its swap value as data2
+    global_push.data = (q_op == LSU_AMOCAS) ? q_inst.data2 : q_inst.data;
+    global_push.data2 = q_inst.data;
+  end
+
+  // Shared queue and pipeline
+  shared_entry_t shared_head;
+  shared_entry_t shared_second;
+  logic shared_pop;
+
+  aby_lsu_fifo #(
+      .WIDTH($bits(shared_entry_t)),
+      .DEPTH(SHARED_QUEUE_DEPTH)
+  ) u_shared_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (q_takes_shared),
+      .push_data(shared_push),
+      .pop      (shared_pop),
+      .head     (shared_head),
+      .second   (shared_second),
+      .count    (shared_count)
+  );
+
+  logic result_free;
+  result_index_t result_next;
+  logic result_alloc;
+  logic result_write_valid;
+  result_index_t result_write_index;
+  mask_t result_write_mask;
+  warp_data_t result_write_data;
+  logic result_commit;
   logic smem_replay;
-  warp_data_t smem_result;
-  logic smem_finished;
-  logic coalesce_idle;
-  logic coalesce_line_sent;
-  logic coalesce_last_sent;
-  logic coalesce_finished;
-  logic handoff_taken;
-  logic wb_take_cur;
-  logic wb_hold_cur;
 
-  assign gather_taken = gathered && (state == CUR_IDLE);
-  assign needs_tag = cur_fence || (!cur_store && (|lane_global));
-  assign start_access = smem_idle && coalesce_idle
-      && ((state == CUR_CHECK && !check_fault && !cur_fence) || (state == CUR_FENCE_WAIT && !warp_busy))
-      && (!needs_tag || tag_free_found);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      state <= CUR_IDLE;
-    end else begin
-      unique case (state)
-        CUR_IDLE: begin
-          if (gathered) begin
-            state <= CUR_CHECK;
-          end
-        end
-        CUR_CHECK: begin
-          if (check_fault) begin
-            state <= CUR_COMPLETE;
-          end else if (cur_fence) begin
-            state <= CUR_FENCE_WAIT;
-          end else if (start_access) begin
-            state <= CUR_RUN;
-          end
-        end
-        CUR_FENCE_WAIT: begin
-          if (start_access) begin
-            state <= CUR_RUN;
-          end
-        end
-        CUR_RUN: begin
-          if (smem_finished && coalesce_finished) begin
-            if (needs_tag) begin
-              state <= (has_shared && !cur_store) ? CUR_HANDOFF : CUR_IDLE;
-            end else if (cur_store || !has_shared) begin
-              state <= CUR_COMPLETE;
-            end else begin
-              state <= CUR_DATA;
-            end
-          end
-        end
-        CUR_DATA: begin
-          if (wb_take_cur && wb.last) begin
-            state <= CUR_IDLE;
-          end
-        end
-        CUR_COMPLETE: begin
-          if (wb_take_cur) begin
-            state <= CUR_IDLE;
-          end
-        end
-        CUR_HANDOFF: begin
-          if (handoff_taken) begin
-            state <= CUR_IDLE;
-          end
-        end
-        default: state <= CUR_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start_access) begin
-      has_shared <= |lane_shared;
-      lane_global_q <= lane_global;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      smem_finished <= 1'b0;
-      coalesce_finished <= 1'b0;
-    end else if (start_access) begin
-      smem_finished <= !(|lane_shared);
-      coalesce_finished <= !(|lane_global) && !cur_fence;
-    end else begin
-      if (smem_done) begin
-        smem_finished <= 1'b1;
-      end
-      if (coalesce_last_sent) begin
-        coalesce_finished <= 1'b1;
-      end
-    end
-  end
-
-  // Checks reported once per instruction, even while a start waits for a tag
-  logic check_sent;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || gather_taken) begin
-      check_sent <= 1'b0;
-    end else if (state == CUR_CHECK) begin
-      check_sent <= 1'b1;
-    end
-  end
-
-  assign sched.check_valid = (state == CUR_CHECK) && !check_sent;
-  assign sched.check_warp  = cur.inst.warp;
-  assign sched.check_fault = check_fault;
-  assign sched.check_long  = check_fault || needs_tag || cur_store || !(|lane_shared);
-
-  // Shared memory and atomics
   aby_lsu_smem u_smem (
       .clk        (clk),
       .rst_n      (rst_n),
-      .start_valid(start_access && (|lane_shared)),
-      .start_op   (cur_op),
-      .start_mask (lane_shared),
-      .start_word (smem_word),
-      .start_byte (smem_byte),
-      .start_data (cur.data),
-      .start_data2(cur.data2),
-      .idle       (smem_idle),
-      .done       (smem_done),
-      .result     (smem_result),
+      .head_valid (shared_count != '0),
+      .head       (shared_head),
+      .pop        (shared_pop),
+      .result_free(result_free),
+      .result_next(result_next),
+      .alloc      (result_alloc),
+      .write_valid(result_write_valid),
+      .write_index(result_write_index),
+      .write_mask (result_write_mask),
+      .write_data (result_write_data),
+      .commit     (result_commit),
       .replay     (smem_replay)
-  );
-
-  // Global coalescer
-  aby_lsu_coalesce u_coalesce (
-      .clk(clk),
-      .rst_n(rst_n),
-      .start_valid(start_access && (|lane_global || cur_fence)),
-      .start_kind (cur_fence ? DMEM_FENCE : cur_store ? DMEM_STORE : cur_load ? DMEM_LOAD : DMEM_ATOMIC),
-      .start_op(cur_op),
-      .start_warp(cur.inst.warp),
-      .start_tag(DMEM_TAG_W'(tag_free)),
-      .start_mask(lane_global),
-      .start_addr(cur.addr),
-      .start_data(cur.data),
-      .start_data2(cur.data2),
-      .idle(coalesce_idle),
-      .line_sent(coalesce_line_sent),
-      .last_sent(coalesce_last_sent),
-      .req_valid(dmem.req_valid),
-      .req_ready(dmem.req_ready),
-      .req_kind(dmem.req_kind),
-      .req_op(dmem.req_op),
-      .req_warp(dmem.req_warp),
-      .req_tag(dmem.req_tag),
-      .req_line(dmem.req_line),
-      .req_mask(dmem.req_mask),
-      .req_offset(dmem.req_offset),
-      .req_data(dmem.req_data),
-      .req_data2(dmem.req_data2)
   );
 
   assign count.smem_replay = smem_replay;
 
-  // Global return path
-  done_t alloc_done;
-  logic [THREADS-1:0][1:0] alloc_byte;
+  logic out_valid;
+  done_t out_done;
+  logic out_long;
+  logic out_has_data;
+  logic out_to_return;
+  lsu_tag_t out_tag;
+  mask_t out_lanes;
+  warp_data_t out_data;
+  logic out_pop;
+
+  aby_lsu_result u_result (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc        (result_alloc),
+      .alloc_entry  (shared_head),
+      .free         (result_free),
+      .next         (result_next),
+      .write_valid  (result_write_valid),
+      .write_index  (result_write_index),
+      .write_mask   (result_write_mask),
+      .write_data   (result_write_data),
+      .commit       (result_commit),
+      .out_valid    (out_valid),
+      .out_done     (out_done),
+      .out_long     (out_long),
+      .out_has_data (out_has_data),
+      .out_to_return(out_to_return),
+      .out_tag      (out_tag),
+      .out_lanes    (out_lanes),
+      .out_data     (out_data),
+      .out_pop      (out_pop)
+  );
+
+  // Global queue and coalescer
+  global_entry_t global_head;
+  global_entry_t global_second;
+  logic global_pop;
+  logic line_sent;
+  lsu_tag_t sent_tag;
+  logic sent_counts;
+  logic sent_last;
+
+  aby_lsu_fifo #(
+      .WIDTH($bits(global_entry_t)),
+      .DEPTH(GLOBAL_QUEUE_DEPTH)
+  ) u_global_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (q_takes_global),
+      .push_data(global_push),
+      .pop      (global_pop),
+      .head     (global_head),
+      .second   (global_second),
+      .count    (global_count)
+  );
+
+  aby_lsu_coalesce u_coalesce (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .head_valid  (global_count != '0),
+      .head        (global_head),
+      .second_valid(global_count > GLOBAL_COUNT_W'(1)),
+      .second      (global_second),
+      .pop         (global_pop),
+      .line_sent   (line_sent),
+      .sent_tag    (sent_tag),
+      .sent_counts (sent_counts),
+      .sent_last   (sent_last),
+      .req_valid   (dmem.req_valid),
+      .req_ready   (dmem.req_ready),
+      .req_kind    (dmem.req_kind),
+      .req_op      (dmem.req_op),
+      .req_warp    (dmem.req_warp),
+      .req_tag     (dmem.req_tag),
+      .req_line    (dmem.req_line),
+      .req_mask    (dmem.req_mask),
+      .req_offset  (dmem.req_offset),
+      .req_data    (dmem.req_data),
+      .req_data2   (dmem.req_data2)
+  );
+
+  // Return path
+  lane_bytes_t alloc_byte;
+  logic handoff_valid;
+  logic handoff_taken;
   logic done_valid;
   done_t done_head;
+  logic done_ready;
   logic bus_error;
   warp_t bus_error_warp;
   logic [31:0] bus_error_pc;
 
+  // Shared threads arrive already extracted, and offset zero leaves them unchanged
   always_comb begin
-    alloc_done = '{
-        warp: cur.inst.warp,
-        seq: cur.inst.seq,
-        pc: cur.inst.uop.pc,
-        mask: cur.inst.mask,
-        rd: cur.inst.uop.rd,
-        rd_en: cur.inst.uop.rd_en && !cur_fence,
-        rd_fp: cur.inst.uop.rd_fp
-    };
-    // Shared threads arrive already extracted, and offset zero leaves them unchanged
     for (int l = 0; l < THREADS; l++) begin
-      alloc_byte[l] = lane_shared[l] ? 2'b00 : cur.addr[l][1:0];
+      alloc_byte[l] = q_shared[l] ? 2'b00 : q_inst.addr[l][1:0];
     end
   end
+
+  assign handoff_valid = out_valid && out_to_return;
 
   aby_lsu_return u_return (
       .clk           (clk),
       .rst_n         (rst_n),
-      .alloc_valid   (start_access && needs_tag),
-      .alloc_done    (alloc_done),
-      .alloc_op      (cur_op),
+      .alloc_valid   (q_takes_global),
+      .alloc_done    (q_done),
+      .alloc_op      (q_op),
       .alloc_byte    (alloc_byte),
-      .free_found    (tag_free_found),
-      .free_tag      (tag_free),
-      .query_warp    (cur.inst.warp),
-      .warp_busy     (warp_busy),
-      .line_sent     (needs_tag && coalesce_line_sent),
-      .lines_done    (needs_tag && coalesce_last_sent && !(has_shared && !cur_store)),
-      .handoff_valid (state == CUR_HANDOFF),
-      .handoff_mask  (cur.inst.mask & ~lane_global_q),
-      .handoff_data  (smem_result),
+      .alloc_shared  (to_shared),
+      .free_tag      (free_tag),
+      .tags_used     (tags_used),
+      .line_sent     (line_sent),
+      .sent_tag      (sent_tag),
+      .sent_counts   (sent_counts),
+      .sent_last     (sent_last),
+      .handoff_valid (handoff_valid),
+      .handoff_tag   (out_tag),
+      .handoff_mask  (out_has_data ? out_lanes : '0),
+      .handoff_data  (out_data),
       .handoff_taken (handoff_taken),
       .resp_valid    (dmem.resp_valid),
       .resp_ready    (dmem.resp_ready),
@@ -296,68 +329,76 @@ module aby_lsu
       .mark_rd       (sched.mark_rd),
       .done_valid    (done_valid),
       .done_head     (done_head),
-      .done_ready    (wb.ready && !wb_hold_cur),
+      .done_ready    (done_ready),
       .bus_error     (bus_error),
       .bus_error_warp(bus_error_warp),
       .bus_error_pc  (bus_error_pc)
   );
 
-  // Write-back: global completions first, then the current instruction
-  beat_t data_beat;
-  logic  cur_wb_valid;
-  logic  wb_pick_done;
+  // Write-back, alternating between shared and tagged completions
+  logic shared_offer;
+  logic pick_global;
+  logic hold_shared;
+  logic hold_global;
+  logic prefer_global;
+  beat_t out_beat;
+  logic shared_take;
+  logic wb_take;
 
-  // A refused beat of the current instruction keeps the port until it is
-  // taken, because a global completion queued during the stall would
-  // otherwise replace it while valid is high.
+  assign shared_offer = out_valid && !out_to_return;
+  assign pick_global = done_valid && !hold_shared && (out_beat == '0)
+      && (!shared_offer || hold_global || prefer_global);
+  assign wb_take = wb.valid && wb.ready;
+  assign shared_take = wb_take && !pick_global;
+  assign done_ready = wb.ready && pick_global;
+  assign out_pop = (shared_take && wb.last) || handoff_taken;
+  assign sched.done_long = (done_ready && done_valid) || (shared_take && wb.last && out_long);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wb_hold_cur <= 1'b0;
+      hold_shared <= 1'b0;
+      hold_global <= 1'b0;
+      prefer_global <= 1'b0;
+      out_beat <= '0;
     end else begin
-      wb_hold_cur <= cur_wb_valid && !wb_pick_done && !wb.ready;
-    end
-  end
-
-  assign cur_wb_valid = (state == CUR_COMPLETE) || (state == CUR_DATA);
-  assign wb_pick_done = done_valid && !wb_hold_cur;
-  assign wb_take_cur  = !wb_pick_done && cur_wb_valid && wb.ready;
-  assign sched.done_long = (wb_pick_done && wb.ready) || (wb_take_cur && state == CUR_COMPLETE);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      data_beat <= '0;
-    end else if (wb_take_cur && state == CUR_DATA) begin
-      data_beat <= wb.last ? '0 : data_beat + 1'b1;
+      hold_shared <= wb.valid && !wb.ready && !pick_global;
+      hold_global <= wb.valid && !wb.ready && pick_global;
+      if (wb_take && wb.last) begin
+        prefer_global <= !pick_global;
+      end
+      if (shared_take && out_has_data) begin
+        out_beat <= wb.last ? '0 : out_beat + 1'b1;
+      end
     end
   end
 
   always_comb begin
-    wb.valid   = done_valid || cur_wb_valid;
+    wb.valid   = pick_global || shared_offer;
     wb.fma_acc = 1'b0;
-    if (wb_pick_done) begin
-      wb.warp = done_head.warp;
-      wb.seq = done_head.seq;
-      wb.pc = done_head.pc;
-      wb.mask = done_head.mask;
-      wb.rd = done_head.rd;
+    if (pick_global) begin
+      wb.warp  = done_head.warp;
+      wb.seq   = done_head.seq;
+      wb.pc    = done_head.pc;
+      wb.mask  = done_head.mask;
+      wb.rd    = done_head.rd;
       wb.rd_en = done_head.rd_en;
       wb.rd_fp = done_head.rd_fp;
       wb.wr_en = 1'b0;
-      wb.beat = beat_t'(BEATS - 1);
-      wb.last = 1'b1;
-      wb.data = '0;
+      wb.beat  = beat_t'(BEATS - 1);
+      wb.last  = 1'b1;
+      wb.data  = '0;
     end else begin
-      wb.warp = cur.inst.warp;
-      wb.seq = cur.inst.seq;
-      wb.pc = cur.inst.uop.pc;
-      wb.mask = cur.inst.mask;
-      wb.rd = cur.inst.uop.rd;
-      wb.rd_en = cur.inst.uop.rd_en;
-      wb.rd_fp = cur.inst.uop.rd_fp;
-      wb.wr_en = (state == CUR_DATA) && cur.inst.uop.rd_en && !ctx.warp_killed[cur.inst.warp];
-      wb.beat = (state == CUR_DATA) ? data_beat : beat_t'(BEATS - 1);
-      wb.last = (state == CUR_COMPLETE) || (data_beat == beat_t'(BEATS - 1));
-      wb.data = smem_result[int'(wb.beat)*LANES+:LANES];
+      wb.warp  = out_done.warp;
+      wb.seq   = out_done.seq;
+      wb.pc    = out_done.pc;
+      wb.mask  = out_done.mask;
+      wb.rd    = out_done.rd;
+      wb.rd_en = out_done.rd_en;
+      wb.rd_fp = out_done.rd_fp;
+      wb.wr_en = out_has_data && out_done.rd_en && !ctx.warp_killed[out_done.warp];
+      wb.beat  = out_has_data ? out_beat : beat_t'(BEATS - 1);
+      wb.last  = !out_has_data || (out_beat == beat_t'(BEATS - 1));
+      wb.data  = out_data[int'(wb.beat)*LANES+:LANES];
     end
   end
 
@@ -367,7 +408,7 @@ module aby_lsu
   logic [31:0] bus_fault_pc;
   logic check_fault_now;
 
-  assign check_fault_now = (state == CUR_CHECK) && check_fault;
+  assign check_fault_now = q_valid && q_fault;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -387,10 +428,10 @@ module aby_lsu
   end
 
   assign fault.valid = check_fault_now || bus_fault_pending;
-  assign fault.cause = check_fault_now ? fault_cause : FAULT_BUS;
-  assign fault.pc = check_fault_now ? cur.inst.uop.pc : bus_fault_pc;
-  assign fault.lane = check_fault_now ? fault_lane : '0;
+  assign fault.cause = check_fault_now ? q_fault_cause : FAULT_BUS;
+  assign fault.pc = check_fault_now ? q_inst.inst.uop.pc : bus_fault_pc;
+  assign fault.lane = check_fault_now ? q_fault_lane : '0;
   assign fault.warp_valid = 1'b1;
-  assign fault.warp = check_fault_now ? cur.inst.warp : bus_fault_warp;
+  assign fault.warp = check_fault_now ? q_inst.inst.warp : bus_fault_warp;
 
 endmodule

@@ -1,16 +1,18 @@
-// Sequencing and write-back assertions of aby_lsu, bound into it
+// Routing, write-back and completion assertions of aby_lsu, bound into it
 module aby_lsu_checker
   import aby_pkg::*;
 (
     input logic  clk,
     input logic  rst_n,
-    input logic  start_access,
-    input logic  smem_idle,
-    input logic  coalesce_idle,
-    input logic  check_fault,
-    input logic  needs_tag,
-    input logic  has_shared,
-    input logic  handoff_valid,
+    input logic  q_valid,
+    input logic  q_fault,
+    input logic  q_killed,
+    input logic  to_shared,
+    input logic  to_global,
+    input logic  check_long,
+    input logic  out_valid,
+    input logic  out_to_return,
+    input logic  handoff_taken,
     input logic  wb_valid,
     input logic  wb_ready,
     input warp_t wb_warp,
@@ -19,18 +21,25 @@ module aby_lsu_checker
     input reg_t  wb_rd,
     input logic  wb_last,
     input logic  wb_wr_en,
-    input logic  cur_killed,
-    input logic  wb_pick_done
+    input logic  wb_killed,
+    input logic  done_long,
+    input logic  pick_global
 );
 
-  // Accesses start only on idle engines and never for a faulting instruction
-  assert property (@(posedge clk) disable iff (!rst_n)
-    start_access |-> smem_idle && coalesce_idle && !check_fault)
-  else $error("access started on a busy engine or a faulting instruction");
+  // Every checked instruction goes somewhere, and a faulting or killed one only completes
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid |-> to_shared || to_global)
+  else $error("checked instruction routed nowhere");
 
-  // Only a tagged instruction with shared threads hands them to the return path
-  assert property (@(posedge clk) disable iff (!rst_n) handoff_valid |-> needs_tag && has_shared)
-  else $error("shared hand-off of an untagged instruction");
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid && (q_fault || q_killed) |-> !to_global)
+  else $error("faulting or killed instruction sent to the coalescer");
+
+  // A tagged instruction writes no register through write-back
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid && to_global |-> check_long)
+  else $error("tagged instruction reported as short");
+
+  // Only entries bound for the return path are handed over
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_taken |-> out_valid && out_to_return)
+  else $error("hand-over of an entry bound for write-back");
 
   // Write-back payload held while not ready
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -47,23 +56,31 @@ module aby_lsu_checker
   ))
   else $error("write-back changed before ready");
 
-  // A killed warp's shared results are never written
-  assert property (@(posedge clk) disable iff (!rst_n)
-    wb_valid && wb_wr_en && !wb_pick_done |-> !cur_killed)
+  // A killed warp's results are never written, and done_long comes only with a completion
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_wr_en |-> !wb_killed)
   else $error("shared result of a killed warp written back");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_long |-> wb_valid && wb_ready && wb_last)
+  else $error("done_long without a completion");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pick_global && wb_ready |-> wb_last && !wb_wr_en)
+  else $error("tagged completion carries data");
 
 endmodule
 
 bind aby_lsu aby_lsu_checker u_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .start_access (start_access),
-    .smem_idle    (smem_idle),
-    .coalesce_idle(coalesce_idle),
-    .check_fault  (check_fault),
-    .needs_tag    (needs_tag),
-    .has_shared   (has_shared),
-    .handoff_valid(state == CUR_HANDOFF),
+    .q_valid      (q_valid),
+    .q_fault      (q_fault),
+    .q_killed     (q_killed),
+    .to_shared    (to_shared),
+    .to_global    (to_global),
+    .check_long   (q_long),
+    .out_valid    (out_valid),
+    .out_to_return(out_to_return),
+    .handoff_taken(handoff_taken),
     .wb_valid     (wb.valid),
     .wb_ready     (wb.ready),
     .wb_warp      (wb.warp),
@@ -72,6 +89,7 @@ bind aby_lsu aby_lsu_checker u_checker (
     .wb_rd        (wb.rd),
     .wb_last      (wb.last),
     .wb_wr_en     (wb.wr_en),
-    .cur_killed   (ctx.warp_killed[cur.inst.warp]),
-    .wb_pick_done (wb_pick_done)
+    .wb_killed    (ctx.warp_killed[wb.warp]),
+    .done_long    (sched.done_long),
+    .pick_global  (pick_global)
 );

@@ -1,4 +1,7 @@
-// Global coalescer: one dmem request per 128-byte line, lowest pending lane first
+// Global coalescer, stage L. The request register always holds a line of the
+// global queue's head. While the L1 takes requests, the next line is the one
+// of the lowest lane not yet sent, or the first line of the next entry, which
+// Q worked out, so a request goes out in every cycle across instructions.
 module aby_lsu_coalesce
   import aby_pkg::*;
   import aby_lsu_pkg::*;
@@ -6,18 +9,16 @@ module aby_lsu_coalesce
     input logic clk,
     input logic rst_n,
 
-    input  logic                        start_valid,
-    input  dmem_kind_e                  start_kind,
-    input  lsu_op_e                     start_op,
-    input  warp_t                       start_warp,
-    input  logic       [DMEM_TAG_W-1:0] start_tag,
-    input  mask_t                       start_mask,
-    input  warp_data_t                  start_addr,
-    input  warp_data_t                  start_data,
-    input  warp_data_t                  start_data2,
-    output logic                        idle,
-    output logic                        line_sent,
-    output logic                        last_sent,
+    input  logic          head_valid,
+    input  global_entry_t head,
+    input  logic          second_valid,
+    input  global_entry_t second,
+    output logic          pop,
+
+    output logic     line_sent,
+    output lsu_tag_t sent_tag,
+    output logic     sent_counts,
+    output logic     sent_last,
 
     output logic                                         req_valid,
     input  logic                                         req_ready,
@@ -32,60 +33,66 @@ module aby_lsu_coalesce
     output warp_data_t                                   req_data2
 );
 
-  logic busy;
+  logic req_last;
   mask_t pending;
-  warp_data_t addr;
-  mask_t lead;
+  logic advance;
+  logic [LINE_ADDR_W-1:0] next_line;
+  mask_t next_mask;
+  logic source_valid;
+  global_entry_t source;
 
-  // Line of the lowest pending lane, an OR tree per address bit
-  assign lead = first_thread(pending);
-
-  always_comb begin
-    for (int n = 0; n < LINE_ADDR_W; n++) begin
-      mask_t bits;
-      for (int i = 0; i < THREADS; i++) begin
-        bits[i] = lead[i] && addr[i][LINE_OFF_W+n];
-      end
-      req_line[n] = |bits;
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < THREADS; i++) begin
-      req_mask[i]   = pending[i] && (addr[i][31:LINE_OFF_W] == req_line);
-      req_offset[i] = addr[i][LINE_OFF_W-1:0];
-    end
-  end
-
-  assign req_valid = busy;
   assign line_sent = req_valid && req_ready;
-  assign last_sent = line_sent && ((pending & ~req_mask) == '0);
-  assign idle = !busy;
+  assign advance = !req_valid || line_sent;
+  assign pop = line_sent && req_last;
+
+  // Next line of the head
+  assign next_line = lead_line(pending, head.addr);
+  assign next_mask = lanes_on_line(pending, head.addr, next_line);
+
+  // Next entry: the one behind the head once the head's last line is taken
+  assign source_valid = req_valid ? second_valid : head_valid;
+  assign source = req_valid ? second : head;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy <= 1'b0;
-      pending <= '0;
-    end else if (start_valid) begin
-      busy <= (start_mask != '0) || (start_kind == DMEM_FENCE);
-      pending <= start_mask;
-    end else if (line_sent) begin
-      pending <= pending & ~req_mask;
-      busy <= !last_sent;
+      req_valid <= 1'b0;
+    end else if (advance) begin
+      req_valid <= (req_valid && !req_last) || source_valid;
     end
   end
 
-  // AMOCAS sends its compare value as data and its swap value as data2
   always_ff @(posedge clk) begin
-    if (start_valid) begin
-      req_kind <= start_kind;
-      req_op <= start_op;
-      req_warp <= start_warp;
-      req_tag <= start_tag;
-      addr <= start_addr;
-      req_data <= (start_op == LSU_AMOCAS) ? start_data2 : start_data;
-      req_data2 <= start_data;
+    if (advance) begin
+      if (req_valid && !req_last) begin
+        req_line <= next_line;
+        req_mask <= next_mask;
+        pending <= pending & ~next_mask;
+        req_last <= (pending & ~next_mask) == '0;
+      end else begin
+        req_line <= source.first_line;
+        req_mask <= source.first_mask;
+        pending <= source.lanes & ~source.first_mask;
+        req_last <= source.first_last;
+      end
     end
   end
+
+  // Payload of the head
+  assign req_kind  = head.kind;
+  assign req_op    = head.op;
+  assign req_warp  = head.warp;
+  assign req_tag   = DMEM_TAG_W'(head.tag);
+  assign req_data  = head.data;
+  assign req_data2 = head.data2;
+
+  always_comb begin
+    for (int i = 0; i < THREADS; i++) begin
+      req_offset[i] = head.addr[i][LINE_OFF_W-1:0];
+    end
+  end
+
+  assign sent_tag    = head.tag;
+  assign sent_counts = (head.kind != DMEM_STORE);
+  assign sent_last   = req_last;
 
 endmodule

@@ -4,14 +4,16 @@ module aby_lsu_coalesce_checker
 (
     input logic                         clk,
     input logic                         rst_n,
-    input logic                         start_valid,
-    input logic                         idle,
+    input logic                         head_valid,
+    input mask_t                        head_lanes,
     input logic                         req_valid,
     input logic                         req_ready,
     input dmem_kind_e                   req_kind,
     input logic       [ DMEM_TAG_W-1:0] req_tag,
     input logic       [LINE_ADDR_W-1:0] req_line,
-    input mask_t                        req_mask
+    input mask_t                        req_mask,
+    input mask_t                        pending,
+    input logic                         req_last
 );
 
   // Request payload held while the L1 is not ready
@@ -27,13 +29,18 @@ module aby_lsu_coalesce_checker
   ))
   else $error("dmem request changed before ready");
 
-  // Only a fence goes out without threads
+  // A request is always a line of the queue's head, and only a fence goes out without threads
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> head_valid && (req_mask & ~head_lanes) == '0)
+  else $error("dmem request of no queued instruction");
+
   assert property (@(posedge clk) disable iff (!rst_n)
     req_valid |-> req_mask != '0 || req_kind == DMEM_FENCE)
   else $error("empty dmem request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) start_valid |-> idle)
-  else $error("coalescer started while busy");
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> (req_mask & pending) == '0 && (req_last == (pending == '0)))
+  else $error("request lanes sent twice, or last flag wrong");
 
   // The request flop clears at the first reset edge, so only a transfer is ruled out
   assert property (@(posedge clk) !rst_n |-> !(req_valid && req_ready))
@@ -45,14 +52,16 @@ module aby_lsu_coalesce_checker
 endmodule
 
 bind aby_lsu_coalesce aby_lsu_coalesce_checker u_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .start_valid(start_valid),
-    .idle       (idle),
-    .req_valid  (req_valid),
-    .req_ready  (req_ready),
-    .req_kind   (req_kind),
-    .req_tag    (req_tag),
-    .req_line   (req_line),
-    .req_mask   (req_mask)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .head_valid(head_valid),
+    .head_lanes(head.lanes),
+    .req_valid (req_valid),
+    .req_ready (req_ready),
+    .req_kind  (req_kind),
+    .req_tag   (req_tag),
+    .req_line  (req_line),
+    .req_mask  (req_mask),
+    .pending   (pending),
+    .req_last  (req_last)
 );

@@ -2,8 +2,18 @@
 package aby_lsu_pkg;
   import aby_pkg::*;
 
-  localparam int unsigned LSU_TAGS = 32;
+  localparam int unsigned LSU_TAGS = 64;
   localparam int unsigned LSU_TAG_W = $clog2(LSU_TAGS);
+  localparam int unsigned SHARED_QUEUE_DEPTH = 4;
+  localparam int unsigned GLOBAL_QUEUE_DEPTH = 4;
+  localparam int unsigned RESULT_ENTRIES = 4;
+  localparam int unsigned RESULT_W = $clog2(RESULT_ENTRIES);
+  localparam int unsigned SMEM_WORD_W = $clog2(SMEM_BYTES / 4);
+
+  typedef logic [LSU_TAG_W-1:0] lsu_tag_t;
+  typedef logic [RESULT_W-1:0] result_index_t;
+  typedef logic [THREADS-1:0][SMEM_WORD_W-1:0] smem_words_t;
+  typedef logic [THREADS-1:0][1:0] lane_bytes_t;
 
   // Instruction with its per-thread addresses and store data
   typedef struct packed {
@@ -13,7 +23,7 @@ package aby_lsu_pkg;
     warp_data_t data2;
   } mem_inst_t;
 
-  // Completion of a global instruction
+  // Completion of an instruction
   typedef struct packed {
     warp_t warp;
     seq_t seq;
@@ -23,6 +33,36 @@ package aby_lsu_pkg;
     logic rd_en;
     logic rd_fp;
   } done_t;
+
+  // Shared queue entry. An entry without lanes accesses nothing and only completes.
+  typedef struct packed {
+    done_t done;
+    lsu_op_e op;
+    logic done_long;
+    logic has_data;
+    logic to_return;
+    lsu_tag_t tag;
+    mask_t lanes;
+    smem_words_t word;
+    lane_bytes_t byte_offset;
+    warp_data_t data;
+    warp_data_t data2;
+  } shared_entry_t;
+
+  // Global queue entry with its first line worked out at Q
+  typedef struct packed {
+    dmem_kind_e kind;
+    lsu_op_e op;
+    warp_t warp;
+    lsu_tag_t tag;
+    mask_t lanes;
+    logic [LINE_ADDR_W-1:0] first_line;
+    mask_t first_mask;
+    logic first_last;
+    warp_data_t addr;
+    warp_data_t data;
+    warp_data_t data2;
+  } global_entry_t;
 
   localparam int unsigned THREAD_W = $clog2(THREADS);
 
@@ -47,6 +87,29 @@ package aby_lsu_pkg;
       number[b] = |select;
     end
     return number;
+  endfunction
+
+  // Line of the lowest lane of a mask and every lane of the mask on that line
+  function automatic logic [LINE_ADDR_W-1:0] lead_line(mask_t lanes, warp_data_t addr);
+    mask_t lead;
+    logic [LINE_ADDR_W-1:0] line;
+    lead = first_thread(lanes);
+    for (int n = 0; n < LINE_ADDR_W; n++) begin
+      mask_t bits;
+      for (int i = 0; i < THREADS; i++) begin
+        bits[i] = lead[i] && addr[i][LINE_OFF_W+n];
+      end
+      line[n] = |bits;
+    end
+    return line;
+  endfunction
+
+  function automatic mask_t lanes_on_line(mask_t lanes, warp_data_t addr, logic [LINE_ADDR_W-1:0] line);
+    mask_t on_line;
+    for (int i = 0; i < THREADS; i++) begin
+      on_line[i] = lanes[i] && (addr[i][31:LINE_OFF_W] == line);
+    end
+    return on_line;
   endfunction
 
   function automatic logic is_load_op(lsu_op_e op);

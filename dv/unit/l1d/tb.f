@@ -18,8 +18,10 @@ rtl/l1d/aby_l1d_wq.sv
 rtl/l1d/aby_l1d_atomic.sv
 rtl/l1d/aby_l1d.sv
 rtl/lsu/aby_lsu_pkg.sv
+rtl/lsu/aby_lsu_fifo.sv
 rtl/lsu/aby_lsu_agen.sv
 rtl/lsu/aby_lsu_smem.sv
+rtl/lsu/aby_lsu_result.sv
 rtl/lsu/aby_lsu_coalesce.sv
 rtl/lsu/aby_lsu_return.sv
 rtl/lsu/aby_lsu.sv
@@ -29,8 +31,10 @@ rtl/l1d/aby_l1d_fill_checker.sv
 rtl/l1d/aby_l1d_mshr_checker.sv
 rtl/l1d/aby_l1d_reader_checker.sv
 rtl/l1d/aby_l1d_wq_checker.sv
+rtl/lsu/aby_lsu_fifo_checker.sv
 rtl/lsu/aby_lsu_agen_checker.sv
 rtl/lsu/aby_lsu_smem_checker.sv
+rtl/lsu/aby_lsu_result_checker.sv
 rtl/lsu/aby_lsu_coalesce_checker.sv
 rtl/lsu/aby_lsu_return_checker.sv
 rtl/lsu/aby_lsu_checker.sv

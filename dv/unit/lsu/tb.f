@@ -9,13 +9,17 @@ rtl/if/aby_lsu_sched_if.sv
 rtl/if/aby_fault_if.sv
 rtl/if/aby_count_if.sv
 rtl/lsu/aby_lsu_pkg.sv
+rtl/lsu/aby_lsu_fifo.sv
 rtl/lsu/aby_lsu_agen.sv
 rtl/lsu/aby_lsu_smem.sv
+rtl/lsu/aby_lsu_result.sv
 rtl/lsu/aby_lsu_coalesce.sv
 rtl/lsu/aby_lsu_return.sv
 rtl/lsu/aby_lsu.sv
+rtl/lsu/aby_lsu_fifo_checker.sv
 rtl/lsu/aby_lsu_agen_checker.sv
 rtl/lsu/aby_lsu_smem_checker.sv
+rtl/lsu/aby_lsu_result_checker.sv
 rtl/lsu/aby_lsu_coalesce_checker.sv
 rtl/lsu/aby_lsu_return_checker.sv
 rtl/lsu/aby_lsu_checker.sv

@@ -1,11 +1,12 @@
-// Load-store unit testbench: shared banks, address checks and coalescing against a model
+// Load-store unit testbench: streams of warp memory instructions against a reference model
 module tb_lsu;
   import aby_pkg::*;
+  import aby_lsu_pkg::*;
 
   localparam logic [31:0] GLOBAL_BASE = 32'h2000_0000;
   localparam logic [31:0] GLOBAL_LIMIT = 32'h2010_0000;
   localparam int unsigned SMEM_SIZE = 4096;
-  localparam int unsigned CTA_BASE = 8192;
+  localparam int unsigned TB_WARPS = 8;
 
   logic clk;
   logic rst_n;
@@ -28,32 +29,19 @@ module tb_lsu;
   aby_count_if count ();
 
   aby_lsu dut (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .ctx   (ctx.unit),
-    .exec  (exec.unit),
-    .wb    (wb.unit),
-    .mrfwr (mrfwr.src),
-    .dmem  (dmem.lsu),
-    .sched (sched.lsu),
-    .fault (fault.src),
-    .count (count.lsu)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ctx  (ctx.unit),
+      .exec (exec.unit),
+      .wb   (wb.unit),
+      .mrfwr(mrfwr.src),
+      .dmem (dmem.lsu),
+      .sched(sched.lsu),
+      .fault(fault.src),
+      .count(count.lsu)
   );
 
   int unsigned errors;
-  bit trace;
-
-  always @(posedge clk) begin
-    if (trace && rst_n) begin
-      if (dut.u_smem.bank_en != '0) $display("%0d smem en %h we %0d row0 %0d data0 %h state %s", cycle,
-                                             dut.u_smem.bank_en, dut.u_smem.bank_we, dut.u_smem.bank_row[0],
-                                             dut.u_smem.bank_wdata[0], dut.u_smem.state.name());
-      if (wb.valid && wb.ready) $display("%0d WB wr %0d last %0d data0 %h", cycle, wb.wr_en, wb.last, wb.data[0]);
-      if (exec.valid && exec.ready) $display("%0d EXEC op %0d a0 %h b0 %h", cycle, exec.inst.uop.op, exec.a[0], exec.b[0]);
-    end
-  end
-  int unsigned n_threads = THREADS;
-  int unsigned n_lanes = LANES;
 
   task automatic fail(string msg);
     errors++;
@@ -61,10 +49,17 @@ module tb_lsu;
     if (errors > 10) $fatal(1, "too many errors");
   endtask
 
-  // ---------------------------------------------------------------------
-  // Reference model: shared bytes of the CTA and global words
-  // ---------------------------------------------------------------------
-  logic [7:0] ref_smem[SMEM_SIZE];
+  // Warps 0 to 3 belong to CTA slot 1 and warps 4 to 7 to CTA slot 2
+  function automatic int unsigned cta_of(int unsigned warp);
+    return (warp < 4) ? 1 : 2;
+  endfunction
+
+  function automatic int unsigned cta_base(int unsigned cta);
+    return cta * SMEM_SIZE;
+  endfunction
+
+  // Reference memory: shared bytes by physical address, global words
+  logic [7:0] ref_smem[SMEM_BYTES];
   word_t ref_glob[int unsigned];
   word_t l1_glob[int unsigned];
 
@@ -76,25 +71,22 @@ module tb_lsu;
     return mem.exists(addr) ? mem[addr] : initial_word(addr);
   endfunction
 
-  function automatic word_t ref_load(int unsigned addr);
-    word_t w;
+  function automatic word_t ref_load(int unsigned cta, int unsigned addr);
+    int unsigned a;
     if (addr < 32'h0001_0000) begin
-      int unsigned a;
-      a = addr & ~3;
-      w = {ref_smem[a+3], ref_smem[a+2], ref_smem[a+1], ref_smem[a]};
-    end else begin
-      w = glob_read(ref_glob, addr & ~3);
+      a = cta_base(cta) + (addr & ~3);
+      return {ref_smem[a+3], ref_smem[a+2], ref_smem[a+1], ref_smem[a]};
     end
-    return w;
+    return glob_read(ref_glob, addr & ~3);
   endfunction
 
-  function automatic void ref_store_word(int unsigned addr, word_t w);
+  function automatic void ref_store(int unsigned cta, int unsigned addr, word_t w);
+    int unsigned a;
     if (addr < 32'h0001_0000) begin
-      int unsigned a;
-      a = addr & ~3;
+      a = cta_base(cta) + (addr & ~3);
       {ref_smem[a+3], ref_smem[a+2], ref_smem[a+1], ref_smem[a]} = w;
     end else begin
-      ref_glob[addr & ~3] = w;
+      ref_glob[addr&~3] = w;
     end
   endfunction
 
@@ -130,22 +122,488 @@ module tb_lsu;
     return op inside {LSU_SB, LSU_SH, LSU_SW};
   endfunction
 
+  function automatic bit op_is_amo(lsu_op_e op);
+    return !op_is_load(op) && !op_is_store(op) && op != LSU_FENCE;
+  endfunction
+
   // ---------------------------------------------------------------------
-  // dmem responder: a flat memory that answers after a random delay
+  // Instruction records
+  // ---------------------------------------------------------------------
+  typedef struct {
+    lsu_op_e op;
+    int unsigned warp;
+    int unsigned seq;
+    mask_t mask;
+    warp_data_t base;
+    logic [31:0] imm;
+    warp_data_t b;
+    warp_data_t c;
+    longint unsigned accept_cycle;
+    bit checked;
+    bit fault;
+    fault_e cause;
+    int unsigned lane;
+    bit dropped;
+    bit is_long;
+    bit killed;
+    bit has_shared;
+    bit has_global;
+    warp_data_t want;
+    mask_t want_mask;
+    warp_data_t got;
+    mask_t got_mask;
+    int unsigned completions;
+    int unsigned order;
+    bit fence_answered;
+  } rec_t;
+
+  rec_t recs[int unsigned];
+  int unsigned accepted[$];
+  int unsigned to_send[$];
+  int unsigned warp_seq[TB_WARPS];
+  int unsigned q_order;
+
+  function automatic int unsigned key_of(int unsigned warp, int unsigned seq);
+    return warp * 256 + seq;
+  endfunction
+
+  function automatic word_t addr_of(int unsigned key, int unsigned l);
+    return recs[key].base[l] + (op_is_amo(recs[key].op) ? 0 : recs[key].imm);
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Driver: instructions back to back, beats in order
+  // ---------------------------------------------------------------------
+  bit driving;
+  int unsigned drive_key;
+  int unsigned drive_beat;
+  bit hold_issue;
+  longint unsigned first_accept;
+  longint unsigned last_accept;
+  int unsigned accepts;
+
+  issue_t drive_inst;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      driving = 0;
+      exec.valid <= 1'b0;
+    end else begin
+      if (exec.valid && exec.ready) begin
+        if (drive_beat == BEATS - 1) begin
+          recs[drive_key].accept_cycle = cycle;
+          accepted.push_back(drive_key);
+          if (accepts == 0) first_accept = cycle;
+          last_accept = cycle;
+          accepts++;
+          driving = 0;
+        end else begin
+          drive_beat++;
+        end
+      end
+      if (!driving && to_send.size() != 0 && !hold_issue) begin
+        rec_t r;
+        drive_key = to_send.pop_front();
+        drive_beat = 0;
+        driving = 1;
+        r = recs[drive_key];
+        drive_inst = '0;
+        drive_inst.uop.unit = UNIT_LSU;
+        drive_inst.uop.op = 6'(r.op);
+        drive_inst.uop.imm = r.imm;
+        drive_inst.uop.rd = 6'(8 + r.seq % 16);
+        drive_inst.uop.rd_en = !op_is_store(r.op) && (r.op != LSU_FENCE);
+        drive_inst.uop.pc = 32'h0000_1000 + 32'(r.seq) * 4;
+        drive_inst.uop.is_mem = 1'b1;
+        drive_inst.warp = warp_t'(r.warp);
+        drive_inst.seq = seq_t'(r.seq);
+        drive_inst.mask = r.mask;
+      end
+      exec.valid <= driving;
+      if (driving) begin
+        rec_t r;
+        r = recs[drive_key];
+        exec.inst <= drive_inst;
+        exec.beat <= beat_t'(drive_beat);
+        exec.a <= r.base[drive_beat*LANES+:LANES];
+        exec.b <= r.b[drive_beat*LANES+:LANES];
+        exec.c <= r.c[drive_beat*LANES+:LANES];
+      end
+    end
+  end
+
+  // Queue one instruction; fields not given are random
+  int unsigned new_key;
+
+  task automatic add(lsu_op_e op, int unsigned warp, mask_t mask, warp_data_t base);
+    rec_t r;
+    r = '{op: op, cause: FAULT_NONE, default: '0};
+    r.warp = warp;
+    r.seq = warp_seq[warp] % 256;
+    warp_seq[warp]++;
+    r.mask = mask;
+    r.base = base;
+    r.imm = 0;
+    for (int l = 0; l < THREADS; l++) begin
+      r.b[l] = $urandom();
+      r.c[l] = $urandom();
+    end
+    new_key = key_of(warp, r.seq);
+    if (recs.exists(new_key)) fail($sformatf("warp %0d seq %0d reused while in flight", warp, r.seq));
+    recs[new_key] = r;
+    to_send.push_back(new_key);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Model at Q: checks, drops, memory, expected requests and replays
+  // ---------------------------------------------------------------------
+  typedef struct {
+    dmem_kind_e kind;
+    int unsigned warp;
+    logic [LINE_ADDR_W-1:0] line;
+    mask_t mask;
+    int unsigned key;
+  } exp_req_t;
+
+  exp_req_t exp_reqs[$];
+  int unsigned exp_replays;
+  bit cta_faulted[CTAS];
+  longint unsigned q_cycle;
+
+  // Passes of a shared access by the bank rule, written apart from the design's planner
+  function automatic int unsigned passes(int unsigned key, mask_t lanes);
+    mask_t pending;
+    int unsigned n;
+    int unsigned word[THREADS];
+    for (int l = 0; l < THREADS; l++) word[l] = (cta_base(cta_of(recs[key].warp)) + addr_of(key, l)) / 4;
+    pending = lanes;
+    n = 0;
+    while (pending != '0) begin
+      int leader_word[SMEM_BANKS];
+      mask_t served;
+      foreach (leader_word[b]) leader_word[b] = -1;
+      served = '0;
+      for (int l = 0; l < THREADS; l++) begin
+        if (pending[l] && leader_word[word[l]%SMEM_BANKS] < 0) begin
+          leader_word[word[l]%SMEM_BANKS] = word[l];
+          served[l] = 1'b1;
+        end
+      end
+      if (!op_is_amo(recs[key].op)) begin
+        for (int l = 0; l < THREADS; l++) begin
+          if (pending[l] && leader_word[word[l]%SMEM_BANKS] == int'(word[l])) served[l] = 1'b1;
+        end
+      end
+      pending &= ~served;
+      n++;
+    end
+    return n;
+  endfunction
+
+  task automatic model_q(int unsigned key);
+    rec_t r;
+    mask_t shared;
+    mask_t global_lanes;
+    mask_t bad;
+    mask_t misaligned;
+    int unsigned cta;
+    r = recs[key];
+    cta = cta_of(r.warp);
+    shared = '0;
+    global_lanes = '0;
+    bad = '0;
+    misaligned = '0;
+    if (r.op != LSU_FENCE) begin
+      for (int l = 0; l < THREADS; l++) begin
+        word_t a;
+        if (!r.mask[l]) continue;
+        a = addr_of(key, l);
+        if (a % op_size(r.op) != 0) misaligned[l] = 1'b1;
+        if (a < 32'h0001_0000) begin
+          shared[l] = 1'b1;
+          if (a >= SMEM_SIZE) bad[l] = 1'b1;
+        end else begin
+          global_lanes[l] = 1'b1;
+          if (a < GLOBAL_BASE || a >= GLOBAL_LIMIT) bad[l] = 1'b1;
+        end
+      end
+    end
+    r.fault = (bad | misaligned) != '0;
+    if (r.fault) begin
+      for (int l = THREADS - 1; l >= 0; l--) begin
+        if (bad[l] || misaligned[l]) begin
+          r.lane = l;
+          r.cause = misaligned[l] ? FAULT_MISALIGNED : FAULT_WINDOW;
+        end
+      end
+    end
+    r.dropped = !r.fault && (ctx.warp_killed[r.warp] || cta_faulted[cta]);
+    r.killed = r.dropped;
+    r.has_shared = shared != '0;
+    r.has_global = global_lanes != '0;
+    r.is_long = r.fault || r.op == LSU_FENCE || op_is_store(r.op) || global_lanes != '0 || shared == '0;
+    r.checked = 1;
+    r.order = q_order++;
+    r.want_mask = '0;
+
+    if (!r.fault && !r.dropped) begin
+      // Memory effects in lane order
+      for (int l = 0; l < THREADS; l++) begin
+        word_t a;
+        word_t w;
+        if (!r.mask[l] || r.op == LSU_FENCE) continue;
+        a = addr_of(key, l);
+        w = ref_load(cta, a);
+        if (op_is_load(r.op)) begin
+          logic [7:0] byte_value;
+          logic [15:0] half_value;
+          byte_value = w[(a%4)*8+:8];
+          half_value = w[((a%4)/2)*16+:16];
+          case (r.op)
+            LSU_LB: r.want[l] = {{24{byte_value[7]}}, byte_value};
+            LSU_LBU: r.want[l] = {24'd0, byte_value};
+            LSU_LH: r.want[l] = {{16{half_value[15]}}, half_value};
+            LSU_LHU: r.want[l] = {16'd0, half_value};
+            default: r.want[l] = w;
+          endcase
+          r.want_mask[l] = 1'b1;
+        end else if (op_is_store(r.op)) begin
+          case (r.op)
+            LSU_SB: w[(a%4)*8+:8] = r.b[l][7:0];
+            LSU_SH: w[((a%4)/2)*16+:16] = r.b[l][15:0];
+            default: w = r.b[l];
+          endcase
+          ref_store(cta, a, w);
+        end else begin
+          r.want[l] = w;
+          r.want_mask[l] = 1'b1;
+          ref_store(cta, a, amo(r.op, w, (r.op == LSU_AMOCAS) ? r.c[l] : r.b[l], r.b[l]));
+        end
+      end
+
+      // Line requests, lowest remaining lane first
+      if (r.op == LSU_FENCE) begin
+        exp_reqs.push_back('{DMEM_FENCE, r.warp, '0, '0, key});
+      end else begin
+        mask_t left;
+        left = global_lanes;
+        while (left != '0) begin
+          int lowest;
+          exp_req_t e;
+          lowest = -1;
+          for (int l = 0; l < THREADS; l++) if (left[l] && lowest < 0) lowest = l;
+          e.kind = op_is_load(r.op) ? DMEM_LOAD : op_is_store(r.op) ? DMEM_STORE : DMEM_ATOMIC;
+          e.warp = r.warp;
+          e.line = LINE_ADDR_W'(addr_of(key, lowest) >> LINE_OFF_W);
+          e.mask = '0;
+          e.key = key;
+          for (int l = 0; l < THREADS; l++) begin
+            if (left[l] && LINE_ADDR_W'(addr_of(key, l) >> LINE_OFF_W) == e.line) e.mask[l] = 1'b1;
+          end
+          left &= ~e.mask;
+          exp_reqs.push_back(e);
+        end
+      end
+
+      if (shared != '0) exp_replays += passes(key, shared) - 1;
+    end
+    recs[key] = r;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------
+  int unsigned completions;
+  int unsigned replay_count;
+  int unsigned mrf_writes;
+  int unsigned wb_data_beats;
+  longint unsigned first_done;
+  longint unsigned last_done;
+  int unsigned done_count;
+  bit check_fault_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      replay_count = 0;
+    end else begin
+      // Check of the instruction at Q
+      check_fault_seen = 0;
+      if (sched.check_valid) begin
+        if (accepted.size() == 0) begin
+          fail("check without an accepted instruction");
+        end else begin
+          int unsigned key;
+          key = accepted.pop_front();
+          if (cycle - recs[key].accept_cycle != LSU_CHECK_LATENCY) begin
+            fail($sformatf("check %0d cycles after acceptance, expected %0d", cycle - recs[key].accept_cycle,
+                           LSU_CHECK_LATENCY));
+          end
+          if (int'(sched.check_warp) != int'(recs[key].warp)) fail("check of the wrong warp");
+          model_q(key);
+          if (sched.check_fault != recs[key].fault) begin
+            fail($sformatf("warp %0d seq %0d check fault %0d, expected %0d", recs[key].warp, recs[key].seq,
+                           sched.check_fault, recs[key].fault));
+          end
+          if (sched.check_long != recs[key].is_long) fail("check_long differs from the instruction's kind");
+          if (recs[key].fault) begin
+            if (!(fault.valid && fault.cause == recs[key].cause && int'(fault.lane) == int'(recs[key].lane)
+                  && int'(fault.warp) == int'(recs[key].warp))) begin
+              fail($sformatf("fault %0d cause %s lane %0d, expected %s lane %0d", fault.valid, fault.cause.name(),
+                             fault.lane, recs[key].cause.name(), recs[key].lane));
+            end
+            check_fault_seen = 1;
+          end
+        end
+      end
+      if (fault.valid && fault.cause != FAULT_BUS && !check_fault_seen) fail("fault without a faulting check");
+
+      // The spec's local kill: a CTA counts as killed from the cycle after its fault until kill_valid
+      for (int c = 0; c < CTAS; c++) begin
+        if (ctx.kill_valid && int'(ctx.kill_cta) == c) begin
+          cta_faulted[c] = 0;
+        end else if (check_fault_seen && !ctx.warp_killed[fault.warp] && cta_of(fault.warp) == c) begin
+          cta_faulted[c] = 1;
+        end
+      end
+
+      // Lives cut by a kill
+      foreach (recs[k]) begin
+        if (ctx.warp_killed[recs[k].warp] && recs[k].completions == 0) recs[k].killed = 1;
+      end
+
+      // Write-back
+      if (wb.valid && wb.ready) begin
+        int unsigned key;
+        key = key_of(wb.warp, wb.seq);
+        if (!recs.exists(key) || !recs[key].checked) begin
+          fail($sformatf("write-back of unknown warp %0d seq %0d", wb.warp, wb.seq));
+        end else begin
+          if (wb.wr_en) begin
+            wb_data_beats++;
+            if (ctx.warp_killed[wb.warp]) fail("write-back of a killed warp");
+            for (int l = 0; l < LANES; l++) begin
+              int t;
+              t = int'(wb.beat) * LANES + l;
+              if (wb.mask[t]) begin
+                if (recs[key].got_mask[t]) fail("lane written twice");
+                recs[key].got[t] = wb.data[l];
+                recs[key].got_mask[t] = 1'b1;
+              end
+            end
+          end
+          if (wb.last) begin
+            recs[key].completions++;
+            completions++;
+            if (done_count == 0) first_done = cycle;
+            last_done = cycle;
+            done_count++;
+            if (sched.done_long != recs[key].is_long) begin
+              fail($sformatf("warp %0d seq %0d done_long %0d, expected %0d", wb.warp, wb.seq, sched.done_long,
+                             recs[key].is_long));
+            end
+            if (recs[key].op == LSU_FENCE) fence_done(key);
+          end
+        end
+      end else if (sched.done_long) begin
+        fail("done_long without a completion");
+      end
+
+      // MRF writes of global and mixed loads
+      if (mrfwr.valid && mrfwr.ready) begin
+        int unsigned key;
+        mrf_writes++;
+        key = key_of(mrfwr.warp, mrfwr.seq);
+        if (ctx.warp_killed[mrfwr.warp]) fail("MRF write of a killed warp");
+        if (mrfwr.cause != MRFWR_LOAD) fail("MRF write without the load cause");
+        if (!recs.exists(key)) begin
+          fail("MRF write of an unknown instruction");
+        end else begin
+          for (int l = 0; l < LANES; l++) begin
+            int t;
+            t = int'(mrfwr.beat) * LANES + l;
+            if (mrfwr.mask[l]) begin
+              if (recs[key].got_mask[t]) fail("lane written twice");
+              recs[key].got[t] = mrfwr.data[l];
+              recs[key].got_mask[t] = 1'b1;
+            end
+          end
+        end
+      end
+
+      if (count.smem_replay) replay_count++;
+    end
+  end
+
+  // A FENCE completes after every older shared access of its warp and after its fence response
+  task automatic fence_done(int unsigned key);
+    if (!recs[key].fence_answered && !recs[key].fault && !recs[key].dropped) fail("FENCE completed before the L1 answered it");
+    foreach (recs[k]) begin
+      if (recs[k].warp == recs[key].warp && recs[k].checked && recs[k].order < recs[key].order
+          && recs[k].has_shared && !recs[k].has_global && !recs[k].fault && !recs[k].dropped
+          && recs[k].completions == 0) begin
+        fail($sformatf("FENCE of warp %0d completed before its older shared access seq %0d", recs[k].warp, recs[k].seq));
+      end
+    end
+  endtask
+
+  // Write-back handshake: an offered beat stays unchanged until it is taken
+  typedef struct packed {
+    warp_t warp;
+    seq_t seq;
+    logic [31:0] pc;
+    mask_t mask;
+    reg_t rd;
+    logic rd_en;
+    beat_t beat;
+    logic last;
+  } wb_offer_t;
+
+  bit wb_waiting;
+  wb_offer_t wb_offered;
+  wb_offer_t wb_now;
+
+  always_comb begin
+    wb_now = '{
+        warp: wb.warp,
+        seq: wb.seq,
+        pc: wb.pc,
+        mask: wb.mask,
+        rd: wb.rd,
+        rd_en: wb.rd_en,
+        beat: wb.beat,
+        last: wb.last
+    };
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_waiting <= 1'b0;
+    end else begin
+      if (wb_waiting && (!wb.valid || wb_now != wb_offered)) fail("write-back changed before ready");
+      wb_waiting <= wb.valid && !wb.ready;
+      wb_offered <= wb_now;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // L1 model: a flat memory that takes requests in order and answers after a delay
   // ---------------------------------------------------------------------
   typedef struct {
     logic [DMEM_TAG_W-1:0] tag;
     mask_t mask;
     warp_data_t data;
     longint unsigned due;
+    int unsigned key;
+    bit fence;
   } resp_t;
 
   resp_t responses[$];
-  logic [LINE_ADDR_W-1:0] seen_lines[$];
-  mask_t seen_masks[$];
   int unsigned requests;
   int unsigned resp_delay;
   int unsigned resp_min_delay;
+  bit dmem_stall;
+  bit wb_stall;
+  bit wb_always;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -157,13 +615,26 @@ module tb_lsu;
       dmem.miss_valid <= 1'b0;
       if (dmem.req_valid && dmem.req_ready) begin
         resp_t r;
+        exp_req_t e;
         requests++;
-        seen_lines.push_back(dmem.req_line);
-        seen_masks.push_back(dmem.req_mask);
+        if (exp_reqs.size() == 0) begin
+          fail("line request without an expected one");
+          e = '{DMEM_LOAD, 0, '0, '0, 0};
+        end else begin
+          e = exp_reqs.pop_front();
+          if (dmem.req_kind != e.kind || int'(dmem.req_warp) != int'(e.warp) || dmem.req_line != e.line
+              || dmem.req_mask != e.mask) begin
+            fail($sformatf("request kind %s warp %0d line %h mask %h, expected %s warp %0d line %h mask %h",
+                           dmem.req_kind.name(), dmem.req_warp, dmem.req_line, dmem.req_mask, e.kind.name(), e.warp,
+                           e.line, e.mask));
+          end
+        end
         r.tag = dmem.req_tag;
         r.mask = dmem.req_mask;
+        r.key = e.key;
+        r.fence = dmem.req_kind == DMEM_FENCE;
         r.due = cycle + resp_min_delay + $urandom_range(resp_delay);
-        for (int l = 0; l < n_threads; l++) begin
+        for (int l = 0; l < THREADS; l++) begin
           int unsigned a;
           a = {dmem.req_line, dmem.req_offset[l][LINE_OFF_W-1:2], 2'b00};
           if (!dmem.req_mask[l]) continue;
@@ -191,7 +662,7 @@ module tb_lsu;
           dmem.miss_tag <= dmem.req_tag;
         end
       end
-      dmem.req_ready <= ($urandom_range(3) != 0);
+      dmem.req_ready <= !dmem_stall && ($urandom_range(3) != 0);
 
       if (dmem.resp_valid && dmem.resp_ready) begin
         dmem.resp_valid <= 1'b0;
@@ -211,435 +682,181 @@ module tb_lsu;
           dmem.resp_mask <= responses[pick].mask;
           dmem.resp_data <= responses[pick].data;
           dmem.resp_err <= 1'b0;
+          if (responses[pick].fence) recs[responses[pick].key].fence_answered = 1;
           responses.delete(pick);
         end else begin
           dmem.resp_valid <= 1'b0;
         end
       end
     end
-  end
-
-  // ---------------------------------------------------------------------
-  // Outputs collected per instruction
-  // ---------------------------------------------------------------------
-  int unsigned completions;
-  int unsigned checks;
-  int unsigned faults;
-  bit last_check_fault;
-  bit last_check_long;
-  fault_e last_cause;
-  logic [4:0] last_lane;
-  warp_data_t got_data;
-  mask_t got_mask;
-  int unsigned wb_data_beats;
-  bit wb_stall;
-  int unsigned mrf_writes;
-  int unsigned kills;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (wb.valid && wb.ready && wb.wr_en && ctx.warp_killed[wb.warp]) begin
-        fail("write-back of a killed warp");
-      end
-      if (mrfwr.valid && mrfwr.ready && ctx.warp_killed[mrfwr.warp]) begin
-        fail("MRF write of a killed warp");
-      end
-      if (sched.check_valid) begin
-        checks++;
-        last_check_fault = sched.check_fault;
-        last_check_long = sched.check_long;
-      end
-      if (fault.valid) begin
-        faults++;
-        last_cause = fault.cause;
-        last_lane = fault.lane;
-      end
-      if (wb.valid && wb.ready) begin
-        if (wb.wr_en) begin
-          wb_data_beats++;
-          for (int l = 0; l < n_lanes; l++) begin
-            if (wb.mask[int'(wb.beat) * LANES + l]) begin
-              got_data[int'(wb.beat) * LANES + l] = wb.data[l];
-              got_mask[int'(wb.beat) * LANES + l] = 1'b1;
-            end
-          end
-        end
-        if (wb.last) completions++;
-      end
-      if (mrfwr.valid && mrfwr.ready) begin
-        mrf_writes++;
-        for (int l = 0; l < n_lanes; l++) begin
-          if (mrfwr.mask[l]) begin
-            if (got_mask[int'(mrfwr.beat) * LANES + l]) fail("lane written twice");
-            got_data[int'(mrfwr.beat) * LANES + l] = mrfwr.data[l];
-            got_mask[int'(mrfwr.beat) * LANES + l] = 1'b1;
-          end
-        end
-      end
-    end
-    wb.ready <= !wb_stall && ($urandom_range(3) != 0);
+    wb.ready <= wb_always || (!wb_stall && ($urandom_range(3) != 0));
     mrfwr.ready <= ($urandom_range(3) != 0);
   end
 
-  // Write-back handshake: an offered beat stays unchanged until it is taken.
-  // wr_en and data are left out because a kill may drop the data of a waiting beat.
-  typedef struct packed {
-    warp_t warp;
-    seq_t seq;
-    logic [31:0] pc;
-    mask_t mask;
-    reg_t rd;
-    logic rd_en;
-    beat_t beat;
-    logic last;
-  } wb_offer_t;
-
-  bit wb_waiting;
-  wb_offer_t wb_offered;
-  wb_offer_t wb_now;
-  int unsigned seq_completions[int unsigned];
-
-  always_comb begin
-    wb_now = '{
-        warp: wb.warp,
-        seq: wb.seq,
-        pc: wb.pc,
-        mask: wb.mask,
-        rd: wb.rd,
-        rd_en: wb.rd_en,
-        beat: wb.beat,
-        last: wb.last
-    };
-  end
+  // Control unit's kill after an LSU fault: kill_valid and warp_killed two cycles later
+  bit kill_on_fault;
+  int kill_delay_cta[$];
+  longint unsigned kill_delay_at[$];
+  bit manual_kill;
+  bit revive;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      wb_waiting <= 1'b0;
-    end else begin
-      if (wb_waiting && (!wb.valid || wb_now != wb_offered)) begin
-        fail($sformatf("write-back changed before ready: warp %0d seq %0d beat %0d became valid %0d warp %0d seq %0d beat %0d",
-                       wb_offered.warp, wb_offered.seq, wb_offered.beat, wb.valid, wb.warp, wb.seq, wb.beat));
-      end
-      if (wb.valid && wb.ready && wb.last) begin
-        seq_completions[int'(wb.seq)] = seq_completions.exists(int'(wb.seq)) ? seq_completions[int'(wb.seq)] + 1 : 1;
-      end
-      wb_waiting <= wb.valid && !wb.ready;
-      wb_offered <= wb_now;
+    ctx.kill_valid <= 1'b0;
+    if (revive) begin
+      ctx.warp_killed <= '0;
+      revive = 0;
     end
-  end
-
-  // ---------------------------------------------------------------------
-  // Instruction driver and checker
-  // ---------------------------------------------------------------------
-  lsu_op_e i_op;
-  mask_t i_mask;
-  warp_data_t i_base;
-  logic [31:0] i_imm;
-  warp_data_t i_b;
-  warp_data_t i_c;
-  seq_t seq;
-
-  // Reference results and memory, in lane order
-  task automatic model(bit expect_fault, output warp_data_t want, output mask_t want_mask);
-    bit is_fence;
-    is_fence = (i_op == LSU_FENCE);
-    want_mask = '0;
-    if (!expect_fault && !is_fence) begin
-      for (int l = 0; l < n_threads; l++) begin
-        int unsigned a;
-        word_t w;
-        if (!i_mask[l]) continue;
-        a = i_base[l] + (op_is_load(i_op) || op_is_store(i_op) ? i_imm : 0);
-        w = ref_load(a);
-        if (op_is_load(i_op)) begin
-          logic [7:0] bv;
-          logic [15:0] hv;
-          bv = w[(a % 4)*8+:8];
-          hv = w[((a % 4) / 2)*16+:16];
-          case (i_op)
-            LSU_LB: want[l] = {{24{bv[7]}}, bv};
-            LSU_LBU: want[l] = {24'd0, bv};
-            LSU_LH: want[l] = {{16{hv[15]}}, hv};
-            LSU_LHU: want[l] = {16'd0, hv};
-            default: want[l] = w;
-          endcase
-          want_mask[l] = 1'b1;
-        end else if (op_is_store(i_op)) begin
-          case (i_op)
-            LSU_SB: w[(a % 4)*8+:8] = i_b[l][7:0];
-            LSU_SH: w[((a % 4) / 2)*16+:16] = i_b[l][15:0];
-            default: w = i_b[l];
-          endcase
-          ref_store_word(a, w);
-        end else begin
-          want[l] = w;
-          want_mask[l] = 1'b1;
-          ref_store_word(a, amo(i_op, w, (i_op == LSU_AMOCAS) ? i_c[l] : i_b[l], i_b[l]));
+    if (manual_kill) begin
+      ctx.kill_valid <= 1'b1;
+      ctx.kill_cta <= cta_t'(1);
+      for (int w = 0; w < 4; w++) ctx.warp_killed[w] <= 1'b1;
+      manual_kill = 0;
+    end else if (rst_n) begin
+      if (fault.valid && fault.cause != FAULT_BUS && !ctx.warp_killed[fault.warp]) begin
+        kill_delay_cta.push_back(cta_of(fault.warp));
+        kill_delay_at.push_back(cycle + 1);
+      end
+      if (kill_delay_at.size() != 0 && kill_delay_at[0] <= cycle) begin
+        int c;
+        c = kill_delay_cta.pop_front();
+        void'(kill_delay_at.pop_front());
+        ctx.kill_valid <= 1'b1;
+        ctx.kill_cta <= cta_t'(c);
+        if (kill_on_fault) begin
+          for (int w = 0; w < TB_WARPS; w++) if (cta_of(w) == c) ctx.warp_killed[w] <= 1'b1;
         end
       end
     end
-  endtask
-
-  function automatic issue_t make_inst();
-    issue_t inst;
-    inst = '0;
-    inst.uop.unit = UNIT_LSU;
-    inst.uop.op = 6'(i_op);
-    inst.uop.imm = i_imm;
-    inst.uop.rd = 6'd9;
-    inst.uop.rd_en = !op_is_store(i_op) && (i_op != LSU_FENCE);
-    inst.uop.pc = 32'h0000_1000 + 32'(seq) * 4;
-    inst.uop.is_mem = 1'b1;
-    inst.warp = warp_t'(3);
-    inst.seq = seq;
-    inst.mask = i_mask;
-    return inst;
-  endfunction
-
-  task automatic send(issue_t inst);
-    for (int b = 0; b < BEATS; b++) begin
-      exec.valid <= 1'b1;
-      exec.inst <= inst;
-      exec.beat <= beat_t'(b);
-      exec.a <= i_base[b*LANES+:LANES];
-      exec.b <= i_b[b*LANES+:LANES];
-      exec.c <= i_c[b*LANES+:LANES];
-      @(posedge clk);
-      while (!exec.ready) @(posedge clk);
-    end
-    exec.valid <= 1'b0;
-  endtask
-
-  // Run one instruction to completion and check it against the model
-  task automatic run(bit expect_fault, fault_e cause, int unsigned lane);
-    issue_t inst;
-    warp_data_t want;
-    mask_t want_mask;
-    int unsigned completions_before;
-    int unsigned checks_before;
-    int unsigned faults_before;
-    int unsigned requests_before;
-    longint unsigned start;
-    bit is_fence;
-
-    is_fence = (i_op == LSU_FENCE);
-    inst = make_inst();
-    seq++;
-
-    model(expect_fault, want, want_mask);
-
-    completions_before = completions;
-    checks_before = checks;
-    faults_before = faults;
-    requests_before = requests;
-    got_mask = '0;
-    start = cycle;
-
-    send(inst);
-
-    while (completions == completions_before) begin
-      @(posedge clk);
-      if (cycle - start > 5000) begin
-        fail($sformatf("%s never completed", i_op.name()));
-        return;
-      end
-    end
-    @(posedge clk);
-
-    if (checks != checks_before + 1) fail("address check not reported exactly once");
-    if (!is_fence && last_check_fault != expect_fault) fail($sformatf("%s check fault %0d, expected %0d", i_op.name(), last_check_fault, expect_fault));
-    if (completions != completions_before + 1) fail("instruction completed more than once");
-    if (expect_fault) begin
-      if (faults != faults_before + 1) fail("fault not reported");
-      if (last_cause != cause || last_lane != 5'(lane)) fail($sformatf("fault cause %s lane %0d, expected %s lane %0d", last_cause.name(), last_lane, cause.name(), lane));
-      if (requests != requests_before) fail("faulting instruction reached memory");
-    end else begin
-      if (got_mask != want_mask) fail($sformatf("%s lanes written %h, expected %h", i_op.name(), got_mask, want_mask));
-      for (int l = 0; l < n_threads; l++) begin
-        if (want_mask[l] && got_data[l] !== want[l]) fail($sformatf("%s lane %0d got %h, expected %h", i_op.name(), l, got_data[l], want[l]));
-      end
-    end
-  endtask
-
-  // Kill of warp 3's CTA, armed by run_killed and fired after the given number
-  // of shared replays or at the first dmem request
-  bit kill_armed;
-  bit kill_at_request;
-  int unsigned kill_after_replays;
-  int unsigned kill_requests_start;
-  int unsigned kill_replays_start;
-  int unsigned kill_completions_start;
-  bit killed_in_flight;
-
-  always @(posedge clk) begin
-    if (kill_armed && (kill_at_request ? requests != kill_requests_start
-                                       : replay_count >= kill_replays_start + kill_after_replays)) begin
-      killed_in_flight = (completions == kill_completions_start);
-      ctx.warp_killed[3] <= 1'b1;
-      kill_armed = 0;
-    end
   end
 
-  // Run one instruction whose CTA is killed while it is in flight. It must
-  // complete exactly once and write nothing after the kill.
-  task automatic run_killed(int unsigned after_replays, bit at_request);
-    issue_t inst;
-    warp_data_t want;
-    mask_t want_mask;
-    int unsigned wb_beats_before;
-    int unsigned mrf_writes_before;
+  // ---------------------------------------------------------------------
+  // Phase end: drain, then check every instruction and the global memory
+  // ---------------------------------------------------------------------
+  int unsigned phase_replays;
+
+  task automatic drain(string name);
     longint unsigned start;
-
-    inst = make_inst();
-    seq++;
-    model(0, want, want_mask);
-    wb_beats_before = wb_data_beats;
-    mrf_writes_before = mrf_writes;
-    kill_completions_start = completions;
-    kill_requests_start = requests;
-    kill_replays_start = replay_count;
-    kill_after_replays = after_replays;
-    kill_at_request = at_request;
-    killed_in_flight = 0;
-    kill_armed = 1;
+    bit open;
     start = cycle;
-
-    send(inst);
-    while (completions == kill_completions_start) begin
+    do begin
       @(posedge clk);
-      if (cycle - start > 5000) begin
-        fail($sformatf("killed %s never completed", i_op.name()));
+      open = to_send.size() != 0 || driving || accepted.size() != 0;
+      foreach (recs[k]) if (recs[k].completions == 0) open = 1;
+      if (cycle - start > 20000) begin
+        fail($sformatf("%s: instructions never completed", name));
+        foreach (recs[k]) begin
+          if (recs[k].completions == 0) begin
+            $display("  open: warp %0d seq %0d op %s checked %0d", recs[k].warp, recs[k].seq, recs[k].op.name(),
+                     recs[k].checked);
+          end
+        end
         break;
       end
-    end
-    kill_armed = 0;
-    repeat (40) @(posedge clk);
+    end while (open);
+    repeat (30) @(posedge clk);
 
-    if (!killed_in_flight) fail($sformatf("kill missed the %s in flight", i_op.name()));
-    if (completions != kill_completions_start + 1) fail("killed instruction did not complete exactly once");
-    if (wb_data_beats != wb_beats_before || mrf_writes != mrf_writes_before) begin
-      fail($sformatf("killed %s wrote %0d result beats and %0d MRF beats", i_op.name(),
-                     wb_data_beats - wb_beats_before, mrf_writes - mrf_writes_before));
-    end
-    kills++;
-
-    // The CTA's slots are freed once the instruction has completed
-    ctx.warp_killed[3] <= 1'b0;
-    @(posedge clk);
-  endtask
-
-  // A global load is left waiting on its lines while a shared load or store of
-  // the same warp runs. Write-back is stalled until the shared instruction is
-  // offered and the global completion is queued behind it, and both must then
-  // complete exactly once with their data.
-  int unsigned stalled_pairs;
-
-  task automatic run_stalled_pair(lsu_op_e shared_op, int unsigned hold);
-    issue_t global_inst;
-    issue_t shared_inst;
-    warp_data_t want_global;
-    warp_data_t want_shared;
-    mask_t mask_global;
-    mask_t mask_shared;
-    longint unsigned start;
-    int unsigned global_seq;
-    int unsigned shared_seq;
-    bit offered;
-
-    got_mask = '0;
-    seq_completions.delete();
-    wb_stall = 1'b1;
-    resp_min_delay = 40;
-
-    // Global load on the odd threads
-    lanes_all();
-    i_op = LSU_LW;
-    for (int l = 0; l < n_threads; l++) begin
-      i_mask[l] = l % 2;
-      i_base[l] = GLOBAL_BASE + 1024 + 4 * $urandom_range(63);
-    end
-    global_inst = make_inst();
-    global_seq = int'(seq);
-    seq++;
-    model(0, want_global, mask_global);
-    send(global_inst);
-
-    // Shared access on the even threads
-    lanes_all();
-    i_op = shared_op;
-    for (int l = 0; l < n_threads; l++) begin
-      i_mask[l] = !(l % 2);
-      i_base[l] = 2048 + 4 * l;
-    end
-    shared_inst = make_inst();
-    shared_inst.uop.rd = 6'd10;
-    shared_seq = int'(seq);
-    seq++;
-    model(0, want_shared, mask_shared);
-    send(shared_inst);
-
-    // Stalled with both completions ready
-    start = cycle;
-    offered = 0;
-    while (!offered) begin
-      @(posedge clk);
-      offered = wb.valid && int'(wb.seq) == shared_seq && dut.done_valid;
-      if (cycle - start > 2000) break;
-    end
-    if (offered) begin
-      repeat (hold) @(posedge clk);
-      if (!(wb.valid && int'(wb.seq) == shared_seq)) fail($sformatf("stalled %s left the write-back port", shared_op.name()));
-      stalled_pairs++;
-    end else begin
-      fail($sformatf("%s never offered alongside a queued global completion", shared_op.name()));
-    end
-    wb_stall = 1'b0;
-    resp_min_delay = 0;
-
-    // Both complete once, each with its own lanes
-    start = cycle;
-    while (!seq_completions.exists(global_seq) || !seq_completions.exists(shared_seq)) begin
-      @(posedge clk);
-      if (cycle - start > 2000) break;
-    end
-    repeat (20) @(posedge clk);
-    foreach (seq_completions[s]) begin
-      if ((s == global_seq || s == shared_seq) && seq_completions[s] != 1) begin
-        fail($sformatf("seq %0d completed %0d times", s, seq_completions[s]));
+    foreach (recs[k]) begin
+      rec_t r;
+      r = recs[k];
+      if (r.completions != 1) fail($sformatf("%s: warp %0d seq %0d completed %0d times", name, r.warp, r.seq, r.completions));
+      if (r.killed) begin
+        if ((r.got_mask & ~r.want_mask) != '0) fail($sformatf("%s: killed warp %0d seq %0d wrote extra lanes", name, r.warp, r.seq));
+      end else if (r.got_mask != r.want_mask) begin
+        fail($sformatf("%s: %s warp %0d seq %0d wrote lanes %h, expected %h", name, r.op.name(), r.warp, r.seq,
+                       r.got_mask, r.want_mask));
+      end
+      for (int l = 0; l < THREADS; l++) begin
+        if (r.got_mask[l] && r.got[l] !== r.want[l]) begin
+          fail($sformatf("%s: %s warp %0d seq %0d lane %0d got %h, expected %h", name, r.op.name(), r.warp, r.seq, l,
+                         r.got[l], r.want[l]));
+        end
       end
     end
-    if (!seq_completions.exists(global_seq)) fail("global load behind the stall never completed");
-    if (!seq_completions.exists(shared_seq)) fail($sformatf("stalled %s never completed", shared_op.name()));
-    if (got_mask != (mask_global | mask_shared)) begin
-      fail($sformatf("stalled pair wrote lanes %h, expected %h", got_mask, mask_global | mask_shared));
+    if (exp_reqs.size() != 0) fail($sformatf("%s: %0d expected line requests never sent", name, exp_reqs.size()));
+    if (replay_count != exp_replays) fail($sformatf("%s: %0d replays, expected %0d", name, replay_count, exp_replays));
+    foreach (ref_glob[a]) begin
+      if (glob_read(l1_glob, a) !== ref_glob[a]) fail($sformatf("%s: global word %h is %h, expected %h", name, a, glob_read(l1_glob, a), ref_glob[a]));
     end
-    for (int l = 0; l < n_threads; l++) begin
-      if (mask_global[l] && got_data[l] !== want_global[l]) fail($sformatf("global lane %0d got %h, expected %h", l, got_data[l], want_global[l]));
-      if (mask_shared[l] && got_data[l] !== want_shared[l]) fail($sformatf("shared lane %0d got %h, expected %h", l, got_data[l], want_shared[l]));
+    foreach (l1_glob[a]) begin
+      if (glob_read(ref_glob, a) !== l1_glob[a]) fail($sformatf("%s: global word %h is %h, expected %h", name, a, l1_glob[a], glob_read(ref_glob, a)));
+    end
+    phase_replays = replay_count;
+    recs.delete();
+    replay_count = 0;
+    exp_replays = 0;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Address patterns
+  // ---------------------------------------------------------------------
+  function automatic warp_data_t unit_stride(int unsigned start);
+    warp_data_t a;
+    for (int l = 0; l < THREADS; l++) a[l] = start + 4 * l;
+    return a;
+  endfunction
+
+  function automatic warp_data_t same_bank(int unsigned start, int unsigned ways);
+    warp_data_t a;
+    for (int l = 0; l < THREADS; l++) a[l] = start + 4 * (l / ways) + (l % ways) * SMEM_BANKS * 4 * 2;
+    return a;
+  endfunction
+
+  function automatic warp_data_t random_space(int unsigned kind, int unsigned size);
+    warp_data_t a;
+    for (int l = 0; l < THREADS; l++) begin
+      bit global_lane;
+      global_lane = (kind == 1) || (kind == 2 && $urandom_range(1));
+      if (global_lane) a[l] = GLOBAL_BASE + 128 * $urandom_range(7) + size * $urandom_range(128 / size - 1);
+      else a[l] = 256 * $urandom_range(14) + size * $urandom_range(256 / size - 1);
+    end
+    return a;
+  endfunction
+
+  // Shared loads of both CTA windows, so the model's shared memory is compared
+  task automatic read_back_shared();
+    for (int w = 0; w < TB_WARPS; w += 4) begin
+      for (int a = 0; a < SMEM_SIZE; a += 4 * THREADS) begin
+        add(LSU_LW, w, '1, unit_stride(a));
+      end
     end
   endtask
 
-  // Lane helpers
-  task automatic lanes_all();
-    i_mask = '1;
-    i_imm = 0;
-    for (int l = 0; l < n_threads; l++) begin
-      i_b[l] = $urandom();
-      i_c[l] = $urandom();
+  // Is an instruction of CTA 1 in each place at once
+  bit show_places;
+
+  function automatic bit killed_everywhere();
+    bit in_check;
+    bit in_shared;
+    bit in_global;
+    bit in_result;
+    bit in_return;
+    in_check = (dut.q_valid && cta_of(dut.q_inst.inst.warp) == 1)
+        || (dut.u_agen.g_valid && cta_of(dut.u_agen.gather.inst.warp) == 1);
+    in_shared = 0;
+    for (int i = 0; i < int'(dut.shared_count); i++) begin
+      shared_entry_t e;
+      e = dut.u_shared_queue.entry[(dut.u_shared_queue.read_ptr+i)%SHARED_QUEUE_DEPTH];
+      if (cta_of(e.done.warp) == 1) in_shared = 1;
     end
-  endtask
-
-  // Replays as the host counter sees them
-  int unsigned replay_count;
-  int unsigned replays_before;
-
-  always @(posedge clk) begin
-    if (!rst_n) replay_count <= 0;
-    else if (count.smem_replay) replay_count <= replay_count + 1;
-  end
-
-  function automatic int unsigned replays();
-    return replay_count;
+    in_global = 0;
+    for (int i = 0; i < int'(dut.global_count); i++) begin
+      global_entry_t e;
+      e = dut.u_global_queue.entry[(dut.u_global_queue.read_ptr+i)%GLOBAL_QUEUE_DEPTH];
+      if (cta_of(e.warp) == 1) in_global = 1;
+    end
+    in_result = 0;
+    for (int i = 0; i < RESULT_ENTRIES; i++) begin
+      if (dut.u_result.committed[i] && cta_of(dut.u_result.info[i].done.warp) == 1) in_result = 1;
+    end
+    in_return = 0;
+    for (int t = 0; t < LSU_TAGS; t++) begin
+      if (dut.u_return.tag_valid[t] && dut.u_return.tag_count[t] != 0 && cta_of(dut.u_return.tag_done[t].warp) == 1) begin
+        in_return = 1;
+      end
+    end
+    if (show_places) $display("kill places: check %0d shared %0d global %0d result %0d return %0d", in_check, in_shared,
+                              in_global, in_result, in_return);
+    return in_check && in_shared && in_global && in_result && in_return;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -647,18 +864,24 @@ module tb_lsu;
   // ---------------------------------------------------------------------
   initial begin
     int unsigned seed;
+    int unsigned fault_key;
+    int unsigned stream_n;
+    real rate;
     lsu_op_e amos[] = '{LSU_AMOSWAP, LSU_AMOADD, LSU_AMOXOR, LSU_AMOAND, LSU_AMOOR,
                         LSU_AMOMIN, LSU_AMOMAX, LSU_AMOMINU, LSU_AMOMAXU, LSU_AMOCAS};
+    lsu_op_e mix_ops[] = '{LSU_LW, LSU_LB, LSU_LHU, LSU_SW, LSU_SB, LSU_SH, LSU_AMOADD, LSU_AMOSWAP, LSU_AMOCAS,
+                           LSU_AMOMAX, LSU_LW, LSU_SW};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    trace = $test$plusargs("trace");
     void'($urandom(seed));
     errors = 0;
-    kills = 0;
-    kill_armed = 0;
-    seq = 0;
     rst_n = 1'b0;
-    exec.valid = 1'b0;
-    wb_stall = 1'b0;
+    hold_issue = 0;
+    dmem_stall = 0;
+    wb_stall = 0;
+    wb_always = 0;
+    kill_on_fault = 0;
+    manual_kill = 0;
+    revive = 0;
     resp_delay = 20;
     resp_min_delay = 0;
     ctx.kparam = '0;
@@ -666,215 +889,241 @@ module tb_lsu;
     ctx.kparam.glob_base = GLOBAL_BASE;
     ctx.kparam.glob_limit = GLOBAL_LIMIT;
     ctx.warp_cta = '0;
-    ctx.warp_cta[3] = cta_t'(1);
+    for (int w = 0; w < TB_WARPS; w++) ctx.warp_cta[w] = cta_t'(cta_of(w));
     ctx.cta_smem_base = '0;
-    ctx.cta_smem_base[1] = SMEM_ADDR_W'(CTA_BASE);
+    ctx.cta_smem_base[1] = SMEM_ADDR_W'(cta_base(1));
+    ctx.cta_smem_base[2] = SMEM_ADDR_W'(cta_base(2));
     ctx.warp_killed = '0;
     ctx.kernel_start = 1'b0;
-    for (int i = 0; i < SMEM_SIZE; i++) ref_smem[i] = 8'(i * 7);
+    for (int i = 0; i < SMEM_BYTES; i++) ref_smem[i] = 8'(i * 7);
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Shared memory starts from known contents, written word by word
-    for (int w = 0; w < SMEM_SIZE / 4; w += THREADS) begin
-      lanes_all();
-      i_op = LSU_SW;
-      for (int l = 0; l < n_threads; l++) begin
-        i_base[l] = (w + l) * 4;
-        i_b[l] = {ref_smem[(w+l)*4+3], ref_smem[(w+l)*4+2], ref_smem[(w+l)*4+1], ref_smem[(w+l)*4]};
+    // Shared memory of both CTAs starts from known contents
+    for (int w = 0; w < TB_WARPS; w += 4) begin
+      for (int a = 0; a < SMEM_SIZE; a += 4 * THREADS) begin
+        int unsigned base;
+        add(LSU_SW, w, '1, unit_stride(a));
+        base = cta_base(cta_of(w)) + a;
+        for (int l = 0; l < THREADS; l++) begin
+          recs[new_key].b[l] = {ref_smem[base+4*l+3], ref_smem[base+4*l+2], ref_smem[base+4*l+1], ref_smem[base+4*l]};
+        end
       end
-      run(0, FAULT_NONE, 0);
     end
+    drain("fill");
 
-    // Consecutive words take one pass per bank row
-    replays_before = replays();
-    lanes_all();
-    i_op = LSU_LW;
-    for (int l = 0; l < n_threads; l++) i_base[l] = 256 + l * 4;
-    run(0, FAULT_NONE, 0);
-    // Consecutive words spread over every bank, two passes when there are fewer banks than lanes
-    if (replays() - replays_before != THREADS / SMEM_BANKS - 1) fail("consecutive words replayed");
+    // A stream of conflict-free shared loads at one instruction a cycle, or one every two
+    // cycles in the small build, with write-back always ready
+    wb_always = 1;
+    stream_n = 256;
+    accepts = 0;
+    done_count = 0;
+    hold_issue = 1;
+    for (int k = 0; k < int'(stream_n); k++) add(LSU_LW, k % TB_WARPS, '1, unit_stride((k * 4 * THREADS) % SMEM_SIZE));
+    @(posedge clk);
+    hold_issue = 0;
+    drain("shared stream");
+    rate = real'(stream_n) / real'(last_accept - first_accept + 1);
+    $display("shared stream: %0d loads accepted in %0d cycles (%0.3f a cycle), completed in %0d cycles, %0d replays",
+             stream_n, last_accept - first_accept + 1, rate, last_done - first_done + 1, phase_replays);
+    if (last_accept - first_accept + 1 != (stream_n - 1) * BEATS + 1) fail("shared stream held back by the unit");
+    if (last_done - first_done + 1 > (stream_n - 1) * BEATS + 3) fail("shared stream completions fell behind acceptance");
+    if (phase_replays != stream_n * (THREADS / SMEM_BANKS - 1)) fail("conflict-free stream replayed");
+    wb_always = 0;
 
-    // All lanes on one bank: one lane a pass
-    replays_before = replays();
-    lanes_all();
-    i_op = LSU_SW;
-    for (int l = 0; l < n_threads; l++) i_base[l] = l * SMEM_BANKS * 4;
-    run(0, FAULT_NONE, 0);
-    i_op = LSU_LW;
-    run(0, FAULT_NONE, 0);
-    $display("one bank: %0d replays for a store and a load", replays() - replays_before);
-    if (replays() - replays_before != 2 * (THREADS - 1)) fail("one-bank access did not replay once per extra lane");
-
-    // Broadcast of one address
-    replays_before = replays();
-    lanes_all();
-    i_op = LSU_LW;
-    for (int l = 0; l < n_threads; l++) i_base[l] = 64;
-    run(0, FAULT_NONE, 0);
-    if (replays() != replays_before) fail("broadcast load replayed");
-
-    // Stores of all lanes to one word: the highest lane wins
-    lanes_all();
-    i_op = LSU_SW;
-    for (int l = 0; l < n_threads; l++) i_base[l] = 128;
-    run(0, FAULT_NONE, 0);
-    i_op = LSU_LW;
-    run(0, FAULT_NONE, 0);
-
-    // Byte and halfword stores, then every load width
-    for (int k = 0; k < 20; k++) begin
-      lanes_all();
-      i_mask = {$urandom(), $urandom()};
-      i_op = k % 2 ? LSU_SB : LSU_SH;
-      for (int l = 0; l < n_threads; l++) i_base[l] = 512 + $urandom_range(31) * (k % 2 ? 1 : 2);
-      run(0, FAULT_NONE, 0);
-      i_op = (k % 4 == 0) ? LSU_LB : (k % 4 == 1) ? LSU_LBU : (k % 4 == 2) ? LSU_LH : LSU_LHU;
-      i_mask = '1;
-      for (int l = 0; l < n_threads; l++) i_base[l] = 512 + l * (i_op == LSU_LB || i_op == LSU_LBU ? 1 : 2) % 32;
-      run(0, FAULT_NONE, 0);
+    // Replays mixed into a stream: every fourth access has a bank conflict, younger ones wait
+    for (int k = 0; k < 160; k++) begin
+      int unsigned ways;
+      ways = (k % 4 == 0) ? 2 << $urandom_range(3) : 1;
+      case (k % 5)
+        0, 1, 2: add(LSU_LW, k % TB_WARPS, '1, same_bank(256 * $urandom_range(7), ways));
+        3: add(LSU_SW, k % TB_WARPS, '1, same_bank(256 * $urandom_range(7), ways));
+        default: add(k % 2 ? LSU_SB : LSU_AMOADD, k % TB_WARPS, {$urandom(), $urandom()},
+                     same_bank(256 * $urandom_range(7), ways));
+      endcase
     end
+    drain("replays");
+    $display("replays mixed into a stream: %0d replays", phase_replays);
+    if (phase_replays == 0) fail("replay stream made no replays");
+
+    // Directed shared cases: one bank, broadcast, highest lane wins, byte and halfword stores
+    begin
+      warp_data_t a;
+      for (int l = 0; l < THREADS; l++) a[l] = l * SMEM_BANKS * 4;
+      add(LSU_SW, 0, '1, a);
+      add(LSU_LW, 1, '1, a);
+      drain("one bank");
+      if (phase_replays != 2 * (THREADS - 1)) fail("one-bank access did not replay once per extra lane");
+      for (int l = 0; l < THREADS; l++) a[l] = 64;
+      add(LSU_LW, 5, '1, a);
+      add(LSU_SW, 6, '1, a);
+      add(LSU_LW, 7, '1, a);
+      drain("broadcast");
+      if (phase_replays != 0) fail("broadcast access replayed");
+    end
+    for (int k = 0; k < 24; k++) begin
+      warp_data_t a;
+      int unsigned size;
+      size = k % 2 ? 1 : 2;
+      for (int l = 0; l < THREADS; l++) a[l] = 512 + $urandom_range(31) * size;
+      add(k % 2 ? LSU_SB : LSU_SH, k % TB_WARPS, {$urandom(), $urandom()}, a);
+      for (int l = 0; l < THREADS; l++) a[l] = 512 + (l * size) % 32;
+      add((k % 4 == 0) ? LSU_LB : (k % 4 == 1) ? LSU_LBU : (k % 4 == 2) ? LSU_LH : LSU_LHU, (k + 1) % TB_WARPS, '1, a);
+    end
+    // A byte store, then the same word and another word of its bank, back to back
+    for (int k = 0; k < 8; k++) begin
+      warp_data_t a;
+      for (int l = 0; l < THREADS; l++) a[l] = 768 + (l % 4);
+      add(LSU_SB, k % TB_WARPS, '1, a);
+      add(LSU_LW, (k + 1) % TB_WARPS, '1, a);
+      for (int l = 0; l < THREADS; l++) a[l] = 768 + SMEM_BANKS * 4;
+      add(k % 2 ? LSU_SH : LSU_SB, (k + 2) % TB_WARPS, '1, a);
+      add(LSU_LW, (k + 3) % TB_WARPS, '1, unit_stride(768));
+    end
+    drain("bytes");
 
     // Shared atomics in lane order, on one word and on a few
     foreach (amos[k]) begin
-      lanes_all();
-      i_op = amos[k];
-      for (int l = 0; l < n_threads; l++) begin
-        i_base[l] = (k % 2) ? 1024 : 1024 + 4 * $urandom_range(3);
-        if ($urandom_range(1)) i_c[l] = ref_load(i_base[l]);
-      end
-      run(0, FAULT_NONE, 0);
+      warp_data_t a;
+      for (int l = 0; l < THREADS; l++) a[l] = (k % 2) ? 1536 : 1536 + 4 * $urandom_range(3);
+      add(amos[k], k % TB_WARPS, '1, a);
+      for (int l = 0; l < THREADS; l++) if ($urandom_range(1)) recs[new_key].c[l] = ref_load(cta_of(k % TB_WARPS), a[l]);
     end
+    drain("shared atomics");
 
-    // Faults before any access: misaligned, shared window, global window
-    lanes_all();
-    i_op = LSU_SW;
-    for (int l = 0; l < n_threads; l++) i_base[l] = 2048 + l * 4;
-    i_base[9] = 2048 + 9 * 4 + 2;
-    i_base[20] = 2048 + 20 * 4 + 1;
-    run(1, FAULT_MISALIGNED, 9);
-    i_base[9] = 2048 + 9 * 4;
-    i_base[20] = SMEM_SIZE;
-    run(1, FAULT_WINDOW, 20);
-    i_base[20] = GLOBAL_LIMIT;
-    i_base[25] = GLOBAL_BASE - 4;
-    run(1, FAULT_WINDOW, 20);
-    i_op = LSU_LW;
-    for (int l = 0; l < n_threads; l++) i_base[l] = 2048 + l * 4;
-    run(0, FAULT_NONE, 0);
-
-    // Coalescing into lines in lowest-lane order
-    for (int k = 0; k < 30; k++) begin
-      int unsigned first;
-      lanes_all();
-      i_mask = {$urandom(), $urandom()} | 1;
-      i_op = (k % 3 == 0) ? LSU_SW : (k % 3 == 1) ? LSU_LW : LSU_LHU;
-      for (int l = 0; l < n_threads; l++) begin
-        i_base[l] = GLOBAL_BASE + 128 * $urandom_range(5) + 4 * $urandom_range(31);
-      end
-      first = seen_lines.size();
-      run(0, FAULT_NONE, 0);
-      begin
-        mask_t left;
-        left = i_mask;
-        for (int r = first; r < seen_lines.size(); r++) begin
-          int lowest;
-          mask_t want_lanes;
-          lowest = -1;
-          for (int l = 0; l < n_threads; l++) if (left[l] && lowest < 0) lowest = l;
-          want_lanes = '0;
-          for (int l = 0; l < n_threads; l++) begin
-            if (left[l] && (i_base[l] >> LINE_OFF_W) == (i_base[lowest] >> LINE_OFF_W)) want_lanes[l] = 1'b1;
-          end
-          if (seen_lines[r] != LINE_ADDR_W'(i_base[lowest] >> LINE_OFF_W) || seen_masks[r] != want_lanes) begin
-            fail($sformatf("coalesced request %0d: line %h mask %h, expected line %h mask %h", r - first,
-                           seen_lines[r], seen_masks[r], i_base[lowest] >> LINE_OFF_W, want_lanes));
-          end
-          left &= ~want_lanes;
-        end
-        if (left != '0) fail("lanes left without a request");
+    // Mixed shared and global instructions of every warp, random readiness everywhere
+    for (int k = 0; k < 300; k++) begin
+      lsu_op_e op;
+      op = mix_ops[$urandom_range(mix_ops.size() - 1)];
+      add(op, $urandom_range(TB_WARPS - 1), {$urandom(), $urandom()} | 1, random_space($urandom_range(2), op_size(op)));
+      if (k % 50 == 49) begin
+        dmem_stall = 1;
+        repeat (20) @(posedge clk);
+        dmem_stall = 0;
       end
     end
+    drain("mixed");
 
-    // Global atomics, a fence, and a load that mixes shared and global lanes
-    lanes_all();
-    i_op = LSU_AMOADD;
-    for (int l = 0; l < n_threads; l++) i_base[l] = GLOBAL_BASE + 4 * (l % 3);
-    run(0, FAULT_NONE, 0);
-    i_op = LSU_FENCE;
-    i_mask = '1;
-    run(0, FAULT_NONE, 0);
-    lanes_all();
-    i_op = LSU_LW;
-    for (int l = 0; l < n_threads; l++) i_base[l] = (l % 2) ? GLOBAL_BASE + 4 * l : 2048 + 4 * l;
-    run(0, FAULT_NONE, 0);
+    // Faults: misaligned, shared window, global window, each with the lowest lane
+    kill_on_fault = 0;
+    begin
+      warp_data_t a;
+      a = unit_stride(2048);
+      a[9] = 2048 + 9 * 4 + 2;
+      a[20] = 2048 + 20 * 4 + 1;
+      add(LSU_SW, 2, '1, a);
+      a[9] = 2048 + 9 * 4;
+      a[20] = SMEM_SIZE;
+      add(LSU_SW, 2, '1, a);
+      a[20] = GLOBAL_LIMIT;
+      a[25] = GLOBAL_BASE - 4;
+      add(LSU_LW, 2, '1, a);
+      add(LSU_LW, 2, '1, unit_stride(2048));
+    end
+    drain("fault causes");
 
-    // Write-back stalled with a shared completion offered and a global one queued
-    stalled_pairs = 0;
+    // A fault on the 20th instruction of a stream: nothing younger of its CTA takes effect
+    kill_on_fault = 1;
+    for (int k = 0; k < 40; k++) begin
+      lsu_op_e op;
+      warp_data_t a;
+      op = (k % 3 == 0) ? LSU_LW : LSU_SW;
+      a = random_space(k % 3, 4);
+      if (k == 20) a[7] = a[7] + 2;
+      add(op, (k == 20) ? 1 : k % TB_WARPS, '1, a);
+      if (k == 20) fault_key = new_key;
+    end
+    while (to_send.size() != 0 || driving || accepted.size() != 0) @(posedge clk);
+    if (!recs[fault_key].fault) fail("stream instruction 20 did not fault");
+    foreach (recs[k]) begin
+      if (cta_of(recs[k].warp) == 1 && recs[k].order > recs[fault_key].order && !recs[k].dropped) begin
+        fail($sformatf("warp %0d seq %0d, younger than the fault of its CTA, was performed", recs[k].warp, recs[k].seq));
+      end
+      if (cta_of(recs[k].warp) == 2 && recs[k].dropped) fail("instruction of another CTA dropped");
+    end
+    drain("fault in a stream");
+    revive = 1;
+    repeat (2) @(posedge clk);
+
+    // Every warp of a CTA faults at one load, some of them after the kill, and the
+    // CTA slot then runs again without any of its accesses dropped
+    for (int w = 0; w < 4; w++) begin
+      warp_data_t a;
+      a = unit_stride(256);
+      a[3] = GLOBAL_LIMIT + 64;
+      add(LSU_LW, w, '1, a);
+    end
+    drain("all warps fault");
+    revive = 1;
+    repeat (4) @(posedge clk);
+    for (int k = 0; k < 12; k++) add(k % 2 ? LSU_SW : LSU_LW, k % TB_WARPS, '1, random_space(2, 4));
+    while (to_send.size() != 0 || driving || accepted.size() != 0) @(posedge clk);
+    foreach (recs[k]) if (recs[k].dropped) fail("access of a CTA slot dropped after its kill had ended");
+    drain("after the kill");
+    kill_on_fault = 0;
+
+    // FENCE behind scattered global stores and conflicting shared stores of its warp
     for (int k = 0; k < 6; k++) begin
-      run_stalled_pair(k % 2 ? LSU_SW : LSU_LW, 1 + $urandom_range(8));
+      warp_data_t a;
+      for (int l = 0; l < THREADS; l++) a[l] = GLOBAL_BASE + 4096 + 128 * l + 4 * $urandom_range(31);
+      add(LSU_SW, 2, '1, a);
+      add(LSU_LW, 5, '1, unit_stride(1024));
+      add(LSU_SW, 2, '1, same_bank(256 * $urandom_range(7), 8));
+      add(LSU_LW, 2, '1, random_space(2, 4));
+      add(LSU_FENCE, 2, '1, '0);
+      add(LSU_LW, 6, '1, same_bank(512, 4));
+      if (k % 2) begin
+        dmem_stall = 1;
+        repeat (15) @(posedge clk);
+        dmem_stall = 0;
+      end
     end
-    i_op = LSU_LW;
-    i_mask = '1;
-    for (int l = 0; l < n_threads; l++) i_base[l] = 2048 + 4 * l;
-    run(0, FAULT_NONE, 0);
+    drain("fence");
 
-    // CTA killed with shared loads and atomics replaying and global
-    // responses still to come. Shared memory of a killed CTA is undefined, so
-    // the words it touched are stored again before any later check.
-    lanes_all();
-    i_op = LSU_LW;
-    for (int l = 0; l < n_threads; l++) i_base[l] = l * SMEM_BANKS * 4;
-    run_killed(5, 0);
-    lanes_all();
-    i_op = LSU_AMOADD;
-    for (int l = 0; l < n_threads; l++) i_base[l] = 3072;
-    run_killed(10, 0);
-    lanes_all();
-    i_op = LSU_AMOSWAP;
-    for (int l = 0; l < n_threads; l++) i_base[l] = 3072 + 4 * (l % 4) * SMEM_BANKS;
-    run_killed(1, 0);
-    resp_min_delay = 30;
-    lanes_all();
-    i_op = LSU_LW;
-    for (int l = 0; l < n_threads; l++) begin
-      i_base[l] = (l % 2) ? GLOBAL_BASE + 256 + 4 * l : l * SMEM_BANKS * 4;
+    // Kill with instructions of the CTA in the check stages, both queues, the result
+    // entries and the return path at once
+    resp_min_delay = 400;
+    for (int k = 0; k < 12; k++) add(LSU_LW, k % TB_WARPS, '1, random_space(1, 4));
+    repeat (150) @(posedge clk);
+    wb_stall = 1;
+    dmem_stall = 1;
+    for (int k = 0; k < 6; k++) add(LSU_LW, k % 4, '1, random_space(0, 4));
+    for (int k = 0; k < 2; k++) add(LSU_SW, k % 4, '1, random_space(1, 4));
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 3; k++) add(LSU_LW, k, '1, random_space(2, 4));
+    begin
+      longint unsigned start;
+      start = cycle;
+      while (!killed_everywhere() && cycle - start < 40) @(posedge clk);
+      if (!killed_everywhere()) begin
+        show_places = 1;
+        void'(killed_everywhere());
+        fail("kill case never had the CTA in every stage and queue");
+      end
+      manual_kill = 1;
+      for (int k = 0; k < 4; k++) add(LSU_SW, k, '1, random_space(2, 4));
+      repeat (2) @(posedge clk);
+      dmem_stall = 0;
+      wb_stall = 0;
+      resp_min_delay = 0;
     end
-    run_killed(0, 1);
-    lanes_all();
-    i_op = LSU_AMOADD;
-    for (int l = 0; l < n_threads; l++) i_base[l] = GLOBAL_BASE + 512 + 4 * (l % 5);
-    run_killed(0, 1);
-    resp_min_delay = 0;
+    drain("kill");
+    revive = 1;
+    repeat (2) @(posedge clk);
 
-    // The warp slot is reused: stores and loads of the same words are intact
-    lanes_all();
-    i_op = LSU_SW;
-    for (int l = 0; l < n_threads; l++) i_base[l] = l * SMEM_BANKS * 4;
-    run(0, FAULT_NONE, 0);
-    for (int l = 0; l < n_threads; l++) i_base[l] = 3072 + 4 * (l % 4) * SMEM_BANKS;
-    run(0, FAULT_NONE, 0);
-    i_op = LSU_LW;
-    for (int l = 0; l < n_threads; l++) begin
-      i_base[l] = (l % 2) ? GLOBAL_BASE + 512 + 4 * (l % 5) : l * SMEM_BANKS * 4;
-    end
-    run(0, FAULT_NONE, 0);
+    // Shared memory of both CTAs read back against the model
+    read_back_shared();
+    drain("read back");
 
-    // Final memory of the global side
-    foreach (ref_glob[a]) begin
-      if (glob_read(l1_glob, a) !== ref_glob[a]) fail($sformatf("global word %h is %h, expected %h", a, glob_read(l1_glob, a), ref_glob[a]));
-    end
-
-    $display("requests %0d, replays %0d, MRF writes %0d, killed in flight %0d, stalled pairs %0d", requests,
-             replays(), mrf_writes, kills, stalled_pairs);
+    $display("requests %0d, MRF writes %0d, result beats %0d", requests, mrf_writes, wb_data_beats);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_lsu");
     $finish;
   end
 
   initial begin
-    #2000000;
+    #4000000;
     $fatal(1, "global timeout");
   end
 

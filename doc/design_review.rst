@@ -80,8 +80,8 @@ README's known-issues list carries it.
    * - B3
      - The L1 array takes a cycle for every R beat, so fills and replays cap the fill rate at 25.6 bytes a cycle, below the 32 the MSHRs are sized for.
      - major
-     - Four line fill buffers write a whole line in one cycle and serve its merged requests.
-     - ``dv/unit/l1d`` streaming loads at 200-cycle latency with bytes per cycle reported (23.4 in the large build, below the 32 aimed for, see the known issues)
+     - Line fill buffers (eight in the large build, four in the small build) write a whole line in one cycle and serve its merged requests.
+     - ``dv/unit/l1d`` streaming loads at 200-cycle latency, whole-stream and sustained bytes per cycle reported and the sustained rate asserted (31.9 sustained in the large build, R never stalled by the L1)
    * - B4
      - Fetch of two instructions a cycle for one warp is below the 1.6 a cycle that the dual-issue SGEMM loop needs. No failure was shown.
      - minor

@@ -425,7 +425,7 @@ five modules below it.
    * - ``aby_l1d_mshr``
      - tags and valid and reserved bits in flops, the MSHR file, hit and merge lookup, victim choice, AR issue, same-line searches for the write queue and the atomic slots
    * - ``aby_l1d_fill``
-     - R channel, four line fill buffers, installs of whole lines, the queue of direct beats
+     - R channel, line fill buffers (``L1_FILL_BUFFERS``, eight in the large build and four in the small build), installs of whole lines, the queue of direct beats
    * - ``aby_l1d_reader``
      - target RAM of merged loads, hit queue, array and fill buffer reads, the response register
    * - ``aby_l1d_wq``
@@ -435,6 +435,49 @@ five modules below it.
 
 Each module has a checker bound to it (``aby_l1d_*_checker``), and
 ``aby_l1d_checker`` watches the AXI4 master as a whole.
+
+Accepting requests
+~~~~~~~~~~~~~~~~~~
+
+The accept decision uses the request's own fields and state held in flops,
+and ``req_ready`` is high only while ``req_valid`` is. Every kind of request
+can be taken in consecutive cycles. The table gives what each kind needs in
+the cycle it is presented.
+
+.. list-table::
+   :header-rows: 1
+
+   * - request
+     - taken when
+   * - load that hits
+     - the four-entry hit queue has room
+   * - load that merges
+     - always, since merging needs an open MSHR of the line with fewer than four targets
+   * - load that misses
+     - a free MSHR, an unreserved way in its set, no hit of its set in the hit queue, and no same-line rule holding it
+   * - store
+     - the write queue has a data entry and a B entry free, no load MSHR of the line is completing, and for a hit no hit of its set is queued. A word store that hits also needs the array port, which a direct beat can take from it
+   * - atomic
+     - a free slot, a free MSHR other than MSHR 0, and no write of the line pending
+   * - fence
+     - no write or atomic in flight and no fence response waiting
+
+The hit queue drains one line read a cycle in the large build and one
+32-byte segment a cycle in the small build, so a stream of hitting loads is
+taken every cycle in the large build and every fourth cycle in the small
+build. The write queue holds four lines, and the issuer sends a line's four W
+beats and then takes one idle cycle, so once the queue is full a long stream
+of store lines is taken at one line every five cycles.
+
+Merges and new misses write the target RAM, which has one port. They take it
+ahead of the MSHR being served, and the server waits for a cycle without a
+write. This cannot starve the server for long, because the writes stop once
+every MSHR is taken and every open MSHR holds four targets.
+
+A hit waiting in the hit queue holds off a new miss and a store hit of the
+same set. Either one could change a way of that set (a fill into a victim way,
+new words from the store) before the hit reads it. Only the set is compared,
+which keeps the check off the tag compare in the accept path.
 
 Fills
 ~~~~~
@@ -458,8 +501,9 @@ until it has room) and when its head beat has waited 16 cycles. A queued beat
 therefore reaches the array within 136 cycles (eight beats, each at most 17
 cycles at the head), and ``aby_l1d_fill_checker`` asserts that bound. We do
 not give a half-full queue priority over reads, because in the streaming case
-below that delays the reads that free direct lines' MSHRs and lowers the large
-build's figure from 26.3 to 22.8 bytes a cycle.
+below that delays the reads that free direct lines' MSHRs. With four fill
+buffers in the large build it lowered the whole-stream figure from 26.3 to
+22.8 bytes a cycle.
 
 A direct line counts as complete, and may be served, only once its last beat
 is in the array. Until then its MSHR, its reserved way and its no-install flag
@@ -504,11 +548,22 @@ different lines, from any warps, run their round trips at the same time.
 Measured throughput
 ~~~~~~~~~~~~~~~~~~~
 
-``make unit TEST=l1d`` prints both figures. The streaming case sends 256
+``make unit TEST=l1d`` prints every figure below. The streaming case sends 256
 full-line loads against an L2 with a fixed 200-cycle latency and R beats that
-switch ID on a quarter of the beats. The histogram case sends 64 AMOADD
-requests of 32 lanes each, adding one to random words of eight lines, against
-the same L2.
+switch ID on a quarter of the beats. We give it two ways. The whole-stream
+figure divides all bytes by all cycles, so it carries the first 200-cycle
+round trip and cannot pass about 26.8 bytes a cycle in the large build (1,024
+beats take at least 1,024 cycles after the first 205). The sustained figure
+counts the bytes from the second response to the last over the cycles between
+the first and the last, which is the rate the MSHRs are sized for. The
+testbench fails if it is below 95% of the bound (32 bytes a cycle on the R
+channel in the large build, 16 lines a round trip in the small build).
+
+The accept rates come from back-to-back requests of one kind: 64 loads to
+eight lines that hit, one miss per MSHR to distinct lines while earlier fills
+are served, four store lines into an empty write queue, and 32 store lines in
+a row. The histogram case sends 64 AMOADD requests of 32 lanes each, adding
+one to random words of eight lines, against the 200-cycle L2.
 
 .. list-table::
    :header-rows: 1
@@ -516,18 +571,35 @@ the same L2.
    * - case
      - large build
      - small build
-   * - streaming loads, bytes per cycle
-     - 26.3
-     - 8.5
+   * - streaming loads, whole stream, bytes per cycle
+     - 26.5
+     - SMALL_WHOLE
+   * - streaming loads, sustained, bytes per cycle
+     - 31.9 (R never stalled by the L1)
+     - SMALL_SUSTAINED
+   * - hitting loads, requests per cycle
+     - 1.00
+     - SMALL_HITS
+   * - misses to distinct lines, requests per cycle
+     - 1.00
+     - SMALL_MISSES
+   * - four store lines, requests per cycle
+     - 1.00
+     - SMALL_STORES
+   * - 32 store lines, requests per cycle
+     - 0.22
+     - SMALL_STORES32
    * - histogram atomics, lanes per cycle
-     - 0.45
      - 0.44
+     - SMALL_HISTOGRAM
 
-The large build's MSHRs are sized for 32 bytes a cycle at this latency, so the
-streaming figure falls short of it. In the small build the 16 MSHRs bound
-streaming at 10.2 bytes a cycle. Atomics of one line still take one exclusive
-round trip each, so a kernel whose bins fit in two lines, as in the suite's
-histogram, keeps at most two sequences in flight.
+With four fill buffers the large build sent 496 of the stream's 1,024 beats
+to the array one by one, and the direct queue stalled R for 6 of them. With
+eight it sends 172, R is never stalled, and the last fraction of a byte comes
+from cycles in which the L2 model has no read due. In the small build the 16
+MSHRs bound streaming at 10.2 bytes a cycle. Atomics of one line still take
+one exclusive round trip each, so a kernel whose bins fit in two lines, as in
+the suite's histogram, keeps at most two sequences in flight.
 
 Register path
 -------------

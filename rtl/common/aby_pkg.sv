@@ -37,6 +37,7 @@ package aby_pkg;
   localparam int unsigned L1_WAYS = 4;
   localparam int unsigned L1_MSHRS = aby_cfg_pkg::L1_MSHRS;
   localparam int unsigned L1_READ_BYTES = aby_cfg_pkg::L1_READ_BYTES;
+  localparam int unsigned L1_FILL_BUFFERS = aby_cfg_pkg::L1_FILL_BUFFERS;
   localparam int unsigned LINE_BYTES = 128;
   localparam int unsigned LINE_WORDS = LINE_BYTES / 4;
   localparam int unsigned LINE_OFF_W = $clog2(LINE_BYTES);

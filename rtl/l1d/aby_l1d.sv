@@ -64,7 +64,7 @@ module aby_l1d
   localparam int unsigned MSHR_W = $clog2(L1_MSHRS);
   localparam int unsigned TARGETS = 4;
   localparam int unsigned TARGET_W = $clog2(TARGETS);
-  localparam int unsigned FILL_BUFFERS = 4;
+  localparam int unsigned FILL_BUFFERS = L1_FILL_BUFFERS;
   localparam int unsigned FB_W = $clog2(FILL_BUFFERS);
   localparam int unsigned ATOMIC_SLOTS = 4;
 
@@ -153,8 +153,7 @@ module aby_l1d
   logic atomic_busy;
   logic atomic_write_pending;
   logic hit_full;
-  logic reader_busy;
-  logic target_port_busy;
+  logic hit_set_pending;
   logic fence_resp_pending;
   logic array_store_free;
   logic store_hit_write_now;
@@ -183,16 +182,16 @@ module aby_l1d
           if (req_hit) begin
             req_can_go = !hit_full;
           end else if (req_merge) begin
-            req_can_go = !target_port_busy;
+            req_can_go = 1'b1;
           end else begin
             req_can_go = !req_completing && !req_line_owned && !req_write_pending && free_found && victim_found
-                && !target_port_busy && !reader_busy;
+                && !hit_set_pending;
           end
         end
         DMEM_STORE: begin
           store_hit_write = req_hit && req_word_store;
-          req_can_go = !wq_full && !req_completing && !(req_hit && reader_busy)
-              && (!store_hit_write || store_last_seg) && array_store_free;
+          req_can_go = !wq_full && !req_completing && !(req_hit && hit_set_pending)
+              && (!store_hit_write || (store_last_seg && array_store_free));
         end
         DMEM_ATOMIC: begin
           req_can_go = atomic_slot_free && free_found && !req_write_pending;
@@ -438,9 +437,8 @@ module aby_l1d
       .accept_merge       (accept_merge),
       .accept_alloc       (accept_alloc),
       .accept_fence       (accept_fence),
-      .target_port_busy   (target_port_busy),
       .hit_full           (hit_full),
-      .reader_busy        (reader_busy),
+      .hit_set_pending    (hit_set_pending),
       .fence_resp_pending (fence_resp_pending),
       .mshr_line          (mshr_line),
       .mshr_way           (mshr_way),
@@ -494,7 +492,7 @@ module aby_l1d
 
   assign array_store_free = !direct_write;
   assign store_hit_write_now = running && dmem.req_valid && (dmem.req_kind == DMEM_STORE) && store_hit_write
-      && array_store_free && !wq_full && !req_completing && !reader_busy;
+      && array_store_free && !wq_full && !req_completing && !hit_set_pending;
 
   always_comb begin
     array_en = '0;

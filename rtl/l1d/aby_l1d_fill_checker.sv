@@ -5,7 +5,7 @@ module aby_l1d_fill_checker
     parameter int unsigned DIRECT_DEPTH = 8,
     parameter int unsigned DIRECT_WAIT = 16,
     localparam int unsigned MSHR_W = $clog2(L1_MSHRS),
-    localparam int unsigned FILL_BUFFERS = 4,
+    localparam int unsigned FILL_BUFFERS = L1_FILL_BUFFERS,
     localparam int unsigned FB_W = $clog2(FILL_BUFFERS),
     localparam int unsigned SEGMENTS = LINE_WORDS / (L1_READ_BYTES / 4),
     localparam int unsigned SEG_W = (SEGMENTS > 1) ? $clog2(SEGMENTS) : 1

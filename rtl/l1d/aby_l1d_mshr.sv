@@ -14,7 +14,7 @@ module aby_l1d_mshr
     localparam int unsigned MSHR_W = $clog2(L1_MSHRS),
     localparam int unsigned TARGETS = 4,
     localparam int unsigned TARGET_W = $clog2(TARGETS),
-    localparam int unsigned FB_W = 2
+    localparam int unsigned FB_W = $clog2(L1_FILL_BUFFERS)
 ) (
     input logic clk,
     input logic rst_n,

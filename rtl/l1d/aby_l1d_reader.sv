@@ -17,7 +17,7 @@ module aby_l1d_reader
     localparam int unsigned MSHR_W = $clog2(L1_MSHRS),
     localparam int unsigned TARGETS = 4,
     localparam int unsigned TARGET_W = $clog2(TARGETS),
-    localparam int unsigned FILL_BUFFERS = 4,
+    localparam int unsigned FILL_BUFFERS = L1_FILL_BUFFERS,
     localparam int unsigned FB_W = $clog2(FILL_BUFFERS)
 ) (
     input logic clk,
@@ -35,9 +35,8 @@ module aby_l1d_reader
     input  logic                               accept_merge,
     input  logic                               accept_alloc,
     input  logic                               accept_fence,
-    output logic                               target_port_busy,
     output logic                               hit_full,
-    output logic                               reader_busy,
+    output logic                               hit_set_pending,
     output logic                               fence_resp_pending,
 
     // MSHR state
@@ -118,18 +117,35 @@ module aby_l1d_reader
   logic [MSHR_W-1:0] serve_mshr;
   logic [TARGET_W-1:0] serve_index;
 
-  assign target_port_busy = serve_read;
-  assign target_en = serve_read || accept_merge || accept_alloc;
-  assign target_we = !serve_read;
+  typedef enum logic [1:0] {
+    SERVE_IDLE,
+    SERVE_READ,
+    SERVE_PRESENT
+  } serve_e;
+  serve_e serve_state;
+  logic   serve_job_valid;
+  job_t   serve_job;
+  logic   serve_job_taken;
+  logic   serve_job_last;
+
+  // Request writes win the port, so merges and new misses are taken every
+  // cycle. The server only waits, because a stream of writes is bounded by the
+  // free MSHRs and by the targets of the open ones.
+  logic target_write;
+
+  assign target_write = accept_merge || accept_alloc;
+  assign serve_read = (serve_state == SERVE_READ) && !target_write;
+  assign target_en = serve_read || target_write;
+  assign target_we = target_write;
   assign target_wdata = '{tag: req_tag, mask: req_mask, word: req_word};
 
   always_comb begin
-    if (serve_read) begin
-      target_addr = {serve_mshr, serve_index};
-    end else if (accept_merge) begin
+    if (accept_merge) begin
       target_addr = {req_merge_mshr, mshr_count[req_merge_mshr][TARGET_W-1:0]};
-    end else begin
+    end else if (accept_alloc) begin
       target_addr = {free_mshr, TARGET_W'(0)};
+    end else begin
+      target_addr = {serve_mshr, serve_index};
     end
   end
 
@@ -146,18 +162,6 @@ module aby_l1d_reader
   );
 
   // Target serving: one target read from the RAM, then one reader job
-  typedef enum logic [1:0] {
-    SERVE_IDLE,
-    SERVE_READ,
-    SERVE_PRESENT
-  } serve_e;
-  serve_e serve_state;
-  logic   serve_job_valid;
-  job_t   serve_job;
-  logic   serve_job_taken;
-  logic   serve_job_last;
-
-  assign serve_read = (serve_state == SERVE_READ);
   assign serve_claim = (serve_state == SERVE_IDLE) && serve_found;
   assign serve_job_valid = (serve_state == SERVE_PRESENT);
   assign serve_job_last = ((TARGET_W + 1)'(serve_index) == mshr_count[serve_mshr] - 1'b1);
@@ -190,7 +194,9 @@ module aby_l1d_reader
           end
         end
         SERVE_READ: begin
-          serve_state <= SERVE_PRESENT;
+          if (serve_read) begin
+            serve_state <= SERVE_PRESENT;
+          end
         end
         SERVE_PRESENT: begin
           if (serve_job_taken) begin
@@ -291,8 +297,16 @@ module aby_l1d_reader
   assign issue_done = issue_valid && (issue_job.from_fb ? reader_free_next : (issue_read && issue_last_seg));
   assign serve_job_taken = issue_from_serve && issue_done;
   assign hit_pop = !issue_from_serve && issue_done;
-  // Hit jobs still waiting to read the array hold off stores and new fills
-  assign reader_busy = |hit_valid;
+  // A queued hit of the request's set holds off a store hit and a new fill of
+  // that set, which could otherwise change the way before the hit reads it
+  logic [HIT_DEPTH-1:0] hit_set_match;
+
+  always_comb begin
+    for (int i = 0; i < HIT_DEPTH; i++) begin
+      hit_set_match[i] = hit_valid[i] && (hit_job[i].set == req_set);
+    end
+  end
+  assign hit_set_pending = |hit_set_match;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -8,6 +8,8 @@ module tb_l1d;
   localparam logic [1:0] EXOKAY = 2'b01;
   localparam logic [1:0] SLVERR = 2'b10;
   localparam int unsigned TAGS = 1 << DMEM_TAG_W;
+  // Lines read at once in the tests that need some to find no fill buffer
+  localparam int unsigned BURST_LINES = 2 * L1_FILL_BUFFERS;
 
   logic clk;
   logic rst_n;
@@ -497,6 +499,13 @@ module tb_l1d;
   int unsigned outstanding;
   int unsigned resp_ready_pct;
   longint unsigned bytes_returned;
+  bit stream_measure;
+  int unsigned stream_lines;
+  longint unsigned stream_first;
+  longint unsigned stream_last;
+  int unsigned stream_r_stalls;
+  int unsigned stream_r_beats;
+  int unsigned stream_direct_beats;
   int unsigned loads_done;
   int unsigned bus_errors;
   int unsigned store_faults;
@@ -565,9 +574,9 @@ module tb_l1d;
       while (!tbd.req_ready) begin
         @(posedge clk);
         if (cycle - wait_start > 20000) begin
-          $display("stuck: hit %0d merge %0d completing %0d write_pending %0d free %0d victim %0d target_busy %0d reader_busy %0d atomic_slot_free %0d wq_full %0d",
+          $display("stuck: hit %0d merge %0d completing %0d write_pending %0d free %0d victim %0d hit_set_pending %0d atomic_slot_free %0d wq_full %0d",
                    dut.req_hit, dut.req_merge, dut.req_completing, dut.req_write_pending, dut.free_found,
-                   dut.victim_found, dut.target_port_busy, dut.reader_busy, dut.atomic_slot_free, dut.wq_full);
+                   dut.victim_found, dut.hit_set_pending, dut.atomic_slot_free, dut.wq_full);
           $fatal(1, "request never accepted");
         end
       end
@@ -656,6 +665,11 @@ module tb_l1d;
           if (tags[t].kind == DMEM_LOAD) begin
             loads_done++;
             bytes_returned += 4 * $countones(tags[t].mask);
+            if (stream_measure) begin
+              if (stream_lines == 0) stream_first = cycle;
+              stream_last = cycle;
+              stream_lines++;
+            end
           end
           tags[t].busy = 1'b0;
           outstanding--;
@@ -670,6 +684,39 @@ module tb_l1d;
       misses += count.l1_misses;
     end
   end
+
+  // Streaming probes: responses after the first, and R cycles lost to the L1
+  always @(posedge clk) begin
+    if (rst_n && stream_measure) begin
+      if (rvalid && !rready) stream_r_stalls++;
+      if (rvalid && rready) stream_r_beats++;
+      if (dut.r_direct) stream_direct_beats++;
+    end
+  end
+
+  // Accept-rate probe: requests taken and cycles from the first to the last
+  bit accept_measure;
+  int unsigned accept_count;
+  longint unsigned accept_first;
+  longint unsigned accept_last;
+
+  always @(posedge clk) begin
+    if (rst_n && accept_measure && dmem.req_valid && dmem.req_ready) begin
+      if (accept_count == 0) accept_first = cycle;
+      accept_last = cycle;
+      accept_count++;
+    end
+  end
+
+  function automatic real accept_rate();
+    if (accept_count < 2) return 0.0;
+    return real'(accept_count - 1) / real'(accept_last - accept_first);
+  endfunction
+
+  task automatic accept_start();
+    accept_count = 0;
+    accept_measure = 1'b1;
+  endtask
 
   // Exclusive writes on the bus per line, from AW to B, for the check that an
   // atomic is only answered once every write of its line has its response
@@ -996,6 +1043,8 @@ module tb_l1d;
     excl_delay_max = 0;
     aim_fail_b = 1'b0;
     spin_measure = 1'b0;
+    stream_measure = 1'b0;
+    accept_measure = 1'b0;
     q_warp = 0;
     interleave_pct = 100;
     no_monitor = 1'b0;
@@ -1017,18 +1066,86 @@ module tb_l1d;
     drain(5000);
     compare_memory("same-line ordering");
 
-    // B3: streaming full-line loads at 200 cycles
+    // B3: streaming full-line loads at 200 cycles. The whole-stream figure
+    // includes the first 200-cycle round trip, so the sustained rate is taken
+    // from the first response to the last.
     set_slave(200, 200, 100, 100);
     resp_ready_pct = 100;
     interleave_pct = 25;
     bytes_returned = 0;
+    stream_lines = 0;
+    stream_r_stalls = 0;
+    stream_r_beats = 0;
+    stream_direct_beats = 0;
+    stream_measure = 1'b1;
     start = cycle;
     for (int i = 0; i < 4 * L1_MSHRS; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(4096 + i));
     drain(20000);
-    $display("streaming loads: %0d bytes in %0d cycles, %0.1f bytes per cycle",
-             bytes_returned, cycle - start, real'(bytes_returned) / real'(cycle - start));
+    stream_measure = 1'b0;
+    begin
+      real sustained;
+      real bound;
+      sustained = real'((stream_lines - 1) * LINE_BYTES) / real'(stream_last - stream_first);
+      // One line a round trip per MSHR, or one R beat a cycle
+      bound = real'(L1_MSHRS * LINE_BYTES) / 200.0;
+      if (bound > real'(AXI_DATA_W / 8)) bound = real'(AXI_DATA_W / 8);
+      $display("streaming loads: %0d bytes in %0d cycles, %0.1f bytes per cycle",
+               bytes_returned, cycle - start, real'(bytes_returned) / real'(cycle - start));
+      $display("streaming loads, sustained: %0.1f bytes per cycle (bound %0.1f), R stalled %0d of %0d beats, %0d direct beats",
+               sustained, bound, stream_r_stalls, stream_r_beats, stream_direct_beats);
+      if (sustained < 0.95 * bound) fail($sformatf("sustained streaming %0.1f bytes per cycle, below 95%% of %0.1f", sustained, bound));
+    end
     resp_ready_pct = 80;
     interleave_pct = 100;
+
+    // Accept rate of back-to-back line requests
+    set_slave(200, 200, 100, 100);
+    resp_ready_pct = 100;
+    for (int i = 0; i < 8; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(20480 + i));
+    drain(5000);
+    accept_start();
+    for (int i = 0; i < 64; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(20480 + i % 8));
+    accept_measure = 1'b0;
+    drain(5000);
+    begin
+      // The large build reads a line in one array access, the small build in four
+      real expected;
+      expected = 1.0 / real'(LINE_BYTES / L1_READ_BYTES);
+      $display("accept rate, hitting loads: %0.2f requests per cycle (expected %0.2f)", accept_rate(), expected);
+      if (accept_rate() < expected - 0.01) fail("hitting loads not accepted at the read rate");
+    end
+
+    // Misses to distinct lines in distinct sets, with fills and serving of
+    // earlier lines under way
+    set_slave(20, 40, 100, 100);
+    accept_start();
+    for (int i = 0; i < L1_MSHRS; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(24576 + i));
+    accept_measure = 1'b0;
+    $display("accept rate, misses: %0.2f requests per cycle", accept_rate());
+    if (accept_rate() < 0.99) fail("misses to distinct lines not accepted every cycle");
+    drain(5000);
+
+    // Store lines, as many as the write queue holds
+    set_slave(200, 200, 100, 100);
+    accept_start();
+    for (int i = 0; i < 4; i++) store_word(BASE_LINE + LINE_ADDR_W'(28672 + i), i, 32'h5400_0000 + i);
+    accept_measure = 1'b0;
+    $display("accept rate, store lines into the write queue: %0.2f requests per cycle", accept_rate());
+    if (accept_rate() < 0.99) fail("store lines not accepted every cycle while the write queue has room");
+    drain(5000);
+
+    // A scattered warp store of 32 lines is paced by the write issuer, which
+    // sends a line's four W beats and then turns around for a cycle
+    set_slave(5, 10, 100, 100);
+    accept_start();
+    for (int i = 0; i < 32; i++) store_word(BASE_LINE + LINE_ADDR_W'(28800 + 3 * i), i, 32'h5500_0000 + i);
+    accept_measure = 1'b0;
+    $display("accept rate, 32 store lines: %0.2f requests per cycle (issuer bound %0.2f)", accept_rate(),
+             1.0 / real'(AXI_BEATS_PER_LINE + 1));
+    if (accept_rate() < 0.99 / real'(AXI_BEATS_PER_LINE + 1)) fail("store lines not accepted at the write issuer's rate");
+    drain(5000);
+    compare_memory("accept-rate streams");
+    resp_ready_pct = 80;
 
     // Histogram: every lane adds one to a random bin of eight lines, 200-cycle L2
     set_slave(200, 200, 100, 100);
@@ -1168,9 +1285,9 @@ module tb_l1d;
 
     // Design review S4: interleaved beats with an atomic outstanding
     set_slave(20, 80, 100, 100);
-    for (int i = 0; i < 8; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(8192 + i));
+    for (int i = 0; i < BURST_LINES; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(8192 + i));
     atomic(LSU_AMOADD, pool_line(2), 1'b1);
-    for (int i = 8; i < 16; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(8192 + i));
+    for (int i = BURST_LINES; i < 2 * BURST_LINES; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(8192 + i));
     drain(20000);
     compare_memory("atomic among fills");
 
@@ -1183,7 +1300,7 @@ module tb_l1d;
     drain(20000);
     compare_memory("fence");
 
-    // Design review C5-a: eight lines read at once, so some find no fill buffer
+    // Design review C5-a: twice as many lines as fill buffers read at once, so some find no fill buffer
     // and queue their beats behind hitting reads. A store, fence or atomic then
     // reaches a queued line, and its words are read again.
     begin
@@ -1201,9 +1318,9 @@ module tb_l1d;
         logic [LINE_ADDR_W-1:0] target;
         bit found;
         int unsigned spins;
-        first = BASE_LINE + LINE_ADDR_W'(20480 + i * 8);
-        target = first + LINE_ADDR_W'(7);
-        for (int k = 0; k < 8; k++) full_line_load(first + LINE_ADDR_W'(k));
+        first = BASE_LINE + LINE_ADDR_W'(20480 + i * BURST_LINES);
+        target = first + LINE_ADDR_W'(BURST_LINES - 1);
+        for (int k = 0; k < BURST_LINES; k++) full_line_load(first + LINE_ADDR_W'(k));
 
         // Hitting reads until a line has its last beat in and beats still queued
         found = 1'b0;
@@ -1226,7 +1343,7 @@ module tb_l1d;
           default: atomic(LSU_AMOADD, target, 1'b1);
         endcase
         load_word(target, 1);
-        for (int k = 0; k < 8; k++) full_line_load(first + LINE_ADDR_W'(k));
+        for (int k = 0; k < BURST_LINES; k++) full_line_load(first + LINE_ADDR_W'(k));
         drain(20000);
       end
       compare_memory("store, fence and atomic on lines with queued beats");
@@ -1243,11 +1360,11 @@ module tb_l1d;
       load_line(spin_line);
       drain(5000);
       begin
-        logic [LINE_ADDR_W-1:0] spin_lines[8];
-        int unsigned line_tags[8];
+        logic [LINE_ADDR_W-1:0] spin_lines[BURST_LINES];
+        int unsigned line_tags[BURST_LINES];
         int unsigned spins;
         bit waiting;
-        for (int k = 0; k < 8; k++) begin
+        for (int k = 0; k < BURST_LINES; k++) begin
           spin_lines[k] = BASE_LINE + LINE_ADDR_W'(28672 + k);
           full_line_load(spin_lines[k]);
           line_tags[k] = last_tag;
@@ -1261,7 +1378,7 @@ module tb_l1d;
           load_word(spin_line, spins % LINE_WORDS);
           spins++;
           waiting = 1'b0;
-          for (int k = 0; k < 8; k++) begin
+          for (int k = 0; k < BURST_LINES; k++) begin
             if (tags[line_tags[k]].busy && tags[line_tags[k]].line == spin_lines[k]) waiting = 1'b1;
           end
           if (waiting && spins > 3000) begin

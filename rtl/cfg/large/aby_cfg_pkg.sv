@@ -15,6 +15,7 @@ package aby_cfg_pkg;
   localparam int unsigned SMEM_BANKS = 32;
   localparam int unsigned L1_BYTES = 32768;
   localparam int unsigned L1_MSHRS = 64;
+  localparam int unsigned L1_FILL_BUFFERS = 8;
   localparam int unsigned L1_READ_BYTES = 128;
   localparam int unsigned CTAS = 16;
   localparam int unsigned SFU_LANES = 8;

@@ -15,6 +15,7 @@ package aby_cfg_pkg;
   localparam int unsigned SMEM_BANKS = 16;
   localparam int unsigned L1_BYTES = 8192;
   localparam int unsigned L1_MSHRS = 16;
+  localparam int unsigned L1_FILL_BUFFERS = 4;
   localparam int unsigned L1_READ_BYTES = 32;
   localparam int unsigned CTAS = 8;
   localparam int unsigned SFU_LANES = 4;

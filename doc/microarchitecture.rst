@@ -573,31 +573,33 @@ one to random words of eight lines, against the 200-cycle L2.
      - small build
    * - streaming loads, whole stream, bytes per cycle
      - 26.5
-     - SMALL_WHOLE
+     - 8.5
    * - streaming loads, sustained, bytes per cycle
      - 31.9 (R never stalled by the L1)
-     - SMALL_SUSTAINED
+     - 10.8
    * - hitting loads, requests per cycle
      - 1.00
-     - SMALL_HITS
+     - 0.26
    * - misses to distinct lines, requests per cycle
      - 1.00
-     - SMALL_MISSES
+     - 1.00
    * - four store lines, requests per cycle
      - 1.00
-     - SMALL_STORES
+     - 1.00
    * - 32 store lines, requests per cycle
      - 0.22
-     - SMALL_STORES32
+     - 0.22
    * - histogram atomics, lanes per cycle
      - 0.44
-     - SMALL_HISTOGRAM
+     - 0.46
 
 With four fill buffers the large build sent 496 of the stream's 1,024 beats
 to the array one by one, and the direct queue stalled R for 6 of them. With
 eight it sends 172, R is never stalled, and the last fraction of a byte comes
 from cycles in which the L2 model has no read due. In the small build the 16
-MSHRs bound streaming at 10.2 bytes a cycle. Atomics of one line still take
+MSHRs bound streaming at 10.2 bytes a cycle. Its stream is only four round
+trips long, so the window from the first to the last response leaves out part
+of one, and the sustained figure stands slightly above that bound. Atomics of one line still take
 one exclusive round trip each, so a kernel whose bins fit in two lines, as in
 the suite's histogram, keeps at most two sequences in flight.
 

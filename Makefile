@@ -5,7 +5,7 @@ VERILATOR   ?= verilator
 SLANG       ?= slang
 YOSYS       ?= yosys
 JOBS        ?= $(shell nproc)
-UNIT_JOBS   ?= 4
+UNIT_JOBS   ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
 SEED        ?= 1
 
 UNIT_TESTS  := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
@@ -34,9 +34,22 @@ elab-%:
 	@mkdir -p $(BUILD_DIR)/$*
 	TMPDIR=/tmp BUILD=$* $(YOSYS) -q -l $(BUILD_DIR)/$*/elab.log -c syn/elab.tcl
 
-# Tests: unit testbenches on both builds, the top level, the instruction-set cross-check, then
-# the measured targets
-test: test-unit test-top isa-check measure
+# Tests: the unit testbenches and top-level tests of both builds, every simulator built once
+# with coverage, then the instruction-set cross-check and the coverage report of those same
+# runs. The measured targets are outside: make measure.
+COV_DIR   := $(BUILD_DIR)/coverage
+COV_FLAGS := --coverage-line --coverage-user dv/coverage/aby_cover_bind.sv
+
+test:
+	@rm -rf $(COV_DIR)/data
+	@mkdir -p $(COV_DIR)/data
+	@start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory -k -j2 test-unit test-top SIM_EXTRA="$(COV_FLAGS)" \
+	  COVERAGE_DATA=$(abspath $(COV_DIR)/data) || status=1; \
+	$(MAKE) --no-print-directory isa-check || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	echo "make test took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; \
+	[ $$status -eq 0 ] || { echo "FAIL make test"; exit 1; }
 
 test-unit:
 	@$(MAKE) --no-print-directory -k -j$(UNIT_JOBS) $(UNIT_RUNS)
@@ -52,8 +65,12 @@ unit:
 	@$(VERILATOR) $(VERILATOR_SIM_FLAGS) rtl/cfg/$(BUILD)/aby_cfg_pkg.sv -f dv/unit/$(TEST)/tb.f \
 	  --top-module tb_$(TEST) -Mdir $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/obj > $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/build.log 2>&1 || \
 	  { grep -E "%Error" $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/build.log | head -n 20; echo "FAIL unit $(TEST) ($(BUILD)): does not build"; exit 1; }
+	@rm -f $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/coverage.dat
 	@cd $(BUILD_DIR)/$(BUILD)/unit_$(TEST) && ./obj/Vtb_$(TEST) +seed=$(SEED) > sim.log 2>&1 || \
 	  { tail -n 40 sim.log; echo "FAIL unit $(TEST) ($(BUILD))"; exit 1; }
+	@if [ -n "$(COVERAGE_DATA)" ]; then \
+	  cp $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/coverage.dat $(COVERAGE_DATA)/unit_$(BUILD)_$(TEST).dat || \
+	  { echo "FAIL unit $(TEST) ($(BUILD)): no coverage data"; exit 1; }; fi
 	@grep -q "^PASS" $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/sim.log || \
 	  { tail -n 40 $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/sim.log; echo "FAIL unit $(TEST) ($(BUILD)): no PASS line"; exit 1; }
 	@echo "PASS unit $(TEST) ($(BUILD))"
@@ -198,14 +215,12 @@ FORMAL_TIMEOUT ?= 900
 formal:
 	dv/formal/run_formal.sh $(BUILD_DIR)/formal "$(FORMAL_TASKS)" $(FORMAL_TIMEOUT)
 
-# Line, branch and cover-point coverage over the unit testbenches and the
-# top-level tests of make test on both builds
-COVERAGE_TOP_TESTS ?= $(basename $(notdir $(wildcard dv/tests/cases/*.cfg))) \
-                      $(addprefix random_,$(shell seq 1 8))
-
+# Line, branch and cover-point coverage from the data files of the last make test
 coverage:
-	sh dv/coverage/run_coverage.sh $(BUILD_DIR)/coverage $(JOBS) "$(BUILDS)" "$(UNIT_TESTS)" \
-	  "$(COVERAGE_TOP_TESTS)"
+	@ls $(COV_DIR)/data/*.dat > /dev/null 2>&1 || { echo "FAIL coverage: no data, run make test"; exit 1; }
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
+	python3 dv/coverage/aby_coverage.py $(COV_DIR)/merged.dat dv/coverage/exclusions.txt \
+	  dv/coverage/cover_points.txt
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -16,7 +16,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
                        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(SIM_EXTRA)
 
 .PHONY: all lint elab test test-unit test-top isa-check random measure unit model mutants lane-timing formal \
-        coverage synth synth-table gate-sim gate-check-inputs gate-saxpy gate-reset clean
+        coverage synth synth-table pnr pnr-table gate-sim gate-check-inputs gate-saxpy gate-reset clean
 
 all: lint elab test
 
@@ -126,6 +126,21 @@ synth-table:
 	@mkdir -p $(SYN_DIR)
 	@python3 syn/timing_table.py $(SYN_REPORTS) > $(SYN_DIR)/TABLE.txt; status=$$?; \
 	  cat $(SYN_DIR)/TABLE.txt; exit $$status
+
+# Placement and routing with the stock flow (outside CI), one top at a time. The
+# default is the whole SM in its layout configuration (rtl/cfg/layout); a unit of
+# the large build goes through as PNR_BUILD=large PNR_TOP=aby_div. PNR_TIME_LIMIT
+# (seconds) and PNR_MEMORY_GB stop a run that grows past them.
+PNR_BUILD ?= layout
+PNR_TOP   ?= aby_sm
+PNR_DIR   := $(BUILD_DIR)/pnr
+
+pnr:
+	syn/pnr.sh $(PNR_DIR) $(PNR_BUILD) $(PNR_TOP)
+
+pnr-table:
+	python3 syn/pnr_table.py $(PNR_DIR)/$(PNR_BUILD)/$(PNR_TOP)/reports/asap7/$(PNR_BUILD)_$(PNR_TOP)/base \
+	  $(PNR_DIR)/$(PNR_BUILD)/$(PNR_TOP)/logs/asap7/$(PNR_BUILD)_$(PNR_TOP)/base
 
 # Gate-level runs of the synthesized small build (after make synth): one top-level
 # case against the model's final memory in Verilator, and reset from unknown state

@@ -4,11 +4,17 @@ REPO_DIR  := $(abspath $(SYN_DIR)/..)
 BUILD     ?= small
 SYN_TOP   ?= aby_sm
 
+# A build without its own file list (a reduced layout configuration) takes the
+# small build's list with its own configuration package.
+FILE_LIST := $(if $(wildcard $(REPO_DIR)/rtl/aby_$(BUILD).f),aby_$(BUILD).f,aby_small.f)
+RTL_FILES := $(patsubst rtl/cfg/%/aby_cfg_pkg.sv,rtl/cfg/$(BUILD)/aby_cfg_pkg.sv,\
+               $(shell cat $(REPO_DIR)/rtl/$(FILE_LIST)))
+
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(SYN_TOP)
 export DESIGN_NICKNAME = $(BUILD)_$(SYN_TOP)
 
-export VERILOG_FILES   = $(addprefix $(REPO_DIR)/,$(shell cat $(REPO_DIR)/rtl/aby_$(BUILD).f))
+export VERILOG_FILES   = $(addprefix $(REPO_DIR)/,$(RTL_FILES))
 export VERILOG_DEFINES = -D ABY_ASAP7
 export SDC_FILE        = $(SYN_DIR)/constraints.sdc
 
@@ -54,3 +60,14 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Macros
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 40
+export TNS_END_PERCENT  = 100
+
+# Repair holds at the fast corner with 20 ps to spare, and setups at the slow one
+export HOLD_SLACK_MARGIN  ?= 20
+export SETUP_SLACK_MARGIN ?= 0
+
+# Slow-corner setup and fast-corner hold figures for syn/pnr_table.py
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl

@@ -39,12 +39,15 @@ elab-%:
 # runs. The measured targets are outside: make measure.
 COV_DIR   := $(BUILD_DIR)/coverage
 COV_FLAGS := --coverage-line --coverage-user dv/coverage/aby_cover_bind.sv
+# Each C++ compiler of a top-level simulator takes up to 1.5 GB, so the two simulators get a
+# third of the jobs each and the unit builds the rest.
+SIM_BUILD_JOBS := $(shell n=$$(( ($(JOBS) + 2) / 3 )); [ $$n -ge 1 ] && echo $$n || echo 1)
 
 test:
 	@rm -rf $(COV_DIR)/data
 	@mkdir -p $(COV_DIR)/data
 	@start=$$(date +%s); status=0; \
-	$(MAKE) --no-print-directory -k -j2 test-unit test-top SIM_EXTRA="$(COV_FLAGS)" \
+	$(MAKE) --no-print-directory -k -j2 test-unit test-top SIM_EXTRA="$(COV_FLAGS) --build-jobs $(SIM_BUILD_JOBS)" \
 	  COVERAGE_DATA=$(abspath $(COV_DIR)/data) || status=1; \
 	$(MAKE) --no-print-directory isa-check || status=1; \
 	$(MAKE) --no-print-directory coverage || status=1; \

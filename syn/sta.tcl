@@ -79,6 +79,55 @@ foreach path $paths {
   set end [get_full_name [get_property $path endpoint]]
   puts $fh [format "%.1f %d %s %s" [get_property $path slack] [logic_depth $path] $start $end]
 }
+# Paths that leave one unit of the whole SM for another. The netlist is read
+# flat, so a unit is the set of cells whose names start with its instance name.
+# The load-store unit's line request through the L1's accept and back is the
+# only crossing of three units.
+if {$top == "aby_sm"} {
+  puts $fh "=== boundaries"
+  set registers [dict create]
+  set cells [dict create]
+  foreach inst [get_cells *] {
+    set name [get_full_name $inst]
+    set unit [lindex [split $name /] 0]
+    dict lappend cells $unit $inst
+  }
+  foreach inst [all_registers -cells] {
+    set unit [lindex [split [get_full_name $inst] /] 0]
+    dict lappend registers $unit $inst
+  }
+  set crossings {
+    {u_lsu u_l1d} {u_l1d u_lsu} {u_lsu u_l1d u_lsu}
+    {u_mrf u_alu} {u_mrf u_fpu} {u_mrf u_div} {u_mrf u_lsu}
+    {u_alu u_rfc} {u_fpu u_rfc} {u_div u_rfc} {u_lsu u_rfc}
+    {u_rfc u_mrf} {u_mrf u_rfc} {u_sched u_rfc} {u_fetch u_sched} {u_simt u_sched}
+    {u_lsu u_sched} {u_ctrl u_sched}
+  }
+  foreach crossing $crossings {
+    set first [lindex $crossing 0]
+    set last [lindex $crossing end]
+    set through {}
+    foreach unit [lrange $crossing 1 end-1] {
+      if {[dict exists $cells $unit]} {
+        lappend through -through [get_pins -of_objects [dict get $cells $unit] \
+          -filter "direction == output"]
+      }
+    }
+    set path ""
+    if {[dict exists $registers $first] && [dict exists $registers $last]} {
+      set path [lindex [find_timing_paths -path_delay max -sort_by_slack \
+        -from [dict get $registers $first] {*}$through -to [dict get $registers $last]] 0]
+    }
+    if {$path == ""} {
+      puts $fh "none 0 [join $crossing ->] - -"
+      continue
+    }
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    puts $fh [format "%.1f %d %s %s %s" [get_property $path slack] [logic_depth $path] \
+      [join $crossing ->] $start $end]
+  }
+}
 puts $fh "=== end"
 close $fh
 

@@ -64,7 +64,24 @@ def read_report(path):
         paths.append((slack, summary["build"], summary["top"], depth, fields[2], fields[3]))
     if not paths:
         raise ReportError(f"{path}: section 'paths' lists no path")
-    return summary, paths
+
+    # Unit-to-unit paths, written for the whole SM only
+    crossings = []
+    for number, line in sections.get("boundaries", []):
+        fields = line.split()
+        if len(fields) != 5:
+            raise ReportError(f"{path}:{number}: unexpected boundary line '{line}'")
+        if fields[0] == "none":
+            crossings.append((None, summary["build"], fields[2], 0, "-", "-"))
+            continue
+        try:
+            crossings.append((float(fields[0]), summary["build"], fields[2], int(fields[1]),
+                              fields[3], fields[4]))
+        except ValueError as error:
+            raise ReportError(f"{path}:{number}: slack or depth does not parse") from error
+    if summary["top"] == "aby_sm" and not crossings:
+        raise ReportError(f"{path}: the whole SM has no section 'boundaries'")
+    return summary, paths, crossings
 
 
 def main():
@@ -76,15 +93,17 @@ def main():
     # Every report that reads goes into the table, and any that does not fails the run
     summaries = []
     all_paths = []
+    all_crossings = []
     errors = []
     for path in args.reports:
         try:
-            summary, paths = read_report(path)
+            summary, paths, crossings = read_report(path)
         except ReportError as error:
             errors.append(str(error))
             continue
         summaries.append(summary)
         all_paths.extend(paths)
+        all_crossings.extend(crossings)
 
     print("| build | unit | cells | flops | macros | worst setup slack (ps) | worst hold slack (ps) |")
     print("|---|---|---:|---:|---:|---:|---:|")
@@ -111,6 +130,16 @@ def main():
     print("|---:|---|---|---:|---|---|")
     for slack, build, unit, depth, start, end in sorted(all_paths)[:args.worst]:
         print(f"| {slack:.1f} | {build} | {unit} | {depth} | {start} | {end} |")
+
+    if all_crossings:
+        print()
+        print("Worst path across each unit boundary of the whole SM")
+        print()
+        print("| slack (ps) | build | units crossed | logic depth | startpoint | endpoint |")
+        print("|---:|---|---|---:|---|---|")
+        for slack, build, crossing, depth, start, end in all_crossings:
+            figure = "no path" if slack is None else f"{slack:.1f}"
+            print(f"| {figure} | {build} | {crossing} | {depth} | {start} | {end} |")
 
     failing = sum(1 for s in summaries if s["worst_setup_slack"] < 0)
     print()

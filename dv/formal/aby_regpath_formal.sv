@@ -552,9 +552,13 @@ module aby_regpath_formal
         assume (!(issue_valid && issue_warp == flush_warp));
       end
 
-      // Every register lies in the warp's allocation
+      // Every register lies in the warp's allocation, and the scoreboard
+      // allows one writer of a register in flight
       for (int p = 0; p < UNITS; p++) begin
         assume (!wb_valid[p] || 32'(wb_rd[p]) < REGS_USED);
+        for (int q = 0; q < p; q++) begin
+          assume (!(wb_valid[p] && wb_valid[q] && wb_warp[p] == wb_warp[q] && wb_rd[p] == wb_rd[q]));
+        end
       end
       assume (!load_valid || 32'(load_reg) < REGS_USED);
 
@@ -746,6 +750,9 @@ module aby_regpath_formal
       for (int k = 0; k < RFC_ENTRIES; k++) begin
         entries_sane &= !u_rfc.valid[s][k]
                       || (u_rfc.owner_valid[s] && u_rfc.dirty[s][k] && 32'(u_rfc.tag[s][k]) < REGS_USED);
+        for (int i = 0; i < k; i++) begin
+          entries_sane &= !(u_rfc.valid[s][k] && u_rfc.valid[s][i] && u_rfc.tag[s][k] == u_rfc.tag[s][i]);
+        end
         if (u_rfc.flush_busy && u_rfc.flush_slot == rfc_slot_t'(s) && k < 32'(u_rfc.flush_index)) begin
           walked_clear &= !u_rfc.valid[s][k];
         end
@@ -759,6 +766,7 @@ module aby_regpath_formal
       `ABY_LEMMA(rfc_entries_sane, entries_sane)
       `ABY_LEMMA(rfc_walked_clear, walked_clear)
       `ABY_LEMMA(rfc_one_lane, !u_rfc.r_behind[0])
+      `ABY_LEMMA(rfc_bypass_follows, u_rfc.bypass == bypass || held == '0)
     end
   end
 

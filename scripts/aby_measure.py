@@ -28,6 +28,36 @@ MEASURE_LINE = re.compile(
     r"cycles (\d+) issue_used (\d+) issue_idle (\d+) fma (\d+)$")
 
 
+PROBE_LINE = re.compile(r"^probe: (issue slot \d+|fp slot|control|barrier|mrf writes|mrf reads)\s*(.*)$")
+
+# Idle reasons of an issue slot, as the probe names them, grouped for the tables
+BUSY = ("fp_busy", "lsu_busy", "div_busy", "collect")
+SLOT_COLUMNS = (("control", ("control",)), ("check", ("check",)), ("empty", ("empty",)),
+                ("short", ("short",)), ("long", ("long",)), ("barrier", ("barrier",)),
+                ("busy", BUSY), ("promote", ("promotion",)),
+                ("other", ("not_picked", "other_class", "no_warp")))
+FP_COLUMNS = (("no FP ready", ("not_picked", "short", "long", "control", "check", "other_class",
+                               "promotion", "barrier", "no_warp", "other_issued")),
+              ("operands", ("collect",)), ("FP busy", ("fp_busy",)),
+              ("LSU busy", ("lsu_busy",)), ("div busy", ("div_busy",)), ("fetch", ("empty",)))
+FP_DETAIL = (("short", ("short",)), ("long", ("long",)), ("control", ("control", "check")),
+             ("other class", ("other_class", "other_issued")), ("not picked", ("not_picked",)),
+             ("pending", ("promotion", "barrier", "no_warp")))
+WRITE_CAUSES = ("load", "launch", "evict", "flush", "partial", "accum", "uncached", "spill")
+READ_CLASSES = ("never_cached", "evicted", "flushed", "partial", "unknown")
+
+
+def parse_probes(text):
+    """name=value pairs of every probe line, keyed by the line's kind"""
+    probes = {}
+    for line in text.splitlines():
+        match = PROBE_LINE.match(line)
+        if match:
+            pairs = dict(word.split("=", 1) for word in match.group(2).split() if "=" in word)
+            probes[match.group(1)] = {k: float(v) for k, v in pairs.items()}
+    return probes
+
+
 def build_parameter(build, name):
     text = pathlib.Path(f"rtl/cfg/{build}/aby_cfg_pkg.sv").read_text()
     return int(re.search(rf"\b{name}\s*=\s*(\d+)", text).group(1))
@@ -58,7 +88,7 @@ def run(top, case, variant, plusargs, seed, timeout, rerun):
     start = time.time()
     status = 0
     if not rerun and not log.exists():
-        return case, variant, False, None, log, 0
+        return case, variant, False, None, log, 0, {}
     if rerun:
         with open(log, "w") as out:
             try:
@@ -74,11 +104,97 @@ def run(top, case, variant, plusargs, seed, timeout, rerun):
         if match:
             figures = [int(v) for v in match.groups()[2:]]
     passed = status == 0 and any(line.startswith("PASS") for line in text.splitlines())
-    return case, variant, passed, figures, log, int(time.time() - start)
+    return case, variant, passed, figures, log, int(time.time() - start), parse_probes(text)
 
 
 def fall(bypassed, cached):
     return 100.0 * (bypassed - cached) / bypassed if bypassed else None
+
+
+def share(values, names, total):
+    return 100.0 * sum(values.get(n, 0.0) for n in names) / total if total else 0.0
+
+
+def print_probe_tables(builds, cases, results, probes):
+    """Tables of the testbench probes: FP slot, issue slots, MRF traffic, control latency"""
+    errors = []
+    rows = [(case, build, variant) for build in builds for case in cases
+            for variant in ("base", "all", "bypass") if (case, build, variant) in probes]
+    missing = [key for key in rows if not probes[key]]
+    for case, build, variant in missing:
+        errors.append(f"FAIL measure {case} {variant} ({build}): no probe lines in the log")
+
+    print()
+    print("FP issue slot, cycles without an FP issue by reason, % of cycles (default active pool)")
+    print(f"{'kernel':<16}{'build':<7}{'cycles':>10}{'FP issue':>10}"
+          + "".join(f"{name:>13}" for name, _ in FP_COLUMNS)
+          + "  | no FP ready:" + "".join(f"{name:>12}" for name, _ in FP_DETAIL))
+    for case, build, variant in rows:
+        found = probes[(case, build, variant)]
+        if variant != "base" or "fp slot" not in found:
+            continue
+        fp = found["fp slot"]
+        cycles = results[(case, build, variant)][4]
+        print(f"{case:<16}{build:<7}{cycles:>10}{100.0 * fp['used'] / cycles:>9.1f}%"
+              + "".join(f"{share(fp, names, cycles):>12.1f}%" for _, names in FP_COLUMNS)
+              + "  |            " + "".join(f"{share(fp, names, cycles):>11.1f}%" for _, names in FP_DETAIL))
+
+    print()
+    print("Issue slots, idle slots by the state of the warp nearest to issue, % of slot cycles")
+    print(f"{'kernel':<16}{'build':<7}{'active':>7}{'slot':>5}{'used':>8}"
+          + "".join(f"{name:>9}" for name, _ in SLOT_COLUMNS))
+    for case, build, variant in rows:
+        if variant == "bypass":
+            continue
+        found = probes[(case, build, variant)]
+        limit = results[(case, build, variant)][0]
+        for key in sorted(k for k in found if k.startswith("issue slot")):
+            slot = found[key]
+            total = slot["used"] + sum(v for k, v in slot.items() if k != "used")
+            print(f"{case:<16}{build:<7}{limit:>7}{key.split()[-1]:>5}{100.0 * slot['used'] / total:>7.1f}%"
+                  + "".join(f"{share(slot, names, total):>8.1f}%" for _, names in SLOT_COLUMNS))
+
+    print()
+    print("MRF writes by cause and reads by the cause of the thread's last MRF write, warp registers")
+    print(f"{'kernel':<16}{'build':<7}{'mode':<8}"
+          + "".join(f"{name:>10}" for name in WRITE_CAUSES) + f"{'writes':>10}  |"
+          + "".join(f"{name:>13}" for name in READ_CLASSES) + f"{'reads':>10}")
+    for case, build, variant in rows:
+        if variant == "all":
+            continue
+        found = probes[(case, build, variant)]
+        if "mrf writes" not in found or "mrf reads" not in found:
+            continue
+        writes = found["mrf writes"]
+        reads = found["mrf reads"]
+        figures = results[(case, build, variant)]
+        mode = "bypass" if variant == "bypass" else "default"
+        print(f"{case:<16}{build:<7}{mode:<8}"
+              + "".join(f"{writes.get(n, 0):>10.0f}" for n in WRITE_CAUSES) + f"{writes['total']:>10.0f}  |"
+              + "".join(f"{reads.get(n, 0):>13.1f}" for n in READ_CLASSES) + f"{reads['total']:>10.0f}")
+        if round(writes["total"]) != figures[3] or round(reads["total"]) != figures[2]:
+            errors.append(f"FAIL measure {case} {variant} ({build}): probe sums {writes['total']:.0f} writes "
+                          f"and {reads['total']:.0f} reads, counters {figures[3]} and {figures[2]}")
+
+    print()
+    print("Control latency, cycles from a control instruction's issue to its warp's next issue "
+          "(BAR and EXIT left out), default active pool")
+    edges = None
+    for case, build, variant in rows:
+        found = probes[(case, build, variant)]
+        if variant != "base" or "control" not in found:
+            continue
+        control = found["control"]
+        bins = [k for k in control if k.startswith(("le", "gt"))]
+        if edges is None:
+            edges = bins
+            print(f"{'kernel':<16}{'build':<7}{'count':>9}{'mean':>7}{'max':>6}"
+                  + "".join(f"{('<=' + b[2:]) if b.startswith('le') else ('>' + b[2:]):>7}" for b in edges))
+        count = control["count"]
+        mean = control["sum"] / count if count else 0.0
+        print(f"{case:<16}{build:<7}{count:>9.0f}{mean:>7.1f}{control['max']:>6.0f}"
+              + "".join(f"{100.0 * control.get(b, 0) / count if count else 0:>6.1f}%" for b in edges))
+    return errors
 
 
 def main():
@@ -99,6 +215,7 @@ def main():
         cases = [c for c in cases if c in args.cases.split()]
     errors = []
     results = {}
+    probes = {}
     jobs = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for build in args.builds.split():
@@ -126,10 +243,11 @@ def main():
                     jobs.append((build, pool.submit(run, top, case, variant, plusargs, args.seed,
                                                     args.timeout, not args.table_only)))
         for build, job in jobs:
-            case, variant, passed, figures, log, took = job.result()
+            case, variant, passed, figures, log, took, found = job.result()
             reason = known.get((case, build))
             if passed and figures:
                 results[(case, build, variant)] = figures
+                probes[(case, build, variant)] = found
                 print(f"{'XPASS' if reason is not None else 'PASS'} measure {case} {variant} ({build}) [{took} s]")
             elif reason is not None:
                 print(f"XFAIL measure {case} {variant} ({build}): {reason} [{took} s]")
@@ -202,6 +320,7 @@ def main():
     print()
     print("FMA issue is the SM's FMA-issue counter over its cycle counter, at a fixed 200-cycle L2 "
           "with no backpressure.")
+    errors += print_probe_tables(args.builds.split(), cases, results, probes)
     for line in misses:
         print(line)
     for line in errors:

@@ -53,6 +53,7 @@ static uint64_t last_done_cycle;
 static uint64_t smem_issued[2];
 static uint64_t smem_retired[2];
 static uint64_t dead_registers;
+static uint64_t behind_fault;
 static uint64_t dead_hints;
 
 /* Distinct registers named by a DEAD; a field naming x0 without its FP bit is unused */
@@ -196,6 +197,7 @@ int tb_case_load(const char *cfg, const char *elf) {
   model_faults = 0;
   bus_errors = 0;
   kills = 0;
+  behind_fault = 0;
   debug_reads = 0;
   memset(warp_faulted, 0, sizeof(warp_faulted));
   memset(cta_killed, 0, sizeof(cta_killed));
@@ -401,6 +403,25 @@ void tb_smem_replays(int banks, long long *issued_replays, long long *retired_re
 long long tb_dead_registers(void) { return (long long)dead_registers; }
 long long tb_dead_hints(void) { return (long long)dead_hints; }
 
+/* Behind a memory instruction whose address checks have not returned, its warp may issue
+   integer, FP, SFU and divide instructions. When the checks fault, those are discarded and the
+   monitor stops comparing the warp at the faulting instruction. Memory and control
+   instructions (SSY, SYNC, PRED, BAR, EXIT) must never issue there. */
+
+static int may_issue_behind_fault(uint32_t insn) {
+  switch (insn & 0x7F) {
+    case 0x03: case 0x07: case 0x23: case 0x27: case 0x2F: case 0x0F:
+    case 0x63: case 0x67: case 0x6F:
+      return 0;
+    case 0x73:
+      return ((insn >> 12) & 7) != 0;
+    case 0x0B:
+      return ((insn >> 12) & 7) >= 5;
+    default:
+      return 1;
+  }
+}
+
 void tb_issue(int warp, int seq, int pc, int mask) {
   entry_t *e = &entry[warp][seq & (SEQS - 1)];
   issued++;
@@ -426,7 +447,10 @@ void tb_issue(int warp, int seq, int pc, int mask) {
     return;
   }
   if (warp_faulted[warp]) {
-    error("warp %d seq %d issued pc 0x%08x after its own fault", warp, seq, pc);
+    if (!may_issue_behind_fault(aby_mem_read32(model_mem, (uint32_t)pc)))
+      error("warp %d seq %d issued pc 0x%08x after its own fault", warp, seq, pc);
+    else
+      behind_fault++;
     e->killed = 1;
     return;
   }
@@ -788,6 +812,9 @@ int tb_final_check(void) {
     printf("monitor: FMA issued in %.1f%% of %llu kernel cycles\n",
            100.0 * (double)fma_issued / (double)(last_done_cycle - first_start_cycle),
            (unsigned long long)(last_done_cycle - first_start_cycle));
+  if (behind_fault)
+    printf("monitor: %llu instructions issued behind their warp's own fault, not compared\n",
+           (unsigned long long)behind_fault);
   if (debug_reads) printf("monitor: %llu debug register reads compared\n", (unsigned long long)debug_reads);
   printf("monitor: %llu issued, %llu retired, %llu lanes compared, %d errors\n",
          (unsigned long long)issued, (unsigned long long)retired,

@@ -24,9 +24,12 @@ Pipeline
    * - I
      - ``aby_sched``
      - warp selection, scoreboard, active mask from SIMT control, sequence number
-   * - R
+   * - R1
      - ``aby_rfc``
-     - RFC tag match and data read for the sources, DEAD hints, removal of a global load's destination entry
+     - RFC tag match for the sources against the warp's slot, registered as a hit entry or a miss per source
+   * - R2
+     - ``aby_rfc``
+     - RFC data read by the registered entry, R-stage write-queue pushes, DEAD hints, removal of a global load's destination entry, hand-over to the collectors
    * - C
      - ``aby_mrf``
      - collectors, bank arbitration, MRF reads, in-order dispatch per warp
@@ -589,6 +592,96 @@ result to the MRF directly would have. Each issue lane sends at most one entry
 a cycle to the queue at R (a load's own destination first, then the lowest
 merging entry), after the flush walker and before the write-back ports.
 
+Two-stage read
+~~~~~~~~~~~~~~
+
+The R stage is two cycles, R1 and R2, in each issue lane. R1 compares the
+sources of the instruction against its warp's slot and registers what it
+found: for each source a hit entry (one-hot) or a miss, the entries to merge,
+the load's destination entry and whether it must be written back, and the
+entries its DEAD hint names. R2 works only from those registers. It reads
+the data of each hit by its registered entry, makes the R-stage write-queue
+pushes, applies the DEAD hint and the load's removal, and offers the
+instruction to the collectors as before, with the hit bits and the data on
+``aby_operand_if``. The tag compares and cover checks therefore never share a
+path with the data select, the write-queue grant or the collector decision.
+
+R1 compares against the tags as they are in its own cycle. A W-stage
+allocation, a flush step, a slot drop or an R2 removal can change an entry in
+that same cycle, so every registered entry is cleared if its entry is
+allocated or cleared in that cycle. A source whose entry was taken this way
+becomes a miss and reads the MRF, where the victim's write-back or the
+flushed value is already queued, since a victim is pushed in the cycle it is
+taken. A W-stage write that hits a matched entry cannot occur, because the
+scoreboard holds every source and destination of an issued instruction free
+of results in flight.
+
+Every R2 action on an entry happens in R2's first cycle, the cycle in which
+the instruction is first offered to the collectors. In that cycle the data is
+read, the DEAD hint sets dead bits and frees entries, and a load's
+destination entry is dropped. If no collector or dispatch register takes the
+instruction, the read data is captured in a hold register of the lane, and
+the instruction is offered from it in the following cycles. The only
+exception is the R-stage write-back (a merge or a load's spill), which needs
+write-queue places. R2 makes these pushes first, one entry a cycle as today,
+and its first offered cycle follows the last of them. That keeps a merged
+source from reaching a collector in the cycle its entry is pushed, before the
+queue's written bit is set.
+
+The entries that R1 registered are pinned from the cycle after R1 up to and
+including R2's first offered cycle. A pinned entry is not a victim, and the
+flush walker never meets one because a slot is flushed only when its warp
+has nothing in flight (a slot drop of a killed warp clears R2's entries, and
+R2 then treats every source as a miss and acts on no entry). After that cycle
+R2 holds its data and no longer refers to the entries, so a warp's own
+results can allocate over them while R2 waits for a collector. This is the
+case that design review row D2 describes.
+
+W-stage victims exclude the entries that another write of the same cycle
+hits, the entries whose later beats are still to come, and the pinned
+entries. Two allocations in one slot in one cycle take candidates of
+different rank, so they never share a victim (row D4). The pins are flops, so
+the victim choice no longer depends on anything computed at R in the same
+cycle. The hold-back of one entry per R lane that the single-cycle R stage
+used is removed. With three source pins and a load's destination a slot can
+run short of candidates for four allocations in one cycle, and a port that
+finds no victim then waits. The pins last one cycle unless R2 waits for
+write-queue places, and R2's pushes go ahead of the W-stage ports, so the
+wait is short and cannot deadlock.
+
+Two instructions of one warp can be in the two lanes, the younger one issued
+a cycle later. The younger one does not leave R1 while the other lane holds
+an older instruction of its warp in R1 or R2, and it leaves R1 at the
+earliest in the cycle the older one is accepted by the collectors. So it is
+matched after the older one's removals and DEAD hints, and one warp never
+has two instructions in R2 at once. This replaces ``r_behind``. It also
+bounds the pins in a slot to those of one instruction.
+
+The write-queue grant now starts from flops on the R side. R2's need for a
+push is a registered entry mask, and its lowest entry is the writer. The
+writers keep their order (flush walker, R2 lanes, the four W-stage ports), so
+the grant count and the port select of each write-queue port no longer wait
+on the source match.
+
+R1 and R2 form a pipeline with one instruction in each. R1 moves into R2 when
+R2 is empty or its instruction is accepted in that cycle, and ``issue.ready``
+is high when R1 is empty or moves. A stream of instructions therefore still
+takes one instruction a cycle per issue lane, and the MRF's collectors and
+dispatch registers see the same handshake as before, with the data arriving
+with ``valid``. Each instruction takes one more cycle from I to X. The
+scoreboard still releases a register when its result completes at W, and a
+dependent instruction issues after that as before, so the release time and
+the scheduler's issue and promotion bounds are unchanged. The added cycle
+lengthens a warp's short-latency work in flight by one cycle and so adds one
+cycle to D_short.
+
+The cause of each write-queue push does not change. A dirty victim is
+``MRFWR_EVICT``, the flush walker ``MRFWR_FLUSH``, an R2 push of a load's
+destination or a merging entry ``MRFWR_SPILL``, a direct result under a
+partial mask ``MRFWR_PARTIAL``, an FMA accumulator written around the RFC
+``MRFWR_ACCUM``, and every result of a warp without a slot or under bypass
+``MRFWR_UNCACHED``.
+
 Write queue
 ~~~~~~~~~~~
 
@@ -760,13 +853,17 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - levels
      - plan
    * - RFC source read into a collector
-     - slot select of the tags and filled masks, 6-bit compares beside the filled-mask cover check (a 32-input AND per entry), hit one-hot, 48-entry select of 1,024 bits for each of up to six sources, hit gating, collector data mux
-     - about 26, with select nets driving about 6,000 mux inputs
-     - Register the hit one-hots at the end of R and read the RFC data in the next cycle, straight into the collector or dispatch register. Victim selection must then also exclude the entries matched in the previous cycle, so that an allocation cannot replace an entry between its match and its read. Every instruction takes one more cycle from R to X.
+     - R1: slot select of the tags and filled masks, 6-bit compares beside the filled-mask cover check, hit one-hot into a flop. R2: registered one-hot, 6-way select inside the slot, 8-way OR of the slots, hold-register mux, collector data mux
+     - R1 about 14, R2 about 8, with the registered selects driving about 6,000 mux inputs
+     - Built as the two-stage read (R1 and R2 above). Adds one cycle from I to X for every instruction.
    * - RFC hit to ``issue.ready``
-     - tag match and cover check, merge decision, written-bit lookup (3,072 bits by warp and register), collector need, free-collector check, ``operand.ready``, R-stage fire, then the scheduler's issue logic
-     - about 20 in the register path alone
-     - Give the R stage a second entry, so that ``issue.ready`` depends only on R-stage occupancy and the collector decision moves off the scheduler's path.
+     - registered hits of R2, written-bit lookup (3,072 bits by warp and register), collector need, free-collector check, ``operand.ready``, R2 accept, R1 move, then the scheduler's issue logic
+     - about 14 in the register path
+     - The source match is off this path, because R2 offers from flops.
+   * - R-stage write-back into a write-queue port
+     - registered merge and spill entries of R2, lowest entry, grant count over the flush walker, R2 lanes and W-stage ports, port entry select, slot read of 1,024 bits
+     - about 20
+     - The single-cycle R stage ran the source match into this path (105 cells in ``make synth``). R2's registered masks take it out, and the victim choice no longer takes R-stage hold-backs.
    * - MRF write row
      - oldest entry of the bank, 8-entry select, warp times rows per warp, row add, bank row mux, address pins of 32 macros
      - about 23, plus macro setup

@@ -298,3 +298,52 @@ and its test.
      - minor
      - State the exception once in the interface document.
      - Document only
+
+Two-stage RFC read
+------------------
+
+The RFC's R stage was split into R1 (tag match) and R2 (data read and
+R-stage actions) to meet the clock. The second architecture review found
+rows D2 and D4 in that plan, and the review of the detailed plan found rows
+V1 to V3. The fixes of rows L22 to L29 are carried as
+follows: the victim exclusion uses R2's registered pins, so no loop runs
+through a lane's fire (L22), operand data still travels with the handshake
+into the collectors and dispatch registers, so no holder dispatches before
+its data arrives and each dispatch register still takes one instruction a
+cycle (L23, L24, L29), and R2's read selects are zero outside its first
+offered cycle (L28).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - D2
+     - Warp 5's FMA matches f1 in entry 0 at R1 and then waits in R2 for a collector. An older FLW of the warp reaches W, takes entry 0 as its FIFO victim, and the FMA later reads the FLW's value. A held global load can likewise drop an entry that has since been given to another register.
+     - critical
+     - Every R2 action on an entry (data read, DEAD hint, a load's removal) happens in R2's first offered cycle, and the data is held in the lane until a collector takes it. R2's pushes come before that cycle, and the entries R1 matched are pinned until it ends, so they are never victims. R1's registered entries drop any entry allocated or cleared in R1's own cycle. ``aby_rfc_rstage_checker`` asserts that every hit R2 reads still holds its source.
+     - ``dv/unit/regpath`` directed case ``directed_held_read`` (FMA held in R2 by four busy collectors while a shared load of its warp allocates over its hit entry); random streams on both builds
+   * - D4
+     - Warp 2's shared FLW, delayed by a replay, and ``ADDI x11, x11, 64`` reach W in one cycle. The ADDI hits entry 0, the FLW misses and takes entry 0 as its victim, and the increment is lost.
+     - critical
+     - A W-stage victim is never an entry that another write of the same cycle hits, nor one pinned by R2, and two allocations in one slot take candidates of different rank. ``aby_rfc_checker`` asserts both exclusions.
+     - ``dv/unit/regpath`` directed case ``directed_hit_alloc`` (a hit on the FIFO head and a shared load's allocation in the same slot in one cycle)
+   * - V1
+     - Warp K is killed while its ADD waits in R2 and its ``DEAD f1`` waits in R1. Slot 2 is dropped and given to the slotless warp w2, whose FADD allocates f1 in entry 0. When the ADD is accepted, the DEAD leaves R1, matches slot 2 and frees w2's only copy of f1.
+     - critical
+     - None needed in the design, but the plan did not say it. R1 matches only when the slot's owner is the instruction's warp and no flush runs on the slot, a drop clears R2's registered entries, and R1's registered entries drop every entry cleared in its cycle. ``aby_rfc_rstage_checker`` asserts that R2 acts only on a slot its warp owns.
+     - ``dv/unit/regpath`` kill phase (kills under slot churn, random streams) on both builds, with the ownership assertion
+   * - V2
+     - The architecture put every R2 push in R2's first cycle, while the plan makes one push a cycle before the first offered cycle, so a test written from the architecture expects the wrong issue-to-X time for an instruction with two merging sources.
+     - minor
+     - The specification's two-stage read section and timing table say that the pushes come first, one a cycle, with the entries pinned through them, and that the read and the other actions happen in the first offered cycle.
+     - Document only; ``aby_rfc_rstage_checker`` asserts that no push or action follows the first offered cycle
+   * - V3
+     - The victim budget counted three source pins and a load's destination, four entries that no instruction pins, as in row L27.
+     - minor
+     - Restated: an instruction pins at most three entries (FMADD, AMO or AMOCAS, three-register DEAD), so four allocations in one slot can leave one port waiting for the pins to end. ``aby_rfc_checker`` allows a port without a victim only while its slot holds pins.
+     - ``dv/unit/regpath`` random streams with FMADD, DEAD of three registers and four ports (the no-victim assertion); a directed case with a waiting port was not written

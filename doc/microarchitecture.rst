@@ -592,6 +592,29 @@ result to the MRF directly would have. Each issue lane sends at most one entry
 a cycle to the queue at R (a load's own destination first, then the lowest
 merging entry), after the flush walker and before the write-back ports.
 
+RFC modules
+~~~~~~~~~~~
+
+``aby_rfc`` arbitrates the two write-queue ports and drives the entry
+updates. The rest of the unit sits in five modules below it, each with its
+own bound checker where it carries invariants.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``aby_rfc_tags``
+     - tags, valid, dirty, pending, filled and dead masks and FIFO pointers of every slot, victim candidates ranked per slot
+   * - ``aby_rfc_rstage``
+     - R1 and R2 of each issue lane, the hold register, ``issue.ready``
+   * - ``aby_rfc_wstage``
+     - write-back port gather, the W-stage match and each port's victim
+   * - ``aby_rfc_flush``
+     - slot ownership and the flush walker
+   * - ``aby_rfc_data``
+     - slot data (``aby_rfc_slot_data``, one per slot) with its read selects and the write-queue port data
+
 Two-stage read
 ~~~~~~~~~~~~~~
 
@@ -606,7 +629,10 @@ instruction to the collectors as before, with the hit bits and the data on
 ``aby_operand_if``. The tag compares and cover checks therefore never share a
 path with the data select, the write-queue grant or the collector decision.
 
-R1 compares against the tags as they are in its own cycle. A W-stage
+R1 matches only when the slot's owner is the instruction's own warp and no
+flush is running on the slot, so an instruction of a killed warp whose slot
+has been dropped and given to another warp matches nothing. R1 compares
+against the tags as they are in its own cycle. A W-stage
 allocation, a flush step, a slot drop or an R2 removal can change an entry in
 that same cycle, so every registered entry is cleared if its entry is
 allocated or cleared in that cycle. A source whose entry was taken this way
@@ -616,15 +642,18 @@ taken. A W-stage write that hits a matched entry cannot occur, because the
 scoreboard holds every source and destination of an issued instruction free
 of results in flight.
 
-Every R2 action on an entry happens in R2's first cycle, the cycle in which
-the instruction is first offered to the collectors. In that cycle the data is
+Every R2 action on an entry happens in R2's first offered cycle, the cycle
+in which the instruction is first offered to the collectors. In that cycle the data is
 read, the DEAD hint sets dead bits and frees entries, and a load's
 destination entry is dropped. If no collector or dispatch register takes the
 instruction, the read data is captured in a hold register of the lane, and
-the instruction is offered from it in the following cycles. The only
-exception is the R-stage write-back (a merge or a load's spill), which needs
-write-queue places. R2 makes these pushes first, one entry a cycle as today,
-and its first offered cycle follows the last of them. That keeps a merged
+the instruction is offered from it in the following cycles. The
+R-stage write-backs (merges and a load's spill) come before that cycle,
+because they need write-queue places. R2 makes them first, one entry a cycle
+as the single-cycle R stage did, and its first offered cycle follows the last
+of them. For example, ``FADD.S f4, f1, f2`` with f1 and f2 both held as
+partial entries is in R1 in cycle c, pushes f1 in c+1 and f2 in c+2, and is
+first offered in c+3, with its entries pinned from c+1 to c+3. That keeps a merged
 source from reaching a collector in the cycle its entry is pushed, before the
 queue's written bit is set.
 
@@ -643,9 +672,10 @@ entries. Two allocations in one slot in one cycle take candidates of
 different rank, so they never share a victim (row D4). The pins are flops, so
 the victim choice no longer depends on anything computed at R in the same
 cycle. The hold-back of one entry per R lane that the single-cycle R stage
-used is removed. With three source pins and a load's destination a slot can
-run short of candidates for four allocations in one cycle, and a port that
-finds no victim then waits. The pins last one cycle unless R2 waits for
+used is removed. An instruction pins at most three entries (FMADD, an AMO
+or AMOCAS, whose destination is also a source, or a three-register DEAD), so
+four allocations in one slot in one cycle can leave one port without a
+victim, and that port then waits. The pins last one cycle unless R2 waits for
 write-queue places, and R2's pushes go ahead of the W-stage ports, so the
 wait is short and cannot deadlock.
 
@@ -863,7 +893,7 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
    * - R-stage write-back into a write-queue port
      - registered merge and spill entries of R2, lowest entry, grant count over the flush walker, R2 lanes and W-stage ports, port entry select, slot read of 1,024 bits
      - about 20
-     - The single-cycle R stage ran the source match into this path (105 cells in ``make synth``). R2's registered masks take it out, and the victim choice no longer takes R-stage hold-backs.
+     - The single-cycle R stage ran the source match into this path (105 cells in ``make synth``). R2's registered masks take it out, and the victim choice no longer takes R-stage hold-backs. Each push takes one cycle in R2 before the first offered cycle.
    * - MRF write row
      - oldest entry of the bank, 8-entry select, warp times rows per warp, row add, bank row mux, address pins of 32 macros
      - about 23, plus macro setup

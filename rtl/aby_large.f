@@ -41,7 +41,13 @@ rtl/sched/aby_sched.sv
 rtl/simt/aby_simt_barrier.sv
 rtl/simt/aby_simt_gather.sv
 rtl/simt/aby_simt.sv
+rtl/rfc/aby_rfc_pkg.sv
 rtl/rfc/aby_rfc_slot_data.sv
+rtl/rfc/aby_rfc_tags.sv
+rtl/rfc/aby_rfc_flush.sv
+rtl/rfc/aby_rfc_rstage.sv
+rtl/rfc/aby_rfc_wstage.sv
+rtl/rfc/aby_rfc_data.sv
 rtl/rfc/aby_rfc.sv
 rtl/mrf/aby_mrf_bank.sv
 rtl/mrf/aby_mrf_wq.sv

@@ -20,3 +20,7 @@ lint_off -rule UNOPTFLAT -file "*rtl/if/aby_operand_if.sv"
 // register path picks the beat and reads the ready in one block, which looks
 // circular to the linter; make elab checks it bit by bit and finds no loop
 lint_off -rule UNOPTFLAT -file "*rtl/if/aby_exec_if.sv" -match "*exec_fpu.ready*"
+
+// The same FP-lane loop, reported from the MRF's side when the register path
+// changes the order in which Verilator visits it
+lint_off -rule UNOPTFLAT -file "*rtl/mrf/aby_mrf.sv" -lines 342

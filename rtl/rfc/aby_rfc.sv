@@ -1,13 +1,12 @@
-// Register file cache, R and W stages. An entry holds the threads of one warp
-// register that were written since it was allocated (its filled mask). At R we
-// match the sources of each issued instruction against its warp's slot, send
-// an entry to the MRF write queue when a source needs threads it does not hold,
-// apply DEAD hints and remove the destination entry of a load. At W every
-// result is matched against the tags as they are in that cycle. A hit updates
-// the entry, a miss takes a FIFO victim and writes back its live threads, and
-// any other result goes to the write queue, as do demotion flushes.
+// Register file cache. The R stages (aby_rfc_rstage) match an instruction's
+// sources at R1 and read the hit data at R2. At W (aby_rfc_wstage) every
+// result is matched against the tags as they are then, and it updates an
+// entry, replaces a victim or goes to the MRF write queue. This module
+// arbitrates the two write-queue ports between the flush walker, the R2
+// pushes and the four write-back ports, and drives the entry updates.
 module aby_rfc
   import aby_pkg::*;
+  import aby_rfc_pkg::*;
 (
   input logic clk,
   input logic rst_n,
@@ -26,73 +25,96 @@ module aby_rfc
 );
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
-  localparam int unsigned ENTRY_W = $clog2(ENTRIES);
-  localparam int unsigned PORTS = 4;
-  localparam int unsigned SOURCES = 3;
-  localparam int unsigned WRITES = 2;
+  localparam int unsigned PORTS = RFC_PORTS;
+  localparam int unsigned SOURCES = RFC_SOURCES;
+  localparam int unsigned WRITES = RFC_WRITES;
   localparam int unsigned WRITE_CNT_W = 2;
-  localparam int unsigned QUEUE_READ = ISSUE_W * SOURCES;
-  localparam int unsigned READS = QUEUE_READ + WRITES;
   localparam int unsigned WRITERS = 1 + ISSUE_W + PORTS;
-  localparam int unsigned ORDER = 2 * ENTRIES;
-  localparam int unsigned COUNT_BITS = 12;
-  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned COUNT_BITS = RFC_COUNT_BITS;
 
-  typedef logic [ENTRY_W-1:0] entry_t;
-  typedef logic [ENTRIES-1:0] entry_mask_t;
-
-  typedef enum logic [1:0] {
-    WB_NONE,
-    WB_HIT,
-    WB_ALLOC,
-    WB_DIRECT
-  } wb_kind_e;
-
-  function automatic entry_t lowest_entry(entry_mask_t entries);
-    entry_t index;
-    index = '0;
-    for (int e = ENTRIES - 1; e >= 0; e--) begin
-      if (entries[e]) begin
-        index = entry_t'(e);
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic entry_t entry_index(entry_mask_t onehot);
-    entry_t index;
-    index = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      index = index | (onehot[e] ? entry_t'(e) : '0);
-    end
-    return index;
-  endfunction
-
-  // Population count as a tree of three-bit sums, to keep the counts shallow
-  function automatic logic [COUNT_W-1:0] count_ones(logic [COUNT_BITS-1:0] bits);
-    logic [3:0][1:0] triple;
-    for (int g = 0; g < 4; g++) begin
-      triple[g] = 2'(bits[3*g]) + 2'(bits[3*g+1]) + 2'(bits[3*g+2]);
-    end
-    return (COUNT_W'(triple[0]) + COUNT_W'(triple[1])) + (COUNT_W'(triple[2]) + COUNT_W'(triple[3]));
-  endfunction
-
-  // Slot ownership and entries
-  logic [RFC_SLOTS-1:0] owner_valid;
-  warp_t [RFC_SLOTS-1:0] owner;
-  entry_mask_t [RFC_SLOTS-1:0] valid;
-  entry_mask_t [RFC_SLOTS-1:0] dirty;
-  entry_mask_t [RFC_SLOTS-1:0] pending;
+  // Entry state
+  rfc_entry_mask_t [RFC_SLOTS-1:0] valid;
+  rfc_entry_mask_t [RFC_SLOTS-1:0] dirty;
+  rfc_entry_mask_t [RFC_SLOTS-1:0] pending;
   reg_t [RFC_SLOTS-1:0][ENTRIES-1:0] tag;
   mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] dead;
   mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] filled;
-  entry_t [RFC_SLOTS-1:0] fifo;
+  rfc_entry_mask_t [RFC_SLOTS-1:0][PORTS-1:0] rank_entry;
+  logic [RFC_SLOTS-1:0][PORTS-1:0] rank_found;
+  logic [RFC_SLOTS-1:0][PORTS-1:0] rank_valid;
+  rfc_entry_mask_t [RFC_SLOTS-1:0] excluded;
 
-  // Flush walker
+  // Entry updates
+  rfc_entry_mask_t [RFC_SLOTS-1:0] entry_clear;
+  rfc_entry_mask_t [RFC_SLOTS-1:0] entry_alloc;
+  rfc_entry_mask_t [RFC_SLOTS-1:0] entry_written;
+  rfc_entry_mask_t [RFC_SLOTS-1:0] entry_last;
+  rfc_entry_mask_t [RFC_SLOTS-1:0] entry_change;
+  logic [RFC_SLOTS-1:0][ENTRIES-1:0][PORTS-1:0] entry_port;
+  mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] dead_set;
+  logic [RFC_SLOTS-1:0] fifo_move;
+  rfc_entry_t [RFC_SLOTS-1:0] fifo_next;
+
+  // Slot ownership and flush walker
+  logic [RFC_SLOTS-1:0] owner_valid;
+  warp_t [RFC_SLOTS-1:0] owner;
   logic flush_busy;
   rfc_slot_t flush_slot;
   logic flush_drop;
-  entry_t flush_index;
+  rfc_entry_t flush_index;
+  logic flush_active;
+  rfc_entry_t flush_entry;
+  logic flush_need;
+  logic flush_grant;
+  logic flush_step;
+
+  // R stages
+  logic [ISSUE_W-1:0] r1_valid;
+  logic [ISSUE_W-1:0] r2_valid;
+  issue_t [ISSUE_W-1:0] r2_inst;
+  logic [ISSUE_W-1:0] r2_act;
+  logic [ISSUE_W-1:0] r2_fire;
+  logic [ISSUE_W-1:0][SOURCES-1:0] r2_src_en;
+  logic [ISSUE_W-1:0][SOURCES-1:0] r2_hit;
+  rfc_entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r2_hit_entry;
+  rfc_entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r2_dead_entry;
+  rfc_entry_mask_t [ISSUE_W-1:0] r2_dead_free;
+  rfc_entry_mask_t [ISSUE_W-1:0] r2_merge_entry;
+  rfc_entry_mask_t [ISSUE_W-1:0] r2_load_entry;
+  logic [ISSUE_W-1:0] r2_load_spill;
+  logic [ISSUE_W-1:0] r2_load;
+  logic [ISSUE_W-1:0] r2_wb_need;
+  rfc_entry_t [ISSUE_W-1:0] r2_wb_entry;
+  logic [ISSUE_W-1:0] r2_wb_grant;
+  rfc_entry_mask_t [ISSUE_W-1:0] r2_pin;
+  warp_data_t [ISSUE_W-1:0][SOURCES-1:0] r2_read;
+
+  // W stage
+  logic [PORTS-1:0] w_valid;
+  warp_t [PORTS-1:0] w_warp;
+  reg_t [PORTS-1:0] w_rd;
+  logic [PORTS-1:0] w_rd_en;
+  logic [PORTS-1:0] w_fma_acc;
+  beat_t [PORTS-1:0] w_beat;
+  logic [PORTS-1:0] w_last;
+  lane_data_t [PORTS-1:0] w_data;
+  seq_t [PORTS-1:0] w_seq;
+  logic [PORTS-1:0] w_ready;
+  logic [PORTS-1:0] w_write;
+  logic [PORTS-1:0] w_slot_ok;
+  logic [PORTS-1:0][RFC_SLOTS-1:0] w_slot_match;
+  rfc_slot_t [PORTS-1:0] w_slot;
+  rfc_entry_mask_t [PORTS-1:0] w_hit_entry;
+  rfc_wb_kind_e [PORTS-1:0] w_kind;
+  mask_t [PORTS-1:0] w_threads;
+  warp_data_t [PORTS-1:0] w_wide_data;
+  logic [PORTS-1:0] w_victim_found;
+  rfc_entry_t [PORTS-1:0] w_victim;
+  rfc_entry_mask_t [PORTS-1:0] w_victim_entry;
+  logic [PORTS-1:0] w_victim_valid;
+  logic [PORTS-1:0] w_victim_dirty;
+  logic [PORTS-1:0] w_grant;
+  logic [PORTS-1:0] w_accept;
 
   // Write-queue ports
   logic [WRITE_CNT_W-1:0] write_capacity;
@@ -106,7 +128,7 @@ module aby_rfc
   mrfwr_cause_e [WRITES-1:0] wr_cause;
   logic [WRITES-1:0] wr_from_entry;
   rfc_slot_t [WRITES-1:0] wr_slot;
-  entry_t [WRITES-1:0] wr_entry;
+  rfc_entry_t [WRITES-1:0] wr_entry;
   logic [WRITES-1:0][1:0] wr_port;
 
   assign write_capacity = mrfwr0.ready ? (mrfwr1.ready ? 2'd2 : 2'd1) : 2'd0;
@@ -123,360 +145,166 @@ module aby_rfc
     end
   end
 
-  // R stage
-  logic [ISSUE_W-1:0] r_valid;
-  issue_t [ISSUE_W-1:0] r_inst;
-  logic [ISSUE_W-1:0] r_slot_ok;
-  logic [ISSUE_W-1:0] r_flush_wait;
-  logic [ISSUE_W-1:0][SOURCES-1:0] r_hit;
-  entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r_match;
-  entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r_hit_entry;
-  entry_mask_t [ISSUE_W-1:0] r_cover;
-  logic [ISSUE_W-1:0][RFC_SLOTS-1:0] r_slot_hot;
-  entry_mask_t [ISSUE_W-1:0][RFC_SLOTS-1:0] r_slot_cover;
-  entry_mask_t [ISSUE_W-1:0][SOURCES-1:0][RFC_SLOTS-1:0] r_slot_hit;
-  entry_mask_t [ISSUE_W-1:0] r_merge_entry;
-  logic [ISSUE_W-1:0] r_load;
-  entry_mask_t [ISSUE_W-1:0] r_load_entry;
-  logic [ISSUE_W-1:0] r_load_spill;
-  logic [ISSUE_W-1:0] r_wb_need;
-  entry_t [ISSUE_W-1:0] r_wb_entry;
-  logic [ISSUE_W-1:0] r_wb_grant;
-  entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r_dead_entry;
-  entry_mask_t [ISSUE_W-1:0] r_dead_free;
-  logic [ISSUE_W-1:0] r_fire;
-  logic [ISSUE_W-1:0] r_behind;
-  reg_t [ISSUE_W-1:0][SOURCES-1:0] r_src;
-  logic [ISSUE_W-1:0][SOURCES-1:0] r_src_en;
+  // Parts
+  aby_rfc_flush u_flush (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .slot       (slot),
+      .flush_step (flush_step),
+      .owner_valid(owner_valid),
+      .owner      (owner),
+      .flush_busy (flush_busy),
+      .flush_slot (flush_slot),
+      .flush_drop (flush_drop),
+      .flush_index(flush_index)
+  );
 
+  aby_rfc_tags u_tags (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .assign_valid (slot.assign_valid),
+      .assign_slot  (slot.assign_slot),
+      .entry_clear  (entry_clear),
+      .entry_alloc  (entry_alloc),
+      .entry_written(entry_written),
+      .entry_last   (entry_last),
+      .entry_port   (entry_port),
+      .dead_set     (dead_set),
+      .fifo_move    (fifo_move),
+      .fifo_next    (fifo_next),
+      .w_threads    (w_threads),
+      .w_rd         (w_rd),
+      .excluded     (excluded),
+      .valid        (valid),
+      .dirty        (dirty),
+      .pending      (pending),
+      .tag          (tag),
+      .dead         (dead),
+      .filled       (filled),
+      .rank_entry   (rank_entry),
+      .rank_found   (rank_found),
+      .rank_valid   (rank_valid)
+  );
+
+  aby_rfc_rstage u_rstage (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .issue         (issue),
+      .operand       (operand),
+      .owner_valid   (owner_valid),
+      .owner         (owner),
+      .flush_busy    (flush_busy),
+      .flush_slot    (flush_slot),
+      .flush_drop    (flush_drop),
+      .bypass        (bypass),
+      .valid         (valid),
+      .pending       (pending),
+      .tag           (tag),
+      .dead          (dead),
+      .filled        (filled),
+      .entry_change  (entry_change),
+      .r2_wb_grant   (r2_wb_grant),
+      .r2_read       (r2_read),
+      .r1_valid      (r1_valid),
+      .r2_valid      (r2_valid),
+      .r2_inst       (r2_inst),
+      .r2_act        (r2_act),
+      .r2_fire       (r2_fire),
+      .r2_src_en     (r2_src_en),
+      .r2_hit        (r2_hit),
+      .r2_hit_entry  (r2_hit_entry),
+      .r2_dead_entry (r2_dead_entry),
+      .r2_dead_free  (r2_dead_free),
+      .r2_merge_entry(r2_merge_entry),
+      .r2_load_entry (r2_load_entry),
+      .r2_load_spill (r2_load_spill),
+      .r2_load       (r2_load),
+      .r2_wb_need    (r2_wb_need),
+      .r2_wb_entry   (r2_wb_entry),
+      .r2_pin        (r2_pin)
+  );
+
+  aby_rfc_wstage u_wstage (
+      .wb_alu        (wb_alu),
+      .wb_fpu        (wb_fpu),
+      .wb_div        (wb_div),
+      .wb_lsu        (wb_lsu),
+      .warp_killed   (ctx.warp_killed),
+      .owner_valid   (owner_valid),
+      .owner         (owner),
+      .flush_busy    (flush_busy),
+      .flush_slot    (flush_slot),
+      .bypass        (bypass),
+      .valid         (valid),
+      .dirty         (dirty),
+      .tag           (tag),
+      .rank_entry    (rank_entry),
+      .rank_found    (rank_found),
+      .rank_valid    (rank_valid),
+      .w_ready       (w_ready),
+      .w_valid       (w_valid),
+      .w_warp        (w_warp),
+      .w_rd          (w_rd),
+      .w_rd_en       (w_rd_en),
+      .w_fma_acc     (w_fma_acc),
+      .w_beat        (w_beat),
+      .w_last        (w_last),
+      .w_data        (w_data),
+      .w_seq         (w_seq),
+      .w_write       (w_write),
+      .w_slot_ok     (w_slot_ok),
+      .w_slot_match  (w_slot_match),
+      .w_slot        (w_slot),
+      .w_hit_entry   (w_hit_entry),
+      .w_kind        (w_kind),
+      .w_threads     (w_threads),
+      .w_wide_data   (w_wide_data),
+      .w_victim_found(w_victim_found),
+      .w_victim      (w_victim),
+      .w_victim_entry(w_victim_entry),
+      .w_victim_valid(w_victim_valid),
+      .w_victim_dirty(w_victim_dirty)
+  );
+
+  aby_rfc_data u_data (
+      .clk          (clk),
+      .entry_port   (entry_port),
+      .w_wide_data  (w_wide_data),
+      .w_threads    (w_threads),
+      .w_data       (w_data),
+      .r2_act       (r2_act),
+      .r2_inst      (r2_inst),
+      .r2_hit_entry (r2_hit_entry),
+      .wr_from_entry(wr_from_entry),
+      .wr_slot      (wr_slot),
+      .wr_entry     (wr_entry),
+      .wr_beat      (wr_beat),
+      .wr_port      (wr_port),
+      .r2_read      (r2_read),
+      .wr_data      (wr_data)
+  );
+
+  // Victims never include an entry that another write hits this cycle, one
+  // whose later beats are still to come, or one pinned by R2
   always_comb begin
-    for (int i = 0; i < ISSUE_W; i++) begin
-      r_src[i] = {r_inst[i].uop.rs3, r_inst[i].uop.rs2, r_inst[i].uop.rs1};
-      r_src_en[i] = {r_inst[i].uop.rs3_en, r_inst[i].uop.rs2_en, r_inst[i].uop.rs1_en};
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < ISSUE_W; i++) begin
-      rfc_slot_t s;
-      entry_t e;
-      mask_t dead_threads;
-      logic owned;
-      s = r_inst[i].slot;
-      owned = 1'b0;
-      for (int t = 0; t < RFC_SLOTS; t++) begin
-        r_slot_hot[i][t] = s == rfc_slot_t'(t);
-        owned = owned | (r_slot_hot[i][t] && owner_valid[t] && owner[t] == r_inst[i].warp);
-      end
-      r_flush_wait[i] = r_inst[i].has_slot && flush_busy && flush_slot == s;
-      r_slot_ok[i] = r_inst[i].has_slot && owned && !bypass && !r_flush_wait[i];
-
-      // Source tag match. A source hits only when its entry holds every active
-      // thread, and an entry that holds some of them is merged into the MRF first.
-      // Every slot is compared at once and the slot picked after, which keeps
-      // a slot select off the data read path.
-      r_merge_entry[i] = '0;
-      for (int k = 0; k < ENTRIES; k++) begin
-        r_cover[i][k] = 1'b0;
-        for (int t = 0; t < RFC_SLOTS; t++) begin
-          r_slot_cover[i][t][k] = (r_inst[i].mask & ~filled[t][k]) == '0;
-          r_cover[i][k] = r_cover[i][k] | (r_slot_hot[i][t] && r_slot_cover[i][t][k]);
-        end
-      end
-      for (int j = 0; j < SOURCES; j++) begin
-        for (int k = 0; k < ENTRIES; k++) begin
-          logic matched;
-          matched = 1'b0;
-          for (int t = 0; t < RFC_SLOTS; t++) begin
-            logic slot_match;
-            slot_match = r_slot_hot[i][t] && valid[t][k] && tag[t][k] == r_src[i][j];
-            r_slot_hit[i][j][t][k] = r_slot_ok[i] && slot_match && r_slot_cover[i][t][k];
-            matched = matched | slot_match;
-          end
-          r_match[i][j][k] = r_slot_ok[i] && matched;
-          r_hit_entry[i][j][k] = r_match[i][j][k] && r_cover[i][k];
-          if (r_src_en[i][j] && r_match[i][j][k] && !r_cover[i][k]) begin
-            r_merge_entry[i][k] = 1'b1;
-          end
-        end
-        r_hit[i][j] = r_src_en[i][j] && (|r_hit_entry[i][j]);
-        operand.hit[i][j] = r_hit[i][j];
-      end
-
-      // A load's destination entry leaves the RFC at R, written back first
-      // when it holds live threads that the load does not overwrite
-      r_load[i] = r_valid[i] && r_slot_ok[i] && r_inst[i].uop.unit == UNIT_LSU && r_inst[i].uop.rd_en;
-      for (int k = 0; k < ENTRIES; k++) begin
-        r_load_entry[i][k] = r_load[i] && valid[s][k] && tag[s][k] == r_inst[i].uop.rd;
-      end
-      e = entry_index(r_load_entry[i]);
-      r_load_spill[i] = (|r_load_entry[i]) && ((filled[s][e] & ~dead[s][e] & ~r_inst[i].mask) != '0);
-
-      // One write-back a cycle per lane, the load's entry first. A lane behind
-      // an older instruction of its warp leaves the RFC alone until that fires.
-      r_wb_need[i] = r_valid[i] && !r_behind[i] && (r_load_spill[i] || (|r_merge_entry[i]));
-      r_wb_entry[i] = r_load_spill[i] ? e : lowest_entry(r_merge_entry[i]);
-
-      // DEAD frees an entry whose filled threads are then all dead
-      r_dead_free[i] = '0;
-      for (int j = 0; j < SOURCES; j++) begin
-        r_dead_entry[i][j] = (r_inst[i].uop.dead && r_inst[i].uop.dead_en[j]) ? r_match[i][j] : '0;
-      end
-      for (int k = 0; k < ENTRIES; k++) begin
-        logic named;
-        named = 1'b0;
-        for (int j = 0; j < SOURCES; j++) begin
-          named = named | r_dead_entry[i][j][k];
-        end
-        dead_threads = dead[s][k] | r_inst[i].mask;
-        r_dead_free[i][k] = named && !pending[s][k] && ((filled[s][k] & ~dead_threads) == '0);
-      end
-
-      operand.valid[i] = r_valid[i] && !r_behind[i] && !r_flush_wait[i] && !r_wb_need[i];
-      r_fire[i] = operand.valid[i] && operand.ready[i];
-      issue.ready[i] = !r_valid[i] || r_fire[i];
-    end
-  end
-
-  assign operand.inst = r_inst;
-
-  // One warp can issue on lane 0 and then on lane 1 a cycle later, so a lane
-  // that holds the younger instruction of a warp waits for the other lane.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_valid  <= '0;
-      r_behind <= '0;
-    end else begin
-      for (int i = 0; i < ISSUE_W; i++) begin
-        int other;
-        other = ISSUE_W - 1 - i;
-        if (issue.valid[i] && issue.ready[i]) begin
-          r_valid[i] <= 1'b1;
-          r_behind[i] <= (other != i) && r_valid[other] && !r_fire[other] &&
-                         r_inst[other].warp == issue.inst[i].warp;
-        end else if (r_fire[i]) begin
-          r_valid[i] <= 1'b0;
-        end else if (r_fire[other]) begin
-          r_behind[i] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < ISSUE_W; i++) begin
-      if (issue.valid[i] && issue.ready[i]) begin
-        r_inst[i] <= issue.inst[i];
-      end
-    end
-  end
-
-  // W stage port gather
-  logic [PORTS-1:0] w_valid;
-  warp_t [PORTS-1:0] w_warp;
-  reg_t [PORTS-1:0] w_rd;
-  logic [PORTS-1:0] w_rd_en;
-  logic [PORTS-1:0] w_wr_en;
-  logic [PORTS-1:0] w_fma_acc;
-  beat_t [PORTS-1:0] w_beat;
-  logic [PORTS-1:0] w_last;
-  mask_t [PORTS-1:0] w_mask;
-  lane_data_t [PORTS-1:0] w_data;
-  seq_t [PORTS-1:0] w_seq;
-  logic [PORTS-1:0] w_ready;
-
-  assign w_valid = {wb_lsu.valid, wb_div.valid, wb_fpu.valid, wb_alu.valid};
-  assign w_warp = {wb_lsu.warp, wb_div.warp, wb_fpu.warp, wb_alu.warp};
-  assign w_rd = {wb_lsu.rd, wb_div.rd, wb_fpu.rd, wb_alu.rd};
-  assign w_rd_en = {wb_lsu.rd_en, wb_div.rd_en, wb_fpu.rd_en, wb_alu.rd_en};
-  assign w_wr_en = {wb_lsu.wr_en, wb_div.wr_en, wb_fpu.wr_en, wb_alu.wr_en};
-  assign w_fma_acc = {wb_lsu.fma_acc, wb_div.fma_acc, wb_fpu.fma_acc, wb_alu.fma_acc};
-  assign w_beat = {wb_lsu.beat, wb_div.beat, wb_fpu.beat, wb_alu.beat};
-  assign w_last = {wb_lsu.last, wb_div.last, wb_fpu.last, wb_alu.last};
-  assign w_mask = {wb_lsu.mask, wb_div.mask, wb_fpu.mask, wb_alu.mask};
-  assign w_data = {wb_lsu.data, wb_div.data, wb_fpu.data, wb_alu.data};
-  assign w_seq = {wb_lsu.seq, wb_div.seq, wb_fpu.seq, wb_alu.seq};
-
-  assign wb_alu.ready = w_ready[0];
-  assign wb_fpu.ready = w_ready[1];
-  assign wb_div.ready = w_ready[2];
-  assign wb_lsu.ready = w_ready[3];
-
-  // W stage match against the current tags. Owners are unique, so a result
-  // matches at most one slot and the slot match stays one-hot.
-  logic [PORTS-1:0] w_write;
-  logic [PORTS-1:0] w_slot_ok;
-  logic [PORTS-1:0][RFC_SLOTS-1:0] w_slot_match;
-  rfc_slot_t [PORTS-1:0] w_slot;
-  entry_mask_t [PORTS-1:0] w_hit_entry;
-  lane_mask_t [PORTS-1:0] w_lanes;
-  wb_kind_e [PORTS-1:0] w_kind;
-
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      entry_mask_t tag_hit;
-      w_write[p] = w_valid[p] && w_wr_en[p] && !ctx.warp_killed[w_warp[p]];
-      w_slot[p] = '0;
-      tag_hit = '0;
-      for (int s = 0; s < RFC_SLOTS; s++) begin
-        w_slot_match[p][s] = owner_valid[s] && owner[s] == w_warp[p] &&
-                             !(flush_busy && flush_slot == rfc_slot_t'(s));
-        w_slot[p] = w_slot[p] | (w_slot_match[p][s] ? rfc_slot_t'(s) : '0);
-        for (int k = 0; k < ENTRIES; k++) begin
-          tag_hit[k] = tag_hit[k] | (w_slot_match[p][s] && valid[s][k] && tag[s][k] == w_rd[p]);
-        end
-      end
-      w_slot_ok[p] = (|w_slot_match[p]) && !bypass;
-      w_hit_entry[p] = tag_hit & {ENTRIES{w_write[p] && w_slot_ok[p]}};
-      w_lanes[p] = beat_mask_slice(w_mask[p], w_beat[p]);
-      if (!w_write[p]) begin
-        w_kind[p] = WB_NONE;
-      end else if (|w_hit_entry[p]) begin
-        w_kind[p] = WB_HIT;
-      end else if (w_slot_ok[p] && !w_fma_acc[p] && w_beat[p] == '0) begin
-        // Only a first beat allocates. A later beat that misses is queued
-        // behind the write-back of its evicted entry, so the register stays whole.
-        w_kind[p] = WB_ALLOC;
-      end else begin
-        w_kind[p] = WB_DIRECT;
-      end
-    end
-  end
-
-  // Result threads and data placed by beat
-  mask_t [PORTS-1:0] w_threads;
-  warp_data_t [PORTS-1:0] w_wide_data;
-
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      w_threads[p]   = mask_t'(w_lanes[p]) << (int'(w_beat[p]) * LANES);
-      w_wide_data[p] = warp_data_t'(w_data[p]) << (int'(w_beat[p]) * LANES * 32);
-    end
-  end
-
-  // Victims never include an entry that another write or the R stage uses
-  // this cycle, nor one whose later beats are still to come. An R lane holds
-  // back one entry, the one it writes back or else its load's destination,
-  // so that four allocations and two lanes always leave a victim.
-  entry_mask_t [ISSUE_W-1:0] r_hold;
-  entry_mask_t [RFC_SLOTS-1:0] excluded;
-
-  always_comb begin
-    for (int i = 0; i < ISSUE_W; i++) begin
-      r_hold[i] = r_wb_need[i] ? entry_mask_t'(1) << r_wb_entry[i] : r_load_entry[i];
-    end
     for (int s = 0; s < RFC_SLOTS; s++) begin
       excluded[s] = pending[s];
       for (int p = 0; p < PORTS; p++) begin
         excluded[s] = excluded[s] | (w_slot_match[p][s] ? w_hit_entry[p] : '0);
       end
       for (int i = 0; i < ISSUE_W; i++) begin
-        excluded[s] = excluded[s] | ((r_inst[i].slot == rfc_slot_t'(s)) ? r_hold[i] : '0);
+        excluded[s] = excluded[s] | ((r2_inst[i].slot == rfc_slot_t'(s)) ? r2_pin[i] : '0);
       end
     end
   end
 
-  // Victim candidates of each slot in the order they are taken: free entries
-  // from the FIFO pointer on, then valid ones from the pointer on. The
-  // candidate of rank r sits where r candidates lie before it.
-  logic [RFC_SLOTS-1:0][ORDER-1:0] order;
-  entry_mask_t [RFC_SLOTS-1:0][PORTS-1:0] rank_entry;
-  logic [RFC_SLOTS-1:0][PORTS-1:0] rank_found;
-  logic [RFC_SLOTS-1:0][PORTS-1:0] rank_valid;
-
-  // One block per slot keeps the frontend's loop unrolling within its limit
-  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_victim
-    always_comb begin
-      logic [ORDER-1:0][PORTS-1:0] at_rank;
-      order[s] = '0;
-      for (int j = 0; j < ENTRIES; j++) begin
-        for (int f = 0; f < ENTRIES; f++) begin
-          order[s][j] = order[s][j] | (fifo[s] == entry_t'(f) &&
-                        !excluded[s][(f+j)%ENTRIES] && !valid[s][(f+j)%ENTRIES]);
-          order[s][ENTRIES+j] = order[s][ENTRIES+j] | (fifo[s] == entry_t'(f) &&
-                                !excluded[s][(f+j)%ENTRIES] && valid[s][(f+j)%ENTRIES]);
-        end
-      end
-      for (int j = 0; j < ORDER; j++) begin
-        logic [ORDER-1:0] below;
-        logic [COUNT_W-1:0] ahead;
-        for (int v = 0; v < ORDER; v++) begin
-          below[v] = v < j && order[s][v];
-        end
-        ahead = count_ones(below);
-        for (int r = 0; r < PORTS; r++) begin
-          at_rank[j][r] = order[s][j] && ahead == COUNT_W'(r);
-        end
-      end
-      for (int r = 0; r < PORTS; r++) begin
-        rank_entry[s][r] = '0;
-        rank_found[s][r] = 1'b0;
-        rank_valid[s][r] = 1'b0;
-        for (int j = 0; j < ORDER; j++) begin
-          rank_found[s][r] = rank_found[s][r] | at_rank[j][r];
-          if (j >= ENTRIES) begin
-            rank_valid[s][r] = rank_valid[s][r] | at_rank[j][r];
-          end
-          for (int f = 0; f < ENTRIES; f++) begin
-            rank_entry[s][r][(f+j)%ENTRIES] = rank_entry[s][r][(f+j)%ENTRIES] |
-                (at_rank[j][r] && fifo[s] == entry_t'(f));
-          end
-        end
-      end
-    end
-  end
-
-  // An allocation takes the candidate whose rank is the number of allocations
-  // in its slot on lower ports. A lower port that is refused for room still
-  // keeps its candidate, so no victim waits on another port's grant.
-  logic [PORTS-1:0] w_victim_found;
-  entry_t [PORTS-1:0] w_victim;
-  entry_mask_t [PORTS-1:0] w_victim_entry;
-  logic [PORTS-1:0] w_victim_valid;
-  logic [PORTS-1:0] w_victim_dirty;
-
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      logic [PORTS-1:0] lower;
-      logic [COUNT_W-1:0] rank;
-      lower = '0;
-      for (int q = 0; q < p; q++) begin
-        lower[q] = w_kind[q] == WB_ALLOC && w_slot_match[q] == w_slot_match[p];
-      end
-      rank = count_ones(COUNT_BITS'(lower));
-      w_victim_entry[p] = '0;
-      w_victim_found[p] = 1'b0;
-      w_victim_valid[p] = 1'b0;
-      w_victim_dirty[p] = 1'b0;
-      for (int s = 0; s < RFC_SLOTS; s++) begin
-        for (int r = 0; r < PORTS; r++) begin
-          if (w_slot_match[p][s] && rank == COUNT_W'(r)) begin
-            w_victim_entry[p] = w_victim_entry[p] | rank_entry[s][r];
-            w_victim_found[p] = w_victim_found[p] | rank_found[s][r];
-            w_victim_valid[p] = w_victim_valid[p] | rank_valid[s][r];
-            w_victim_dirty[p] = w_victim_dirty[p] | (|(rank_entry[s][r] & dirty[s]));
-          end
-        end
-      end
-      w_victim[p] = entry_index(w_victim_entry[p]);
-    end
-  end
-
-  function automatic mask_t live_threads(rfc_slot_t s, entry_t e);
+  function automatic mask_t live_threads(rfc_slot_t s, rfc_entry_t e);
     return filled[s][e] & ~dead[s][e];
   endfunction
 
   // Write-queue arbitration. Writers in priority order are the flush walker,
-  // the write-backs at R and the four ports. A writer that needs more room
+  // the R2 pushes and the four ports. A writer that needs more room
   // than is left is refused, and later writers may still go.
-  logic flush_active;
-  entry_t flush_entry;
-  logic flush_need;
-  logic flush_grant;
-  logic flush_step;
-  logic [PORTS-1:0] w_grant;
-  entry_mask_t [RFC_SLOTS-1:0] taken;
-
   logic [WRITERS-1:0] writer_need;
   logic [WRITERS-1:0][1:0] writer_demand;
   logic [WRITERS-1:0] writer_grant;
@@ -487,7 +315,7 @@ module aby_rfc
   beat_t [WRITERS-1:0] writer_beat;
   mask_t [WRITERS-1:0] writer_threads;
   rfc_slot_t [WRITERS-1:0] writer_slot;
-  entry_t [WRITERS-1:0] writer_entry;
+  rfc_entry_t [WRITERS-1:0] writer_entry;
   logic [WRITERS-1:0][1:0] writer_port;
   seq_t [WRITERS-1:0] writer_seq;
   mrfwr_cause_e [WRITERS-1:0] writer_cause;
@@ -520,16 +348,16 @@ module aby_rfc
     writer_slot[0] = flush_slot;
     writer_entry[0] = flush_entry;
 
-    // Entries leaving at R for a load or a merge
+    // Entries leaving at R2 for a load or a merge
     for (int i = 0; i < ISSUE_W; i++) begin
-      writer_need[1+i] = r_wb_need[i];
+      writer_need[1+i] = r2_wb_need[i];
       writer_demand[1+i] = 2'(BEATS);
       writer_from_entry[1+i] = 1'b1;
-      writer_warp[1+i] = r_inst[i].warp;
-      writer_rd[1+i] = tag[r_inst[i].slot][r_wb_entry[i]];
-      writer_threads[1+i] = live_threads(r_inst[i].slot, r_wb_entry[i]);
-      writer_slot[1+i] = r_inst[i].slot;
-      writer_entry[1+i] = r_wb_entry[i];
+      writer_warp[1+i] = r2_inst[i].warp;
+      writer_rd[1+i] = tag[r2_inst[i].slot][r2_wb_entry[i]];
+      writer_threads[1+i] = live_threads(r2_inst[i].slot, r2_wb_entry[i]);
+      writer_slot[1+i] = r2_inst[i].slot;
+      writer_entry[1+i] = r2_wb_entry[i];
       writer_cause[1+i] = MRFWR_SPILL;
     end
 
@@ -574,15 +402,15 @@ module aby_rfc
     if (BEATS == 1) begin
       for (int w = 0; w < WRITERS; w++) begin
         logic [COUNT_BITS-1:0] earlier;
-        logic [COUNT_W-1:0] places;
+        logic [RFC_COUNT_W-1:0] places;
         earlier = '0;
         for (int v = 0; v < w; v++) begin
           earlier[v] = writer_need[v] && writer_demand[v] != '0;
         end
-        places = count_ones(earlier);
+        places = rfc_count_ones(earlier);
         writer_start[w] = places[1:0];
         writer_grant[w] = writer_need[w] &&
-                          (writer_demand[w] == '0 || places < COUNT_W'(write_capacity));
+                          (writer_demand[w] == '0 || places < RFC_COUNT_W'(write_capacity));
       end
     end else begin
       logic [1:0] used;
@@ -635,16 +463,10 @@ module aby_rfc
   always_comb begin
     flush_grant = writer_grant[0];
     flush_step = flush_active && (!flush_need || flush_grant);
-    r_wb_grant = writer_grant[1+:ISSUE_W];
-    taken = '0;
+    r2_wb_grant = writer_grant[1+:ISSUE_W];
     for (int p = 0; p < PORTS; p++) begin
       w_grant[p] = writer_grant[1+ISSUE_W+p];
       w_ready[p] = !w_valid[p] || w_grant[p];
-      for (int s = 0; s < RFC_SLOTS; s++) begin
-        if (w_grant[p] && w_kind[p] == WB_ALLOC && w_slot_match[p][s]) begin
-          taken[s] = taken[s] | w_victim_entry[p];
-        end
-      end
     end
   end
 
@@ -666,8 +488,6 @@ module aby_rfc
   assign mrfwr1.cause = wr_cause[1];
 
   // Completion
-  logic [PORTS-1:0] w_accept;
-
   assign w_accept = w_valid & w_ready;
 
   always_comb begin
@@ -679,19 +499,9 @@ module aby_rfc
     end
   end
 
-  // Entry updates. Within a cycle a hit clears dead bits before a DEAD hint
-  // sets them, and an allocation replaces everything.
-  logic [RFC_SLOTS-1:0][ENTRIES-1:0] entry_clear;
-  logic [RFC_SLOTS-1:0][ENTRIES-1:0] entry_alloc;
-  logic [RFC_SLOTS-1:0][ENTRIES-1:0] entry_written;
-  logic [RFC_SLOTS-1:0][ENTRIES-1:0] entry_last;
-  logic [RFC_SLOTS-1:0][ENTRIES-1:0][PORTS-1:0] entry_port;
-  mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] dead_set;
-  logic [RFC_SLOTS-1:0] fifo_move;
-  entry_t [RFC_SLOTS-1:0] fifo_next;
-
+  // Entry updates
   always_comb begin
-    entry_t e;
+    rfc_entry_t e;
     e = '0;
     entry_clear = '0;
     entry_alloc = '0;
@@ -715,16 +525,16 @@ module aby_rfc
       end
 
       for (int i = 0; i < ISSUE_W; i++) begin
-        if (r_inst[i].slot == rfc_slot_t'(s)) begin
-          if (r_wb_grant[i]) begin
-            entry_clear[s][r_wb_entry[i]] = 1'b1;
+        if (r2_inst[i].slot == rfc_slot_t'(s)) begin
+          if (r2_wb_grant[i]) begin
+            entry_clear[s][r2_wb_entry[i]] = 1'b1;
           end
-          if (r_fire[i]) begin
-            entry_clear[s] = entry_clear[s] | r_load_entry[i] | r_dead_free[i];
+          if (r2_act[i]) begin
+            entry_clear[s] = entry_clear[s] | r2_load_entry[i] | r2_dead_free[i];
             for (int j = 0; j < SOURCES; j++) begin
               for (int k = 0; k < ENTRIES; k++) begin
-                if (r_dead_entry[i][j][k]) begin
-                  dead_set[s][k] = dead_set[s][k] | r_inst[i].mask;
+                if (r2_dead_entry[i][j][k]) begin
+                  dead_set[s][k] = dead_set[s][k] | r2_inst[i].mask;
                 end
               end
             end
@@ -735,172 +545,29 @@ module aby_rfc
       for (int p = 0; p < PORTS; p++) begin
         if (w_accept[p] && w_slot[p] == rfc_slot_t'(s) &&
             (w_kind[p] == WB_HIT || w_kind[p] == WB_ALLOC)) begin
-          e = (w_kind[p] == WB_HIT) ? entry_index(w_hit_entry[p]) : w_victim[p];
+          e = (w_kind[p] == WB_HIT) ? rfc_entry_index(w_hit_entry[p]) : w_victim[p];
           entry_written[s][e] = 1'b1;
           entry_last[s][e] = w_last[p];
           entry_port[s][e][p] = 1'b1;
           if (w_kind[p] == WB_ALLOC) begin
             entry_alloc[s][e] = 1'b1;
             fifo_move[s] = 1'b1;
-            fifo_next[s] = (e == entry_t'(ENTRIES - 1)) ? '0 : e + 1'b1;
+            fifo_next[s] = (e == rfc_entry_t'(ENTRIES - 1)) ? '0 : e + 1'b1;
           end
         end
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid <= '0;
-      dirty <= '0;
-      pending <= '0;
-      fifo <= '0;
-    end else begin
-      for (int s = 0; s < RFC_SLOTS; s++) begin
-        for (int k = 0; k < ENTRIES; k++) begin
-          if (entry_clear[s][k]) begin
-            valid[s][k]   <= 1'b0;
-            pending[s][k] <= 1'b0;
-          end
-          if (entry_written[s][k]) begin
-            dirty[s][k]   <= 1'b1;
-            pending[s][k] <= !entry_last[s][k];
-          end
-          if (entry_alloc[s][k]) begin
-            valid[s][k] <= 1'b1;
-          end
-        end
-        if (fifo_move[s]) begin
-          fifo[s] <= fifo_next[s];
-        end
-        if (slot.assign_valid && slot.assign_slot == rfc_slot_t'(s)) begin
-          fifo[s] <= '0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < RFC_SLOTS; s++) begin
-      for (int k = 0; k < ENTRIES; k++) begin
-        mask_t written_threads;
-        written_threads = '0;
-        for (int p = 0; p < PORTS; p++) begin
-          if (entry_port[s][k][p]) begin
-            written_threads = written_threads | w_threads[p];
-            if (entry_alloc[s][k]) begin
-              tag[s][k] <= w_rd[p];
-            end
-          end
-        end
-        if (entry_alloc[s][k]) begin
-          dead[s][k]   <= '0;
-          filled[s][k] <= written_threads;
-        end else begin
-          dead[s][k]   <= (dead[s][k] & ~written_threads) | dead_set[s][k];
-          filled[s][k] <= filled[s][k] | written_threads;
-        end
-      end
-    end
-  end
-
-  // Slot data. Each slot selects the entry of every read port aimed at it, and
-  // the unit ORs the eight results. The write-queue ports read the entry they
-  // send, so flushes, write-backs at R and victims share two read ports.
-  logic [RFC_SLOTS-1:0][READS-1:0][ENTRIES-1:0] read_select;
-  warp_data_t [RFC_SLOTS-1:0][READS-1:0] slot_read;
-  warp_data_t [READS-1:0] read_data;
-
-  always_comb begin
-    read_select = '0;
-    for (int s = 0; s < RFC_SLOTS; s++) begin
-      for (int i = 0; i < ISSUE_W; i++) begin
-        for (int j = 0; j < SOURCES; j++) begin
-          read_select[s][i*SOURCES+j] = r_slot_hit[i][j][s];
-        end
-      end
-      for (int q = 0; q < WRITES; q++) begin
-        if (wr_from_entry[q] && wr_slot[q] == rfc_slot_t'(s)) begin
-          read_select[s][QUEUE_READ+q][wr_entry[q]] = 1'b1;
-        end
-      end
-    end
-  end
-
-  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_slot
-    aby_rfc_slot_data #(
-        .ENTRIES(ENTRIES),
-        .PORTS  (PORTS),
-        .READS  (READS)
-    ) u_data (
-        .clk          (clk),
-        .write_port   (entry_port[s]),
-        .write_data   (w_wide_data),
-        .write_threads(w_threads),
-        .read_select  (read_select[s]),
-        .read_data    (slot_read[s])
-    );
   end
 
   always_comb begin
-    for (int r = 0; r < READS; r++) begin
-      read_data[r] = '0;
-      for (int s = 0; s < RFC_SLOTS; s++) begin
-        read_data[r] = read_data[r] | slot_read[s][r];
-      end
-    end
-    for (int i = 0; i < ISSUE_W; i++) begin
-      for (int j = 0; j < SOURCES; j++) begin
-        operand.data[i][j] = read_data[i*SOURCES+j];
-      end
-    end
-    for (int q = 0; q < WRITES; q++) begin
-      if (wr_from_entry[q]) begin
-        wr_data[q] = beat_data_slice(read_data[QUEUE_READ+q], wr_beat[q]);
-      end else begin
-        wr_data[q] = w_data[wr_port[q]];
-      end
+    for (int s = 0; s < RFC_SLOTS; s++) begin
+      entry_change[s] = entry_clear[s] | entry_alloc[s];
     end
   end
-
-  // Slot ownership and flush walker
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      owner_valid <= '0;
-      owner <= '0;
-      flush_busy <= 1'b0;
-      flush_slot <= '0;
-      flush_drop <= 1'b0;
-      flush_index <= '0;
-      slot.flush_done <= 1'b0;
-      slot.flush_done_slot <= '0;
-    end else begin
-      slot.flush_done <= 1'b0;
-      if (slot.assign_valid) begin
-        owner_valid[slot.assign_slot] <= 1'b1;
-        owner[slot.assign_slot] <= slot.assign_warp;
-      end
-      if (slot.flush_valid && slot.flush_ready) begin
-        flush_busy  <= 1'b1;
-        flush_slot  <= slot.flush_slot;
-        flush_drop  <= slot.flush_drop;
-        flush_index <= '0;
-      end else if (flush_busy && (flush_drop || (flush_step && flush_index == entry_t'(ENTRIES - 1)))) begin
-        flush_busy <= 1'b0;
-        owner_valid[flush_slot] <= 1'b0;
-        slot.flush_done <= 1'b1;
-        slot.flush_done_slot <= flush_slot;
-      end else if (flush_step) begin
-        flush_index <= flush_index + 1'b1;
-      end
-    end
-  end
-
-  assign slot.flush_ready = !flush_busy;
 
   // Counters. Every enabled source is one hit or one miss, and reads of warps
   // without a slot or under bypass are misses. An elided write is an entry
-  // freed by a DEAD hint, unless a result takes it as a victim in that cycle.
+  // freed by a DEAD hint, which is pinned until then and so never a victim.
   // The events are registered and counted a cycle late, which keeps the port
   // handshakes and the victim choice off the count outputs.
   logic [COUNT_BITS-1:0] hit_events;
@@ -918,18 +585,18 @@ module aby_rfc
       free_events <= '0;
       for (int i = 0; i < ISSUE_W; i++) begin
         for (int j = 0; j < SOURCES; j++) begin
-          hit_events[i*SOURCES+j]  <= r_fire[i] && r_src_en[i][j] && r_hit[i][j];
-          miss_events[i*SOURCES+j] <= r_fire[i] && r_src_en[i][j] && !r_hit[i][j];
+          hit_events[i*SOURCES+j]  <= r2_fire[i] && r2_src_en[i][j] && r2_hit[i][j];
+          miss_events[i*SOURCES+j] <= r2_fire[i] && r2_src_en[i][j] && !r2_hit[i][j];
         end
         for (int k = 0; k < ENTRIES; k++) begin
-          free_events[i*ENTRIES+k] <= r_fire[i] && r_dead_free[i][k] && !taken[r_inst[i].slot][k];
+          free_events[i*ENTRIES+k] <= r2_dead_free[i][k];
         end
       end
     end
   end
 
-  assign count.rfc_hits = 3'(count_ones(hit_events));
-  assign count.rfc_misses = 3'(count_ones(miss_events));
-  assign count.elided = 3'(count_ones(free_events));
+  assign count.rfc_hits = 3'(rfc_count_ones(hit_events));
+  assign count.rfc_misses = 3'(rfc_count_ones(miss_events));
+  assign count.elided = 3'(rfc_count_ones(free_events));
 
 endmodule

@@ -12,9 +12,18 @@ rtl/if/aby_mrfwr_if.sv
 rtl/if/aby_wq_if.sv
 rtl/if/aby_count_if.sv
 rtl/if/aby_debug_if.sv
+rtl/rfc/aby_rfc_pkg.sv
 rtl/rfc/aby_rfc_slot_data.sv
+rtl/rfc/aby_rfc_tags.sv
+rtl/rfc/aby_rfc_flush.sv
+rtl/rfc/aby_rfc_rstage.sv
+rtl/rfc/aby_rfc_wstage.sv
+rtl/rfc/aby_rfc_data.sv
 rtl/rfc/aby_rfc.sv
 rtl/rfc/aby_rfc_checker.sv
+rtl/rfc/aby_rfc_tags_checker.sv
+rtl/rfc/aby_rfc_flush_checker.sv
+rtl/rfc/aby_rfc_rstage_checker.sv
 rtl/mrf/aby_mrf_bank.sv
 rtl/mrf/aby_mrf_wq.sv
 rtl/mrf/aby_mrf.sv

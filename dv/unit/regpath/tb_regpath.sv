@@ -1354,6 +1354,106 @@ module tb_regpath;
     run_program(w);
   endtask
 
+  // Directed, design review D2: an FMA that hits x1 waits in R2 for a
+  // collector while an older shared load of its warp takes x1's entry as its
+  // victim. The FMA must still read x1's value from the cycle it was matched.
+  int d2_warp = -1;
+  int d2_held_alloc;
+  int d4_warp = -1;
+  int d4_same_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && d2_warp >= 0 && wb_lsu.valid && wb_lsu.ready && wb_lsu.warp == warp_t'(d2_warp)) begin
+      for (int i = 0; i < ISSUE_W; i++) begin
+        if (operand.valid[i] && !operand.ready[i] && operand.inst[i].warp == warp_t'(d2_warp) &&
+            operand.inst[i].uop.fma_acc) begin
+          d2_held_alloc++;
+        end
+      end
+    end
+    if (rst_n && d4_warp >= 0 && wb_alu.valid && wb_alu.ready && wb_lsu.valid && wb_lsu.ready &&
+        wb_alu.warp == warp_t'(d4_warp) && wb_lsu.warp == warp_t'(d4_warp) &&
+        wb_alu.beat == '0 && wb_lsu.beat == '0) begin
+      d4_same_cycle++;
+    end
+  end
+
+  task automatic directed_held_read();
+    int w;
+    tinst_t ti;
+    w = 5;
+    flush_all();
+    d2_held_alloc = 0;
+
+    // Registers in the MRF: x7 of the four blocking warps, x10 of warp w
+    for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_ALU, 7, -1, -1, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 10, -1, -1, -1, '1));
+    drain();
+
+    // x1 to x6 fill the slot, and entry 0 (x1) is next in FIFO order
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    for (int r = 1; r <= RFC_ENTRIES; r++) prog[w].push_back(make_inst(K_ALU, r, r - 1, -1, -1, '1));
+    run_program(w);
+    drain();
+
+    // Every collector holds an FP instruction that cannot dispatch
+    exec_ready_pct[U_FPU] = 0;
+    for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_FPU, 8, 7, -1, -1, '1));
+    for (int b = 0; b < COLLECTORS; b++) while (prog[b].size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+
+    // The load misses at W and takes entry 0 while the FMA waits for a collector
+    d2_warp = w;
+    ti = make_inst(K_SLD, 9, 2, -1, -1, '1);
+    ti.latency = 8;
+    prog[w].push_back(ti);
+    prog[w].push_back(make_inst(K_FMA, 12, 1, 3, 10, '1));
+    while (prog[w].size() != 0) @(posedge clk);
+    repeat (40) @(posedge clk);
+    exec_ready_pct[U_FPU] = 100;
+    run_program(w);
+    drain();
+    d2_warp = -1;
+    exec_ready_pct[U_FPU] = 80;
+    if (d2_held_alloc == 0) fail("D2 case: the load did not allocate while the FMA waited in R2");
+
+    prog[w].push_back(make_inst(K_ALU, 13, 1, 9, 12, '1));
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    run_program(w);
+    drain();
+  endtask
+
+  // Directed, design review D4: `ADDI x1, x1, 1` hits entry 0, the FIFO
+  // head, in the cycle a shared load of the same warp misses and allocates.
+  // The load must take another entry, or the increment is lost.
+  task automatic directed_hit_alloc();
+    int w;
+    tinst_t ti;
+    w = 4;
+    d4_same_cycle = 0;
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    for (int r = 1; r <= RFC_ENTRIES; r++) prog[w].push_back(make_inst(K_ALU, r, r - 1, -1, -1, '1));
+    run_program(w);
+    drain();
+
+    d4_warp = w;
+    ti = make_inst(K_SLD, 11, 2, -1, -1, '1);
+    ti.group = 3;
+    prog[w].push_back(ti);
+    ti = make_inst(K_ALU, 1, 1, -1, -1, '1);
+    ti.group = 3;
+    prog[w].push_back(ti);
+    run_program(w);
+    drain();
+    d4_warp = -1;
+    if (d4_same_cycle == 0) fail("D4 case: the hit and the allocation did not reach W together");
+
+    prog[w].push_back(make_inst(K_ALU, 13, 1, 11, -1, '1));
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    run_program(w);
+    drain();
+  endtask
+
   // Directed: entries that hold part of a register. A partial result
   // allocates and is read back under its own mask, a full-mask read merges
   // it through the write queue, and a register made dead on both sides of a
@@ -1549,6 +1649,8 @@ module tb_regpath;
     directed_demotion(32'h00ff_0f0f);
     directed_victim();
     directed_partial();
+    directed_hit_alloc();
+    directed_held_read();
     flush_all();
     check_mrf();
     report_counters("directed");

@@ -1,0 +1,91 @@
+// RFC data of every slot with its read ports. Each slot selects the entry of
+// every read port aimed at it, and the eight slot results are ORed. The
+// write-queue ports read the entry they send, so flushes, R-stage pushes and
+// victims share two read ports.
+module aby_rfc_data
+  import aby_pkg::*;
+  import aby_rfc_pkg::*;
+(
+    input  logic                                                         clk,
+    input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] entry_port,
+    input  warp_data_t      [RFC_PORTS-1:0]                              w_wide_data,
+    input  mask_t           [RFC_PORTS-1:0]                              w_threads,
+    input  lane_data_t      [RFC_PORTS-1:0]                              w_data,
+    input  logic            [  ISSUE_W-1:0]                              r2_act,
+    input  issue_t          [  ISSUE_W-1:0]                              r2_inst,
+    input  rfc_entry_mask_t [  ISSUE_W-1:0][RFC_SOURCES-1:0]             r2_hit_entry,
+    input  logic            [RFC_WRITES-1:0]                             wr_from_entry,
+    input  rfc_slot_t       [RFC_WRITES-1:0]                             wr_slot,
+    input  rfc_entry_t      [RFC_WRITES-1:0]                             wr_entry,
+    input  beat_t           [RFC_WRITES-1:0]                             wr_beat,
+    input  logic            [RFC_WRITES-1:0][1:0]                        wr_port,
+    output warp_data_t      [  ISSUE_W-1:0][RFC_SOURCES-1:0]             r2_read,
+    output lane_data_t      [RFC_WRITES-1:0]                             wr_data
+);
+
+  localparam int unsigned ENTRIES = RFC_ENTRIES;
+  localparam int unsigned SOURCES = RFC_SOURCES;
+  localparam int unsigned WRITES = RFC_WRITES;
+  localparam int unsigned QUEUE_READ = ISSUE_W * SOURCES;
+  localparam int unsigned READS = QUEUE_READ + WRITES;
+
+  logic [RFC_SLOTS-1:0][READS-1:0][ENTRIES-1:0] read_select;
+  warp_data_t [RFC_SLOTS-1:0][READS-1:0] slot_read;
+  warp_data_t [READS-1:0] read_data;
+
+  // R2 reads only in its first offered cycle, so the selects are quiet otherwise
+  always_comb begin
+    read_select = '0;
+    for (int s = 0; s < RFC_SLOTS; s++) begin
+      for (int i = 0; i < ISSUE_W; i++) begin
+        for (int j = 0; j < SOURCES; j++) begin
+          if (r2_act[i] && r2_inst[i].slot == rfc_slot_t'(s)) begin
+            read_select[s][i*SOURCES+j] = r2_hit_entry[i][j];
+          end
+        end
+      end
+      for (int q = 0; q < WRITES; q++) begin
+        if (wr_from_entry[q] && wr_slot[q] == rfc_slot_t'(s)) begin
+          read_select[s][QUEUE_READ+q][wr_entry[q]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_slot
+    aby_rfc_slot_data #(
+        .ENTRIES(ENTRIES),
+        .PORTS  (RFC_PORTS),
+        .READS  (READS)
+    ) u_data (
+        .clk          (clk),
+        .write_port   (entry_port[s]),
+        .write_data   (w_wide_data),
+        .write_threads(w_threads),
+        .read_select  (read_select[s]),
+        .read_data    (slot_read[s])
+    );
+  end
+
+  always_comb begin
+    for (int r = 0; r < READS; r++) begin
+      read_data[r] = '0;
+      for (int s = 0; s < RFC_SLOTS; s++) begin
+        read_data[r] = read_data[r] | slot_read[s][r];
+      end
+    end
+    for (int i = 0; i < ISSUE_W; i++) begin
+      for (int j = 0; j < SOURCES; j++) begin
+        r2_read[i][j] = read_data[i*SOURCES+j];
+      end
+    end
+    for (int q = 0; q < WRITES; q++) begin
+      if (wr_from_entry[q]) begin
+        wr_data[q] = beat_data_slice(read_data[QUEUE_READ+q], wr_beat[q]);
+      end else begin
+        wr_data[q] = w_data[wr_port[q]];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,100 @@
+// Invariants of the RFC read stages, bound into aby_rfc_rstage
+module aby_rfc_rstage_checker
+  import aby_pkg::*;
+  import aby_rfc_pkg::*;
+(
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic            [  ISSUE_W-1:0]                       issue_valid,
+    input logic            [  ISSUE_W-1:0]                       issue_ready,
+    input issue_t          [  ISSUE_W-1:0]                       issue_inst,
+    input logic            [  ISSUE_W-1:0]                       operand_valid,
+    input logic            [  ISSUE_W-1:0]                       operand_ready,
+    input logic            [  ISSUE_W-1:0][RFC_SOURCES-1:0]      operand_hit,
+    input issue_t          [  ISSUE_W-1:0]                       operand_inst,
+    input rfc_entry_mask_t [RFC_SLOTS-1:0]                       valid,
+    input reg_t            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      tag,
+    input mask_t           [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      filled,
+    input logic            [  ISSUE_W-1:0]                       r2_valid,
+    input issue_t          [  ISSUE_W-1:0]                       r2_inst,
+    input logic            [  ISSUE_W-1:0]                       r2_act,
+    input logic            [  ISSUE_W-1:0]                       r2_acted,
+    input logic            [  ISSUE_W-1:0]                       r2_wb_grant,
+    input rfc_entry_mask_t [  ISSUE_W-1:0][RFC_SOURCES-1:0]      r2_hit_entry,
+    input rfc_entry_mask_t [  ISSUE_W-1:0]                       r2_pin,
+    input logic            [RFC_SLOTS-1:0]                       owner_valid,
+    input warp_t           [RFC_SLOTS-1:0]                       owner
+);
+
+  // When R2 reads, each registered hit is still its source's entry and holds
+  // every active thread
+  for (genvar i = 0; i < ISSUE_W; i++) begin : g_hit
+    for (genvar j = 0; j < RFC_SOURCES; j++) begin : g_source
+      for (genvar k = 0; k < RFC_ENTRIES; k++) begin : g_entry
+        reg_t source;
+        assign source = (j == 0) ? r2_inst[i].uop.rs1 : (j == 1) ? r2_inst[i].uop.rs2 : r2_inst[i].uop.rs3;
+        assert property (@(posedge clk) disable iff (!rst_n)
+          r2_act[i] && r2_hit_entry[i][j][k] |->
+            valid[r2_inst[i].slot][k] && tag[r2_inst[i].slot][k] == source &&
+            (r2_inst[i].mask & ~filled[r2_inst[i].slot][k]) == '0)
+        else $error("aby_rfc: lane %0d source %0d read an entry that no longer holds it", i, j);
+      end
+    end
+  end
+
+  // R2 acts only on a slot that its own warp owns
+  for (genvar i = 0; i < ISSUE_W; i++) begin : g_owner
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (r2_act[i] || r2_wb_grant[i]) && r2_pin[i] != '0 |->
+        owner_valid[r2_inst[i].slot] && owner[r2_inst[i].slot] == r2_inst[i].warp)
+    else $error("aby_rfc: lane %0d acted on a slot its warp does not own", i);
+  end
+
+  // One warp has at most one instruction in R2
+  if (ISSUE_W > 1) begin : g_one_warp
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(r2_valid[0] && r2_valid[ISSUE_W-1] && r2_inst[0].warp == r2_inst[ISSUE_W-1].warp))
+    else $error("aby_rfc: two instructions of warp %0d in R2", r2_inst[0].warp);
+  end
+
+  for (genvar i = 0; i < ISSUE_W; i++) begin : g_lane
+    // The registered entries are used only up to R2's first offered cycle
+    assert property (@(posedge clk) disable iff (!rst_n)
+      r2_acted[i] |-> !r2_act[i] && !r2_wb_grant[i] && r2_pin[i] == '0)
+    else $error("aby_rfc: lane %0d acted on its entries after its first offered cycle", i);
+
+    // Issue and operand handshakes
+    assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid[i] && !issue_ready[i] |=> issue_valid[i] && $stable(issue_inst[i]))
+    else $error("aby_rfc: issue lane %0d changed while stalled", i);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      operand_valid[i] && !operand_ready[i] |=>
+        !operand_valid[i] || ($stable(operand_inst[i]) && $stable(operand_hit[i])))
+    else $error("aby_rfc: operand lane %0d changed while stalled", i);
+  end
+
+endmodule
+
+bind aby_rfc_rstage aby_rfc_rstage_checker u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .issue_valid  (issue.valid),
+    .issue_ready  (issue.ready),
+    .issue_inst   (issue.inst),
+    .operand_valid(operand.valid),
+    .operand_ready(operand.ready),
+    .operand_hit  (operand.hit),
+    .operand_inst (operand.inst),
+    .valid        (valid),
+    .tag          (tag),
+    .filled       (filled),
+    .r2_valid     (r2_valid),
+    .r2_inst      (r2_inst),
+    .r2_act       (r2_act),
+    .r2_acted     (r2_acted),
+    .r2_wb_grant  (r2_wb_grant),
+    .r2_hit_entry (r2_hit_entry),
+    .r2_pin       (r2_pin),
+    .owner_valid  (owner_valid),
+    .owner        (owner)
+);

@@ -1,0 +1,147 @@
+// RFC write-back stage. Each result is matched against the tags as they are
+// in its cycle, never against a match made at R, because one warp's results
+// complete out of order. A hit updates its entry, a first beat that misses
+// with a slot takes the victim of its rank in the slot, and anything else
+// goes to the MRF write queue.
+module aby_rfc_wstage
+  import aby_pkg::*;
+  import aby_rfc_pkg::*;
+(
+           aby_wb_if.wb                                           wb_alu,
+           aby_wb_if.wb                                           wb_fpu,
+           aby_wb_if.wb                                           wb_div,
+           aby_wb_if.wb                                           wb_lsu,
+    input  logic            [    WARPS-1:0]                       warp_killed,
+    input  logic            [RFC_SLOTS-1:0]                       owner_valid,
+    input  warp_t           [RFC_SLOTS-1:0]                       owner,
+    input  logic                                                  flush_busy,
+    input  rfc_slot_t                                             flush_slot,
+    input  logic                                                  bypass,
+    input  rfc_entry_mask_t [RFC_SLOTS-1:0]                       valid,
+    input  rfc_entry_mask_t [RFC_SLOTS-1:0]                       dirty,
+    input  reg_t            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      tag,
+    input  rfc_entry_mask_t [RFC_SLOTS-1:0][RFC_PORTS-1:0]        rank_entry,
+    input  logic            [RFC_SLOTS-1:0][RFC_PORTS-1:0]        rank_found,
+    input  logic            [RFC_SLOTS-1:0][RFC_PORTS-1:0]        rank_valid,
+    input  logic            [RFC_PORTS-1:0]                       w_ready,
+    output logic            [RFC_PORTS-1:0]                       w_valid,
+    output warp_t           [RFC_PORTS-1:0]                       w_warp,
+    output reg_t            [RFC_PORTS-1:0]                       w_rd,
+    output logic            [RFC_PORTS-1:0]                       w_rd_en,
+    output logic            [RFC_PORTS-1:0]                       w_fma_acc,
+    output beat_t           [RFC_PORTS-1:0]                       w_beat,
+    output logic            [RFC_PORTS-1:0]                       w_last,
+    output lane_data_t      [RFC_PORTS-1:0]                       w_data,
+    output seq_t            [RFC_PORTS-1:0]                       w_seq,
+    output logic            [RFC_PORTS-1:0]                       w_write,
+    output logic            [RFC_PORTS-1:0]                       w_slot_ok,
+    output logic            [RFC_PORTS-1:0][RFC_SLOTS-1:0]        w_slot_match,
+    output rfc_slot_t       [RFC_PORTS-1:0]                       w_slot,
+    output rfc_entry_mask_t [RFC_PORTS-1:0]                       w_hit_entry,
+    output rfc_wb_kind_e    [RFC_PORTS-1:0]                       w_kind,
+    output mask_t           [RFC_PORTS-1:0]                       w_threads,
+    output warp_data_t      [RFC_PORTS-1:0]                       w_wide_data,
+    output logic            [RFC_PORTS-1:0]                       w_victim_found,
+    output rfc_entry_t      [RFC_PORTS-1:0]                       w_victim,
+    output rfc_entry_mask_t [RFC_PORTS-1:0]                       w_victim_entry,
+    output logic            [RFC_PORTS-1:0]                       w_victim_valid,
+    output logic            [RFC_PORTS-1:0]                       w_victim_dirty
+);
+
+  localparam int unsigned ENTRIES = RFC_ENTRIES;
+  localparam int unsigned PORTS = RFC_PORTS;
+
+  // Port gather
+  logic [PORTS-1:0] w_wr_en;
+  lane_mask_t [PORTS-1:0] w_mask;
+  lane_mask_t [PORTS-1:0] w_lanes;
+
+  assign w_valid = {wb_lsu.valid, wb_div.valid, wb_fpu.valid, wb_alu.valid};
+  assign w_warp = {wb_lsu.warp, wb_div.warp, wb_fpu.warp, wb_alu.warp};
+  assign w_rd = {wb_lsu.rd, wb_div.rd, wb_fpu.rd, wb_alu.rd};
+  assign w_rd_en = {wb_lsu.rd_en, wb_div.rd_en, wb_fpu.rd_en, wb_alu.rd_en};
+  assign w_wr_en = {wb_lsu.wr_en, wb_div.wr_en, wb_fpu.wr_en, wb_alu.wr_en};
+  assign w_fma_acc = {wb_lsu.fma_acc, wb_div.fma_acc, wb_fpu.fma_acc, wb_alu.fma_acc};
+  assign w_beat = {wb_lsu.beat, wb_div.beat, wb_fpu.beat, wb_alu.beat};
+  assign w_last = {wb_lsu.last, wb_div.last, wb_fpu.last, wb_alu.last};
+  assign w_mask = {wb_lsu.mask, wb_div.mask, wb_fpu.mask, wb_alu.mask};
+  assign w_data = {wb_lsu.data, wb_div.data, wb_fpu.data, wb_alu.data};
+  assign w_seq = {wb_lsu.seq, wb_div.seq, wb_fpu.seq, wb_alu.seq};
+
+  assign wb_alu.ready = w_ready[0];
+  assign wb_fpu.ready = w_ready[1];
+  assign wb_div.ready = w_ready[2];
+  assign wb_lsu.ready = w_ready[3];
+
+  // Match against the current tags. Owners are unique, so a result matches
+  // at most one slot and the slot match stays one-hot.
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      rfc_entry_mask_t tag_hit;
+      w_write[p] = w_valid[p] && w_wr_en[p] && !warp_killed[w_warp[p]];
+      w_slot[p] = '0;
+      tag_hit = '0;
+      for (int s = 0; s < RFC_SLOTS; s++) begin
+        w_slot_match[p][s] = owner_valid[s] && owner[s] == w_warp[p] &&
+                             !(flush_busy && flush_slot == rfc_slot_t'(s));
+        w_slot[p] = w_slot[p] | (w_slot_match[p][s] ? rfc_slot_t'(s) : '0);
+        for (int k = 0; k < ENTRIES; k++) begin
+          tag_hit[k] = tag_hit[k] | (w_slot_match[p][s] && valid[s][k] && tag[s][k] == w_rd[p]);
+        end
+      end
+      w_slot_ok[p] = (|w_slot_match[p]) && !bypass;
+      w_hit_entry[p] = tag_hit & {ENTRIES{w_write[p] && w_slot_ok[p]}};
+      w_lanes[p] = beat_mask_slice(w_mask[p], w_beat[p]);
+      if (!w_write[p]) begin
+        w_kind[p] = WB_NONE;
+      end else if (|w_hit_entry[p]) begin
+        w_kind[p] = WB_HIT;
+      end else if (w_slot_ok[p] && !w_fma_acc[p] && w_beat[p] == '0) begin
+        // Only a first beat allocates. A later beat that misses is queued
+        // behind the write-back of its evicted entry, so the register stays whole.
+        w_kind[p] = WB_ALLOC;
+      end else begin
+        w_kind[p] = WB_DIRECT;
+      end
+    end
+  end
+
+  // Result threads and data placed by beat
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      w_threads[p]   = mask_t'(w_lanes[p]) << (int'(w_beat[p]) * LANES);
+      w_wide_data[p] = warp_data_t'(w_data[p]) << (int'(w_beat[p]) * LANES * 32);
+    end
+  end
+
+  // An allocation takes the candidate whose rank is the number of allocations
+  // in its slot on lower ports. A lower port that is refused for room still
+  // keeps its candidate, so no victim waits on another port's grant.
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      logic [PORTS-1:0] lower;
+      logic [RFC_COUNT_W-1:0] rank;
+      lower = '0;
+      for (int q = 0; q < p; q++) begin
+        lower[q] = w_kind[q] == WB_ALLOC && w_slot_match[q] == w_slot_match[p];
+      end
+      rank = rfc_count_ones(RFC_COUNT_BITS'(lower));
+      w_victim_entry[p] = '0;
+      w_victim_found[p] = 1'b0;
+      w_victim_valid[p] = 1'b0;
+      w_victim_dirty[p] = 1'b0;
+      for (int s = 0; s < RFC_SLOTS; s++) begin
+        for (int r = 0; r < PORTS; r++) begin
+          if (w_slot_match[p][s] && rank == RFC_COUNT_W'(r)) begin
+            w_victim_entry[p] = w_victim_entry[p] | rank_entry[s][r];
+            w_victim_found[p] = w_victim_found[p] | rank_found[s][r];
+            w_victim_valid[p] = w_victim_valid[p] | rank_valid[s][r];
+            w_victim_dirty[p] = w_victim_dirty[p] | (|(rank_entry[s][r] & dirty[s]));
+          end
+        end
+      end
+      w_victim[p] = rfc_entry_index(w_victim_entry[p]);
+    end
+  end
+
+endmodule

@@ -53,7 +53,7 @@ module aby_rfc_wstage
 
   // Port gather
   logic [PORTS-1:0] w_wr_en;
-  lane_mask_t [PORTS-1:0] w_mask;
+  mask_t [PORTS-1:0] w_mask;
   lane_mask_t [PORTS-1:0] w_lanes;
 
   assign w_valid = {wb_lsu.valid, wb_div.valid, wb_fpu.valid, wb_alu.valid};

@@ -58,6 +58,10 @@ module aby_rfc_rstage_checker
   end
 
   for (genvar i = 0; i < ISSUE_W; i++) begin : g_lane
+    // R2 acts only on an instruction it holds
+    assert property (@(posedge clk) disable iff (!rst_n) r2_act[i] |-> r2_valid[i])
+    else $error("aby_rfc: lane %0d acted without an instruction", i);
+
     // The registered entries are used only up to R2's first offered cycle
     assert property (@(posedge clk) disable iff (!rst_n)
       r2_acted[i] |-> !r2_act[i] && !r2_wb_grant[i] && r2_pin[i] == '0)

@@ -27,3 +27,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu_smem.sv" -match "*'head'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu_result.sv" -match "*'alloc_entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu_coalesce.sv" -match "*'source'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu.sv" -match "*'shared_second'*"
+
+// The same FP-lane loop, reported from the MRF's side when the register path
+// changes the order in which Verilator visits it
+lint_off -rule UNOPTFLAT -file "*rtl/mrf/aby_mrf.sv" -lines 342

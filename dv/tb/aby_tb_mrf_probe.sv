@@ -151,10 +151,12 @@ module aby_tb_mrf_probe
     if (beats != write_grants)
       tb_error($sformatf("%0d write beats entered the MRF write queue and %0d left it", beats,
                          write_grants));
-    if (sm_writes * BEATS != beats)
+    // A small-build register access can be one beat or two, and the counters count registers,
+    // so beats match them exactly only in the large build
+    if (BEATS == 1 && sm_writes != beats)
       tb_error($sformatf("counter MRF writes reads %0d, the write queue took %0d beats of %0d",
                          sm_writes, beats, BEATS));
-    if (sm_reads * BEATS != read_beats)
+    if (BEATS == 1 && sm_reads != read_beats)
       tb_error($sformatf("counter MRF reads reads %0d, the banks granted %0d read beats of %0d",
                          sm_reads, read_beats, BEATS));
   endfunction

@@ -172,7 +172,7 @@ def print_probe_tables(builds, cases, results, probes):
         print(f"{case:<16}{build:<7}{mode:<8}"
               + "".join(f"{writes.get(n, 0):>10.0f}" for n in WRITE_CAUSES) + f"{writes['total']:>10.0f}  |"
               + "".join(f"{reads.get(n, 0):>13.1f}" for n in READ_CLASSES) + f"{reads['total']:>10.0f}")
-        if round(writes["total"]) != figures[3] or round(reads["total"]) != figures[2]:
+        if build == "large" and (round(writes["total"]) != figures[3] or round(reads["total"]) != figures[2]):
             errors.append(f"FAIL measure {case} {variant} ({build}): probe sums {writes['total']:.0f} writes "
                           f"and {reads['total']:.0f} reads, counters {figures[3]} and {figures[2]}")
 

@@ -1,6 +1,7 @@
 // Integer and branch lanes. A beat enters stage 1 when it is accepted and
-// leaves stage 2 on write-back two cycles later, in order, and a control
-// instruction sends its per-lane outcome to SIMT control in that same cycle.
+// leaves stage 2 on write-back two cycles later, in order. A control
+// instruction resolves its lanes in stage 1 and sends the outcome to SIMT
+// control as the beat moves to stage 2, a cycle ahead of its write-back.
 // While write-back holds off, both stages keep their beats and exec.ready falls.
 module aby_alu
   import aby_pkg::*;
@@ -209,6 +210,7 @@ module aby_alu
   // Lanes
   lane_data_t value;
   lane_mask_t taken;
+  lane_data_t jump_target;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     aby_alu_lane #(
@@ -228,7 +230,8 @@ module aby_alu
         .b            (exec.b[lane]),
         .stage1_op    (stage1.op),
         .value        (value[lane]),
-        .taken        (taken[lane])
+        .taken        (taken[lane]),
+        .jump_target  (jump_target[lane])
     );
   end
 
@@ -271,26 +274,26 @@ module aby_alu
   assign wb.beat = stage2.beat;
   assign wb.last = (32'(stage2.beat) == BEATS - 1);
 
-  // Control outcome, sent with the write-back of the beat
-  assign branch.valid = stage2_valid && wb.ready && stage2.is_ctrl;
-  assign branch.warp = stage2.warp;
-  assign branch.op = stage2.op;
-  assign branch.pc = stage2.pc;
-  assign branch.imm = stage2.imm;
-  assign branch.mask = stage2.mask;
-  assign branch.beat = stage2.beat;
+  // Control outcome, sent once as the beat leaves stage 1
+  assign branch.valid = stage2_load && stage1.is_ctrl;
+  assign branch.warp = stage1.warp;
+  assign branch.op = stage1.op;
+  assign branch.pc = stage1.pc;
+  assign branch.imm = stage1.imm;
+  assign branch.mask = stage1.mask;
+  assign branch.beat = stage1.beat;
 
   logic jump;
   logic condition;
 
-  assign jump = (stage2.op == ALU_JAL);
-  assign condition = stage2.op inside {ALU_BEQ, ALU_BNE, ALU_BLT, ALU_BGE, ALU_BLTU, ALU_BGEU,
+  assign jump = (stage1.op == ALU_JAL);
+  assign condition = stage1.op inside {ALU_BEQ, ALU_BNE, ALU_BLT, ALU_BGE, ALU_BLTU, ALU_BGEU,
                                        ALU_JALR, ALU_PRED};
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      branch.taken[lane]  = stage2.lanes[lane] && (jump || (condition && taken[lane]));
-      branch.target[lane] = (stage2.op == ALU_JALR) ? value[lane] : stage2.target;
+      branch.taken[lane]  = stage1.lanes[lane] && (jump || (condition && taken[lane]));
+      branch.target[lane] = (stage1.op == ALU_JALR) ? jump_target[lane] : stage1.target;
     end
   end
 

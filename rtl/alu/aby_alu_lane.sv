@@ -1,7 +1,8 @@
 // One integer lane. Stage 1 does the add, compare, shift and logic work and
 // forms the four 17 x 17 partial products of a multiply. Stage 2 sums the
 // partial products and picks the lane result. Each stage's registers sit on
-// their own gated clock, so a lane that is masked off does not toggle.
+// their own gated clock, so a lane that is masked off does not toggle. The
+// branch outcome and a JALR target leave from the stage 1 registers.
 module aby_alu_lane
   import aby_pkg::*;
 #(
@@ -21,7 +22,8 @@ module aby_alu_lane
     input  logic    [31:0] b,
     input  alu_op_e        stage1_op,
     output logic    [31:0] value,
-    output logic           taken
+    output logic           taken,
+    output logic    [31:0] jump_target
 );
 
   localparam int unsigned HALF_W = 16;
@@ -174,6 +176,9 @@ module aby_alu_lane
     stage1_taken  <= taken1;
   end
 
+  assign taken = stage1_taken;
+  assign jump_target = stage1_result;
+
   always_ff @(posedge stage1_mul_clk) begin
     stage1_low_low   <= part_low_low;
     stage1_low_high  <= part_low_high;
@@ -215,7 +220,6 @@ module aby_alu_lane
 
   always_ff @(posedge stage2_clk) begin
     value <= result2;
-    taken <= stage1_taken;
   end
 
 endmodule

@@ -1,8 +1,10 @@
 // Fetch and decode. Each cycle one round-robin arbiter per I-cache data bank
 // picks a warp whose fetch PC falls in that bank, so two warps can fetch at
 // once (F1 tags and bank read, F2 data, D decode and buffer write). A warp
-// that misses waits for its line while the others keep fetching, and a
-// launch or redirect restarts a warp and drops whatever it had in flight.
+// that misses waits for its line while the others keep fetching. Behind a
+// control instruction we fetch exactly one static guess and hold it out of the
+// buffer head. A redirect to the held PC releases it, and any other redirect
+// or a launch restarts the warp, a redirect ahead of ordinary fetches.
 module aby_fetch
   import aby_pkg::*;
 (
@@ -38,7 +40,26 @@ module aby_fetch
   slots_t [WARPS-1:0] inflight;
   slots_t [WARPS-1:0] occupancy;
 
-  // Launch and redirect restart a warp
+  // Control wait of each warp
+  logic [WARPS-1:0] ctrl_pending;
+  logic [WARPS-1:0] guess_fetched;
+  logic [WARPS-1:0] guess_held;
+  logic [WARPS-1:0] guess_ctrl;
+  logic [WARPS-1:0] refill;
+  logic [WARPS-1:0] squash;
+  logic [WARPS-1:0] drop;
+
+  // A redirect to the held guess keeps it
+  word_t held_pc;
+  logic keep;
+  logic [WARPS-1:0] release_guess;
+
+  assign held_pc = ibuf.head[redirect.warp].pc;
+  assign keep = redirect.valid && guess_held[redirect.warp]
+    && (occupancy[redirect.warp] == 2'd1) && (held_pc == redirect.pc);
+  assign ibuf.keep = keep;
+
+  // Launch and any other redirect restart a warp
   logic [WARPS-1:0] flush;
   word_t [WARPS-1:0] flush_pc;
 
@@ -46,7 +67,8 @@ module aby_fetch
     for (int w = 0; w < WARPS; w++) begin
       flush[w] = 1'b0;
       flush_pc[w] = redirect.pc;
-      if (redirect.valid && (redirect.warp == warp_t'(w))) begin
+      release_guess[w] = keep && (redirect.warp == warp_t'(w));
+      if (redirect.valid && (redirect.warp == warp_t'(w)) && !keep) begin
         flush[w] = 1'b1;
       end
       if (launch.valid && (launch.warp == warp_t'(w))) begin
@@ -75,10 +97,22 @@ module aby_fetch
   always_comb begin
     for (int w = 0; w < WARPS; w++) begin
       eligible[w] = started[w] && ibuf.active[w] && ctx.warp_valid[w] && !waiting[w]
-        && !waiting_any[w] && ((occupancy[w] + inflight[w]) < slots_t'(ENTRIES));
+        && !waiting_any[w] && ((occupancy[w] + inflight[w]) < slots_t'(ENTRIES))
+        && !(ctrl_pending[w] && guess_fetched[w]);
       for (int b = 0; b < BANKS; b++) begin
         request[b][w] = eligible[w] && (fetch_pc[w][BANK_BIT] == 1'(b));
       end
+    end
+  end
+
+  // Refills after a wrong guess go first
+  logic [BANKS-1:0][WARPS-1:0] urgent;
+  logic [BANKS-1:0][WARPS-1:0] arbiter_request;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      urgent[b] = request[b] & refill;
+      arbiter_request[b] = (urgent[b] != '0) ? urgent[b] : request[b];
     end
   end
 
@@ -105,7 +139,7 @@ module aby_fetch
     ) u_arbiter (
         .clk        (clk),
         .rst_n      (rst_n),
-        .request    (request[b]),
+        .request    (arbiter_request[b]),
         .enable     (lookup_ready && !ctx.halt_req),
         .grant_valid(grant_valid[b]),
         .grant      (grant[b]),
@@ -125,11 +159,11 @@ module aby_fetch
         pick_pc[b][bit_index] = |(grant[b] & column);
       end
       for (int w = 0; w < WARPS; w++) begin
-        empty[w] = (occupancy[w] == '0) && (inflight[w] == '0);
+        empty[w] = (occupancy[w] == '0) && (inflight[w] == '0) && !ctrl_pending[w];
       end
     end
 
-    // Two instructions when aligned and both entries are free
+    // Two instructions when aligned and both entries are free, never for a guess
     assign pick_pair[b] = !pick_pc[b][PAIR_BIT] && |(grant[b] & empty);
   end
 
@@ -165,6 +199,7 @@ module aby_fetch
   logic [BANKS-1:0] d_valid;
   warp_t [BANKS-1:0] d_warp;
   word_t [BANKS-1:0] d_pc;
+  word_t [BANKS-1:0] d_next_pc;
   logic [BANKS-1:0] d_pair;
   logic [BANKS-1:0] d_err;
   logic [BANKS-1:0][1:0][31:0] d_instr;
@@ -175,8 +210,8 @@ module aby_fetch
       d_valid  <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
-        f2_valid[b] <= lookup_hit[b] && !flush[grant_warp[b]];
-        d_valid[b]  <= f2_valid[b] && !flush[f2_warp[b]];
+        f2_valid[b] <= lookup_hit[b] && !drop[grant_warp[b]];
+        d_valid[b]  <= f2_valid[b] && !drop[f2_warp[b]];
       end
     end
   end
@@ -191,6 +226,7 @@ module aby_fetch
       if (f2_valid[b]) begin
         d_warp[b] <= f2_warp[b];
         d_pc[b] <= f2_pc[b];
+        d_next_pc[b] <= f2_pc[b] + 32'd4;
         d_pair[b] <= f2_pair[b];
         d_err[b] <= read_err[b];
         d_instr[b][0] <= f2_pc[b][PAIR_BIT] ? read_data[b][63:32] : read_data[b][31:0];
@@ -201,21 +237,88 @@ module aby_fetch
 
   // Decode
   uop_t [BANKS-1:0][1:0] d_uop;
+  logic [BANKS-1:0][1:0] d_guess_taken;
+  word_t [BANKS-1:0][1:0] d_guess_pc;
   logic [BANKS-1:0] write_valid;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_decode
     for (genvar k = 0; k < 2; k++) begin : g_slot
       aby_fetch_decode u_decode (
-          .instr    (d_instr[b][k]),
-          .pc       (d_pc[b] + 32'(4 * k)),
-          .fetch_err(d_err[b]),
-          .nx       (ctx.kparam.nx),
-          .nf       (ctx.kparam.nf),
-          .uop      (d_uop[b][k])
+          .instr      (d_instr[b][k]),
+          .pc         ((k == 0) ? d_pc[b] : d_next_pc[b]),
+          .fetch_err  (d_err[b]),
+          .nx         (ctx.kparam.nx),
+          .nf         (ctx.kparam.nf),
+          .uop        (d_uop[b][k]),
+          .guess_taken(d_guess_taken[b][k]),
+          .guess_pc   (d_guess_pc[b][k])
       );
     end
 
     assign write_valid[b] = d_valid[b] && !flush[d_warp[b]];
+  end
+
+  // Control instructions at D. A write to a warp that already waits on one is
+  // its guess. Otherwise a control instruction in slot 0 or slot 1 starts a
+  // wait. A taken guess behind slot 0 drops slot 1 and everything younger in
+  // flight, and steers the fetch PC to the target.
+  logic [BANKS-1:0] write_guess;
+  logic [BANKS-1:0] start_first;
+  logic [BANKS-1:0] start_second;
+  logic [BANKS-1:0] drop_second;
+  logic [BANKS-1:0] squash_young;
+  logic [BANKS-1:0] steer;
+  word_t [BANKS-1:0] steer_pc;
+  logic [BANKS-1:0] hold_write;
+  logic [BANKS-1:0] guess_is_ctrl;
+  logic [BANKS-1:0] write_pair;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      logic pending;
+      logic ctrl0;
+      logic ctrl1;
+      logic taken0;
+      logic taken1;
+
+      pending = ctrl_pending[d_warp[b]];
+      ctrl0 = d_uop[b][0].is_ctrl;
+      ctrl1 = d_pair[b] && d_uop[b][1].is_ctrl;
+      taken0 = d_guess_taken[b][0];
+      taken1 = d_guess_taken[b][1];
+
+      write_guess[b] = write_valid[b] && pending;
+      start_first[b] = write_valid[b] && !pending && ctrl0;
+      start_second[b] = write_valid[b] && !pending && !ctrl0 && ctrl1;
+      drop_second[b] = start_first[b] && taken0 && d_pair[b];
+      squash_young[b] = start_first[b] && taken0;
+
+      // The second slot is the guess when slot 0 falls through
+      hold_write[b] = write_guess[b] || (start_first[b] && !taken0 && d_pair[b]);
+      guess_is_ctrl[b] = (write_guess[b] && ctrl0) || (start_first[b] && !taken0 && ctrl1);
+
+      steer[b] = 1'b0;
+      steer_pc[b] = d_guess_pc[b][0];
+      if ((write_guess[b] || start_first[b]) && ctrl0 && taken0) begin
+        steer[b] = 1'b1;
+      end else if ((start_second[b] || (start_first[b] && ctrl1)) && taken1) begin
+        steer[b] = 1'b1;
+        steer_pc[b] = d_guess_pc[b][1];
+      end
+
+      write_pair[b] = d_pair[b] && !drop_second[b];
+    end
+  end
+
+  // Warps that lose their younger fetches this cycle
+  always_comb begin
+    squash = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (squash_young[b]) begin
+        squash[d_warp[b]] = 1'b1;
+      end
+    end
+    drop = flush | squash;
   end
 
   // Instruction buffers
@@ -226,9 +329,10 @@ module aby_fetch
       .rst_n      (rst_n),
       .flush      (flush),
       .pop        (pop),
+      .hold       (guess_held),
       .write_valid(write_valid),
       .write_warp (d_warp),
-      .write_pair (d_pair),
+      .write_pair (write_pair),
       .write_uop  (d_uop),
       .head_valid (ibuf.head_valid),
       .head       (ibuf.head),
@@ -258,7 +362,7 @@ module aby_fetch
           end
         end
 
-        if (flush[w]) begin
+        if (drop[w]) begin
           inflight[w] <= '0;
           waiting[w] <= 1'b0;
           waiting_any[w] <= 1'b0;
@@ -287,7 +391,82 @@ module aby_fetch
     end
   end
 
-  // Fetch PCs change only on a hit or a restart
+  // Control wait update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_pending <= '0;
+      guess_fetched <= '0;
+      guess_held <= '0;
+      guess_ctrl <= '0;
+      refill <= '0;
+    end else begin
+      for (int w = 0; w < WARPS; w++) begin
+        logic picked;
+        slots_t next_inflight;
+
+        picked = 1'b0;
+        next_inflight = inflight[w];
+        for (int b = 0; b < BANKS; b++) begin
+          if (lookup_hit[b] && grant[b][w]) begin
+            picked = 1'b1;
+            next_inflight = next_inflight + pair_count(pick_pair[b]);
+          end
+          if (d_valid[b] && (d_warp[b] == warp_t'(w))) begin
+            next_inflight = next_inflight - pair_count(d_pair[b]);
+          end
+        end
+
+        if (flush[w]) begin
+          ctrl_pending[w] <= 1'b0;
+          guess_fetched[w] <= 1'b0;
+          guess_held[w] <= 1'b0;
+          guess_ctrl[w] <= 1'b0;
+          refill[w] <= !(launch.valid && (launch.warp == warp_t'(w)));
+        end else begin
+          if (picked) begin
+            refill[w] <= 1'b0;
+            if (ctrl_pending[w]) begin
+              guess_fetched[w] <= 1'b1;
+            end
+          end
+
+          // A kept guess that is itself a control instruction starts the next wait
+          if (release_guess[w]) begin
+            guess_held[w] <= 1'b0;
+            guess_ctrl[w] <= 1'b0;
+            if (guess_ctrl[w]) begin
+              guess_fetched[w] <= 1'b0;
+            end else begin
+              ctrl_pending[w] <= 1'b0;
+            end
+          end
+
+          for (int b = 0; b < BANKS; b++) begin
+            if (d_warp[b] == warp_t'(w)) begin
+              if (start_first[b] || start_second[b]) begin
+                ctrl_pending[w] <= 1'b1;
+              end
+              if (start_first[b]) begin
+                guess_fetched[w] <= d_pair[b] ? !squash_young[b]
+                  : (!squash_young[b] && (next_inflight != '0));
+              end
+              if (start_second[b]) begin
+                guess_fetched[w] <= 1'b0;
+              end
+              if (hold_write[b]) begin
+                guess_held[w] <= 1'b1;
+              end
+              if (guess_is_ctrl[b]) begin
+                guess_ctrl[w] <= 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Fetch PCs change only on a hit, a steer to a guess or a restart
   always_ff @(posedge clk) begin
     for (int w = 0; w < WARPS; w++) begin
       if (!rst_n) begin
@@ -301,6 +480,11 @@ module aby_fetch
           end
           if (grant[b][w] && lookup_wait[b]) begin
             wait_fill[w] <= lookup_fill[b];
+          end
+        end
+        for (int b = 0; b < BANKS; b++) begin
+          if (steer[b] && (d_warp[b] == warp_t'(w))) begin
+            fetch_pc[w] <= steer_pc[b];
           end
         end
       end

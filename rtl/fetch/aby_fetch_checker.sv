@@ -32,14 +32,19 @@ module aby_fetch_checker
     input logic  [  WARPS-1:0][1:0] inflight,
     input logic  [  WARPS-1:0]      flush,
     input word_t [  WARPS-1:0]      flush_pc,
+    input logic  [  WARPS-1:0]      release_guess,
+    input logic  [  WARPS-1:0]      ctrl_pending,
+    input logic  [  WARPS-1:0]      guess_held,
+    input logic  [  WARPS-1:0]      refill,
 
     input logic  [BANKS-1:0][WARPS-1:0] grant,
+    input logic  [BANKS-1:0][WARPS-1:0] request,
     input logic  [BANKS-1:0]            f2_valid,
     input warp_t [BANKS-1:0]            f2_warp,
     input logic  [BANKS-1:0]            d_valid,
     input warp_t [BANKS-1:0]            d_warp,
-    input logic  [BANKS-1:0]            d_pair,
-    input logic  [BANKS-1:0]            write_valid
+    input logic  [BANKS-1:0]            write_valid,
+    input logic  [BANKS-1:0]            write_pair
 );
 
   localparam int unsigned ENTRIES = 2;
@@ -109,6 +114,14 @@ module aby_fetch_checker
   assert property (@(posedge clk) disable iff (!rst_n) halt_req |-> (grant == '0))
   else $error("fetch picked a warp while halt was requested");
 
+  // Refills go ahead of ordinary fetches in their bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    a_refill_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((request[b] & refill) != '0) && (grant[b] != '0) |-> ((grant[b] & refill) != '0))
+    else $error("bank %0d served an ordinary fetch ahead of a refill", b);
+  end
+
   // Pops
   for (genvar i = 0; i < ISSUE_W; i++) begin : g_pop
     a_pop_valid_head :
@@ -126,6 +139,8 @@ module aby_fetch_checker
   // Per-warp buffer and ordering
   for (genvar w = 0; w < WARPS; w++) begin : g_warp
     logic [31:0] expect_pc;
+    logic expect_known;
+    logic ctrl_wait;
     logic popped;
     logic [BANKS-1:0] in_pipe;
     logic [BANKS-1:0] pair_write;
@@ -141,25 +156,54 @@ module aby_fetch_checker
       for (int b = 0; b < BANKS; b++) begin
         in_pipe[b] = (f2_valid[b] && (f2_warp[b] == warp_t'(w)))
           || (d_valid[b] && (d_warp[b] == warp_t'(w)));
-        pair_write[b] = write_valid[b] && d_pair[b] && (d_warp[b] == warp_t'(w));
+        pair_write[b] = write_valid[b] && write_pair[b] && (d_warp[b] == warp_t'(w));
         granted[b] = grant[b][w];
       end
     end
 
-    // Next PC the warp must present: the restart PC, then sequential
+    // Next PC the warp must present: the restart PC, then sequential. Behind
+    // a popped control instruction it is known only from the redirect.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         expect_pc <= '0;
+        expect_known <= 1'b0;
+        ctrl_wait <= 1'b0;
       end else if (flush[w]) begin
         expect_pc <= flush_pc[w];
+        expect_known <= 1'b1;
+        ctrl_wait <= 1'b0;
+      end else if (release_guess[w]) begin
+        expect_pc <= head[w].pc;
+        expect_known <= 1'b1;
+        ctrl_wait <= 1'b0;
       end else if (popped) begin
         expect_pc <= head[w].pc + 32'd4;
+        expect_known <= !head[w].is_ctrl;
+        ctrl_wait <= head[w].is_ctrl;
       end
     end
 
     a_head_order :
-    assert property (@(posedge clk) disable iff (!rst_n) head_valid[w] |-> head[w].pc == expect_pc)
+    assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid[w] |-> expect_known && (head[w].pc == expect_pc))
     else $error("warp %0d head pc %h, expected %h", w, head[w].pc, expect_pc);
+
+    a_no_speculation :
+    assert property (@(posedge clk) disable iff (!rst_n) ctrl_wait |-> !head_valid[w])
+    else $error("warp %0d shows a head before its control instruction resolved", w);
+
+    a_keep_next_cycle :
+    assert property (@(posedge clk) disable iff (!rst_n) release_guess[w] |=> head_valid[w])
+    else $error("warp %0d kept guess not at the head in the next cycle", w);
+
+    a_keep_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      release_guess[w] |-> guess_held[w] && (occupancy[w] == 2'd1))
+    else $error("warp %0d released a guess it does not hold", w);
+
+    a_held_pending :
+    assert property (@(posedge clk) disable iff (!rst_n) guess_held[w] |-> ctrl_pending[w])
+    else $error("warp %0d holds a guess without a control wait", w);
 
     a_flush_drops :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -177,6 +221,11 @@ module aby_fetch_checker
     a_pair_empty :
     assert property (@(posedge clk) disable iff (!rst_n) (pair_write != '0) |-> occupancy[w] == '0)
     else $error("warp %0d pair written into a non-empty buffer", w);
+
+    a_one_guess :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      guess_held[w] && (occupancy[w] == 2'd1) |-> (inflight[w] == '0))
+    else $error("warp %0d fetched past its held guess", w);
 
     a_fetch_active :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -219,11 +268,16 @@ bind aby_fetch aby_fetch_checker #(
     .inflight       (inflight),
     .flush          (flush),
     .flush_pc       (flush_pc),
+    .release_guess  (release_guess),
+    .ctrl_pending   (ctrl_pending),
+    .guess_held     (guess_held),
+    .refill         (refill),
     .grant          (grant),
+    .request        (request),
     .f2_valid       (f2_valid),
     .f2_warp        (f2_warp),
     .d_valid        (d_valid),
     .d_warp         (d_warp),
-    .d_pair         (d_pair),
-    .write_valid    (write_valid)
+    .write_valid    (write_valid),
+    .write_pair     (write_pair)
 );

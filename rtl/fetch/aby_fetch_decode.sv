@@ -11,7 +11,9 @@ module aby_fetch_decode
     input  logic        fetch_err,
     input  logic [ 5:0] nx,
     input  logic [ 5:0] nf,
-    output uop_t        uop
+    output uop_t        uop,
+    output logic        guess_taken,
+    output logic [31:0] guess_pc
 );
 
   // Base opcodes
@@ -107,6 +109,14 @@ module aby_fetch_decode
   assign imm_j = {{11{instr[31]}}, instr[31], instr[19:12], instr[20], instr[30:21], 1'b0};
 
   assign rm_reserved = (funct3 == 3'd5) || (funct3 == 3'd6);
+
+  // Static guess behind a control instruction: a JAL or a backward branch is
+  // guessed taken. Fetch reads it only with is_ctrl, which carries legality.
+  logic is_jal;
+
+  assign is_jal = (opcode == OPC_JAL);
+  assign guess_taken = is_jal || ((opcode == OPC_BRANCH) && instr[31]);
+  assign guess_pc = pc + (is_jal ? imm_j : imm_b);
 
   // Decoded class of each field and the operation
   field_e rd_kind;

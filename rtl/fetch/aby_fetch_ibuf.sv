@@ -1,7 +1,9 @@
 // Two-entry instruction buffer per warp. Entries are a small ring, so a pop
 // only moves the read pointer and an idle warp's entries hold still. A pair
 // is written only into an empty buffer, because fetch asks for two
-// instructions only when nothing is buffered or in flight for the warp.
+// instructions only when nothing is buffered or in flight for the warp. A
+// held warp keeps its youngest entry, the guess behind a control instruction,
+// out of the head until fetch releases it.
 module aby_fetch_ibuf
   import aby_pkg::*;
 #(
@@ -11,6 +13,7 @@ module aby_fetch_ibuf
     input  logic                   rst_n,
     input  logic  [WARPS-1:0]      flush,
     input  logic  [WARPS-1:0]      pop,
+    input  logic  [WARPS-1:0]      hold,
     input  logic  [PORTS-1:0]      write_valid,
     input  warp_t [PORTS-1:0]      write_warp,
     input  logic  [PORTS-1:0]      write_pair,
@@ -83,7 +86,7 @@ module aby_fetch_ibuf
       end
     end
 
-    assign head_valid[w] = (count != '0);
+    assign head_valid[w] = (count != '0) && !(hold[w] && (count == 2'd1));
     assign head[w] = entry[read_ptr];
     assign occupancy[w] = count;
   end

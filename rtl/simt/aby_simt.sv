@@ -1,8 +1,9 @@
 // SIMT control keeps each warp's active and live masks and its reconvergence
 // stack, and resolves one control outcome a cycle. Gathered outcomes wait in a
 // queue with room for every warp, because a pop that finds an empty entry pops
-// again in the next cycle and holds the queue. The stack top of every warp is
-// in flops and the entries below it are in a RAM, refilled one cycle after a pop.
+// again in the next cycle and holds the queue. An outcome that finds the queue
+// empty and the engine free skips it. The stack top of every warp is in flops
+// and the entries below it are in a RAM, refilled one cycle after a pop.
 module aby_simt
   import aby_pkg::*;
 (
@@ -92,29 +93,12 @@ module aby_simt
   logic     [    QUEUE_W-1:0] queue_tail;
   logic     [      QUEUE_W:0] queue_count;
   logic                       queue_pop;
+  logic                       queue_push;
+  logic                       bypass;
+  outcome_t                   arriving;
   outcome_t                   head;
 
-  assign head = queue[queue_head];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_head  <= '0;
-      queue_tail  <= '0;
-      queue_count <= '0;
-    end else begin
-      if (gather_valid) begin
-        queue_tail <= (32'(queue_tail) == QUEUE_DEPTH - 1) ? '0 : queue_tail + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_head <= (32'(queue_head) == QUEUE_DEPTH - 1) ? '0 : queue_head + 1'b1;
-      end
-      queue_count <= queue_count + (QUEUE_W + 1)'(gather_valid) - (QUEUE_W + 1)'(queue_pop);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (gather_valid) begin
-      queue[queue_tail] <= '{
+  assign arriving = '{
           warp: gather_warp,
           epoch: epoch[gather_warp],
           op: gather_op,
@@ -122,6 +106,28 @@ module aby_simt
           target: gather_target,
           taken: gather_taken
       };
+  assign queue_push = gather_valid && !bypass;
+  assign head = bypass ? arriving : queue[queue_head];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queue_head  <= '0;
+      queue_tail  <= '0;
+      queue_count <= '0;
+    end else begin
+      if (queue_push) begin
+        queue_tail <= (32'(queue_tail) == QUEUE_DEPTH - 1) ? '0 : queue_tail + 1'b1;
+      end
+      if (queue_pop) begin
+        queue_head <= (32'(queue_head) == QUEUE_DEPTH - 1) ? '0 : queue_head + 1'b1;
+      end
+      queue_count <= queue_count + (QUEUE_W + 1)'(queue_push) - (QUEUE_W + 1)'(queue_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_push) begin
+      queue[queue_tail] <= arriving;
     end
   end
 
@@ -164,8 +170,9 @@ module aby_simt
   cta_t           cur_cta;
 
   assign release_go = |release_pending;
-  assign engine_go = !release_go && (cascade_valid || queue_count != '0);
-  assign queue_pop = engine_go && !cascade_valid;
+  assign bypass = gather_valid && (queue_count == '0) && !release_go && !cascade_valid;
+  assign engine_go = !release_go && (cascade_valid || queue_count != '0 || gather_valid);
+  assign queue_pop = engine_go && !cascade_valid && !bypass;
   assign warp = cascade_valid ? cascade_warp : head.warp;
   assign op = cascade_valid ? ALU_SYNC : head.op;
   assign op_pc = cascade_valid ? cascade_pc : head.pc;

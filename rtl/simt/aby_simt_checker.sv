@@ -32,7 +32,7 @@ module aby_simt_checker
     input mask_t [  WARPS-1:0]              live,
     input logic  [  WARPS-1:0]              alive,
     input logic  [COUNT_W-1:0]              queue_count,
-    input logic                             gather_valid,
+    input logic                             queue_push,
     input logic                             queue_pop,
     input logic                             cascade_valid,
     input warp_t                            cascade_warp
@@ -46,7 +46,7 @@ module aby_simt_checker
   else $error("simt: outcome queue holds %0d entries", queue_count);
 
   assert property (@(posedge clk) disable iff (!rst_n)
-    gather_valid && 32'(queue_count) == QUEUE_DEPTH |-> queue_pop)
+    queue_push && 32'(queue_count) == QUEUE_DEPTH |-> queue_pop)
   else $error("simt: outcome queue overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> queue_count != '0)
@@ -191,7 +191,7 @@ bind aby_simt aby_simt_checker #(
     .live         (live),
     .alive        (alive),
     .queue_count  (queue_count),
-    .gather_valid (gather_valid),
+    .queue_push   (queue_push),
     .queue_pop    (queue_pop),
     .cascade_valid(cascade_valid),
     .cascade_warp (cascade_warp)

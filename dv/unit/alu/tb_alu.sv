@@ -5,6 +5,7 @@ module tb_alu;
   localparam int unsigned PHASES = 6;
   localparam int unsigned BEATS_PER_PHASE = 6000;
   localparam int unsigned TIMEOUT_CYCLES = 400000;
+  localparam int unsigned OUTCOME_LATENCY = 1;
 
   logic clk;
   logic rst_n;
@@ -49,9 +50,16 @@ module tb_alu;
     lane_data_t  data;
     lane_mask_t  taken;
     lane_data_t  target;
+    int unsigned accepted_at;
   } expect_t;
 
   expect_t expected[$];
+  expect_t outcomes[$];
+  int unsigned edges;
+  int unsigned ctrl_written;
+  int unsigned outcome_latency_min;
+  int unsigned outcome_latency_max;
+  int unsigned outcome_early;
 
   // Reference model of one lane, written from the RISC-V unprivileged specification
   function automatic logic [31:0] model_value(alu_op_e op, logic [31:0] a, logic [31:0] b,
@@ -316,6 +324,7 @@ module tb_alu;
       if (exec.valid && exec.ready) begin
         expect_t e;
         e = expect_beat(exec.inst, exec.beat, exec.a, exec.b);
+        e.accepted_at = edges;
         // A divergent JALR links only the lanes that jump with the lowest active lane
         if (e.op == ALU_JALR) begin
           if (exec.beat == '0) jalr_reference_valid = 1'b0;
@@ -332,6 +341,9 @@ module tb_alu;
           e.fma_acc = 1'b1;
         end
         expected.push_back(e);
+        if (e.is_ctrl) begin
+          outcomes.push_back(e);
+        end
         beats_sent++;
         beat_index++;
         if (beat_index == BEATS) begin
@@ -367,11 +379,51 @@ module tb_alu;
     if (errors > 20) $fatal(1, "too many errors");
   endtask
 
-  always @(posedge clk) begin
-    if (rst_n) begin
-      if (branch.valid && !(wb.valid && wb.ready)) begin
-        fail("branch outcome without a write-back transfer");
+  // Control outcomes leave stage 1 one edge after acceptance, unless stage 2
+  // is held, and always before the beat's write-back
+  task automatic check_outcome();
+    expect_t e;
+    int unsigned latency;
+    if (outcomes.size() == 0) begin
+      fail("branch outcome with no control beat accepted");
+      return;
+    end
+    e = outcomes.pop_front();
+    branches_checked++;
+    latency = edges - e.accepted_at;
+    outcome_latency_min = (latency < outcome_latency_min) ? latency : outcome_latency_min;
+    outcome_latency_max = (latency > outcome_latency_max) ? latency : outcome_latency_max;
+    if (latency == OUTCOME_LATENCY) begin
+      outcome_early++;
+    end
+    if (latency < OUTCOME_LATENCY) begin
+      fail($sformatf("op %s outcome %0d edges after acceptance", e.op.name(), latency));
+    end
+    if (branch.warp !== e.warp || branch.op !== e.op || branch.pc !== e.pc
+        || branch.imm !== e.imm || branch.mask !== e.branch_mask || branch.beat !== e.beat) begin
+      fail($sformatf("branch header mismatch op %s", e.op.name()));
+    end
+    if (branch.taken !== e.taken) begin
+      fail($sformatf("op %s taken %h expected %h", e.op.name(), branch.taken, e.taken));
+    end
+    if (e.check_target) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (e.lanes[lane] && branch.target[lane] !== e.target[lane]) begin
+          fail($sformatf(
+               "op %s lane %0d target %08h expected %08h",
+               e.op.name(),
+               lane,
+               branch.target[lane],
+               e.target[lane]
+               ));
+        end
       end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    edges++;
+    if (rst_n) begin
       if (wb.valid && wb.ready) begin
         if (expected.size() == 0) begin
           fail("write-back beat with nothing expected");
@@ -408,32 +460,16 @@ module tb_alu;
               end
             end
           end
-          if (branch.valid !== e.is_ctrl) begin
-            fail($sformatf("op %s: branch valid %b", e.op.name(), branch.valid));
-          end else if (e.is_ctrl) begin
-            branches_checked++;
-            if (branch.warp !== e.warp || branch.op !== e.op || branch.pc !== e.pc
-                || branch.imm !== e.imm || branch.mask !== e.branch_mask || branch.beat !== e.beat) begin
-              fail($sformatf("branch header mismatch op %s", e.op.name()));
+          if (e.is_ctrl) begin
+            if (branches_checked <= ctrl_written) begin
+              fail($sformatf("op %s written back before its outcome", e.op.name()));
             end
-            if (branch.taken !== e.taken) begin
-              fail($sformatf("op %s taken %h expected %h", e.op.name(), branch.taken, e.taken));
-            end
-            if (e.check_target) begin
-              for (int lane = 0; lane < LANES; lane++) begin
-                if (e.lanes[lane] && branch.target[lane] !== e.target[lane]) begin
-                  fail($sformatf(
-                       "op %s lane %0d target %08h expected %08h",
-                       e.op.name(),
-                       lane,
-                       branch.target[lane],
-                       e.target[lane]
-                       ));
-                end
-              end
-            end
+            ctrl_written++;
           end
         end
+      end
+      if (branch.valid) begin
+        check_outcome();
       end
     end
   end
@@ -511,6 +547,10 @@ module tb_alu;
     beats_sent = 0;
     beats_checked = 0;
     branches_checked = 0;
+    ctrl_written = 0;
+    outcome_latency_min = TIMEOUT_CYCLES;
+    outcome_latency_max = 0;
+    outcome_early = 0;
     lanes_checked = 0;
     errors = 0;
     gated_pulses = 0;
@@ -569,6 +609,8 @@ module tb_alu;
           reset_done = 1'b1;
           @(posedge clk);
           expected.delete();
+          outcomes.delete();
+          ctrl_written = branches_checked;
           beats_sent = (phase + 1) * BEATS_PER_PHASE - BEATS_PER_PHASE / 4;
           rst_n <= 1'b1;
           @(posedge clk);
@@ -581,6 +623,13 @@ module tb_alu;
 
     repeat (4) @(posedge clk);
     if (expected.size() != 0) fail($sformatf("%0d beats never written back", expected.size()));
+    if (outcomes.size() != 0) fail($sformatf("%0d control beats never sent", outcomes.size()));
+    $display("control outcome after acceptance: %0d to %0d edges, %0d of %0d at %0d",
+             outcome_latency_min, outcome_latency_max, outcome_early, branches_checked,
+             OUTCOME_LATENCY);
+    if (outcome_latency_min != OUTCOME_LATENCY || outcome_early == 0) begin
+      fail("no control outcome left stage 1 in the cycle after acceptance");
+    end
     if (beats_checked < PHASES * BEATS_PER_PHASE / 2) fail("too few beats checked");
     if (!reset_done) fail("reset under traffic never happened");
     if (idle_lane_beats == 0 || gated_pulses == 0) fail("lane clock gating never exercised");

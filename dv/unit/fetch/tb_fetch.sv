@@ -1,6 +1,6 @@
 // Fetch unit testbench: instruction memory with random fill latency, a random
-// scheduler that pops, redirects and changes the active set, and a reference
-// decoder for every popped instruction
+// scheduler that pops, resolves control instructions, redirects and changes the
+// active set, and a reference decoder for every popped instruction
 module tb_fetch;
   import aby_pkg::*;
   import tb_fetch_ref_pkg::*;
@@ -17,6 +17,8 @@ module tb_fetch;
   localparam int unsigned LOOP_BYTES = 96;
   localparam int unsigned SET_STRIDE = 4096;
   localparam int unsigned EVICT_SET = 6;
+  localparam int unsigned DROP_LATENCY = 4;
+  localparam int unsigned LOOP_MIN_POPS = 100;
 
   logic clk;
   logic rst_n;
@@ -191,6 +193,9 @@ module tb_fetch;
   int why_seen[WHY_COUNT];
   bit op_seen[4][64];
   int dual_fetch;
+  int guess_squashes;
+  int guess_pairs;
+  int guess_chains;
   int hit_under_miss;
   int probe_pops;
   int cycle;
@@ -200,6 +205,22 @@ module tb_fetch;
   } forced_t;
 
   forced_t forced_q[$];
+
+  // Control instructions waiting for their resolution, and the measured
+  // resolve-to-head latency of kept and dropped guesses
+  bit pending[WARPS];
+  logic [31:0] guess_of[WARPS];
+  logic [31:0] other_of[WARPS];
+  int due[WARPS];
+  int resolved_at[WARPS];
+  bit resolved_kept[WARPS];
+  bit resolved_open[WARPS];
+  int keep_count;
+  int keep_latency_max;
+  int drop_count;
+  int drop_latency_min;
+  int drop_latency_sum;
+  int drop_at_min;
   bit loop_on;
   logic [31:0] loop_base[LOOP_WARPS];
   int beat_percent;
@@ -260,15 +281,84 @@ module tb_fetch;
     checked++;
     pops[w]++;
     exp_pc[w] = got.pc + 32'd4;
+    if (want.is_ctrl) begin
+      logic [31:0] target;
+      bit taken_guess;
+      target = got.pc + ((word[6:0] == 7'b1101111) ? {{11{word[31]}}, word[31], word[19:12],
+          word[20], word[30:21], 1'b0} : {{19{word[31]}}, word[31], word[7], word[30:25],
+          word[11:8], 1'b0});
+      taken_guess = (word[6:0] == 7'b1101111) || ((word[6:0] == 7'b1100011) && word[31]);
+      pending[w] = 1'b1;
+      guess_of[w] = taken_guess ? target : got.pc + 32'd4;
+      other_of[w] = taken_guess ? got.pc + 32'd4 : target;
+      due[w] = cycle + $urandom_range(2, 16);
+      exp_pc[w] = 'x;
+    end
   endtask
+
+  function automatic bit in_loop(int w, logic [31:0] pc);
+    return (pc >= loop_base[w]) && (pc < loop_base[w] + LOOP_BYTES) && (pc[1:0] == '0);
+  endfunction
+
+  // Resolution PC: the guess, the other path or anywhere, always aligned. A
+  // looping warp stays in its loop.
+  function automatic logic [31:0] resolve_pc(int w);
+    int pick;
+    pick = $urandom_range(0, 99);
+    if (loop_on && w < LOOP_WARPS) begin
+      if (pick < 70 && in_loop(w, guess_of[w])) begin
+        return guess_of[w];
+      end
+      return in_loop(w, other_of[w]) ? other_of[w] : loop_base[w];
+    end
+    if (pick < 55 && guess_of[w][1:0] == '0) begin
+      return guess_of[w];
+    end
+    if (pick < 80 && other_of[w][1:0] == '0 && other_of[w] != guess_of[w]) begin
+      return other_of[w];
+    end
+    return random_target();
+  endfunction
+
+  // Latency from a resolution to the warp's next head
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int w = 0; w < WARPS; w++) begin
+        if (resolved_open[w] && ibuf.head_valid[w]) begin
+          int latency;
+          latency = cycle - resolved_at[w];
+          resolved_open[w] = 1'b0;
+          if (resolved_kept[w]) begin
+            keep_count++;
+            if (latency != 1) begin
+              fail($sformatf("warp %0d kept guess reached the head after %0d cycles", w, latency));
+            end
+            keep_latency_max = (latency > keep_latency_max) ? latency : keep_latency_max;
+          end else begin
+            drop_count++;
+            drop_latency_sum += latency;
+            if (latency < drop_latency_min) begin
+              drop_latency_min = latency;
+              drop_at_min = 0;
+            end
+            if (latency == drop_latency_min) begin
+              drop_at_min++;
+            end
+          end
+        end
+      end
+    end
+  end
 
   always @(negedge clk) begin
     int order[$];
     int issued;
     int launching;
     bit popped[WARPS];
+    bit resolving;
 
     cycle++;
+    resolving = 1'b0;
     order = {};
     ibuf.pop_valid = '0;
     ibuf.pop_warp = '0;
@@ -293,6 +383,12 @@ module tb_fetch;
 
       if (u_dut.lookup_hit == '1) begin
         dual_fetch++;
+      end
+      if (u_dut.squash != '0) begin
+        guess_squashes++;
+      end
+      if ((u_dut.drop_second != '0) || (u_dut.start_second != '0)) begin
+        guess_pairs++;
       end
       if ((u_dut.lookup_hit != '0) && !ctx.icache_idle) begin
         hit_under_miss++;
@@ -322,10 +418,35 @@ module tb_fetch;
         end
       end
 
-      // Redirects: queued ones first, then loops, then random ones and warps
-      // that run off the end of memory
-      if ((forced_q.size() != 0) && !popped[forced_q[0].warp]
-          && (forced_q[0].warp != launching)) begin
+      // Redirects: resolutions first, then queued ones, then loops, then random
+      // ones and warps that run off the end of memory. A guess is kept when it
+      // is the resolved PC and the buffer holds it alone.
+      for (int w = 0; w < WARPS; w++) begin
+        if (!redirect.valid && pending[w] && (cycle >= due[w]) && (w != launching)) begin
+          bit kept;
+          resolving = 1'b1;
+          redirect.valid = 1'b1;
+          redirect.warp = warp_t'(w);
+          redirect.pc = resolve_pc(w);
+          kept = (redirect.pc == guess_of[w]) && (u_dut.occupancy[w] == 2'd1);
+          #1;
+          if (u_dut.keep !== kept) begin
+            fail($sformatf("warp %0d resolution to %h: keep %b, expected %b", w, redirect.pc,
+                           u_dut.keep, kept));
+          end
+          if (kept && u_dut.guess_ctrl[w]) begin
+            guess_chains++;
+          end
+          pending[w] = 1'b0;
+          exp_pc[w] = redirect.pc;
+          resolved_at[w] = cycle;
+          resolved_kept[w] = kept;
+          resolved_open[w] = 1'b1;
+        end
+      end
+
+      if (!redirect.valid && (forced_q.size() != 0) && !popped[forced_q[0].warp]
+          && !pending[forced_q[0].warp] && (forced_q[0].warp != launching)) begin
         forced_t forced;
         forced = forced_q.pop_front();
         redirect.valid = 1'b1;
@@ -334,7 +455,7 @@ module tb_fetch;
         exp_pc[forced.warp] = forced.pc;
       end else if (loop_on) begin
         for (int w = 0; w < LOOP_WARPS; w++) begin
-          if (!redirect.valid && !popped[w] && ((exp_pc[w] < loop_base[w])
+          if (!redirect.valid && !popped[w] && !pending[w] && ((exp_pc[w] < loop_base[w])
               || (exp_pc[w] >= loop_base[w] + LOOP_BYTES))) begin
             redirect.valid = 1'b1;
             redirect.warp = warp_t'(w);
@@ -349,13 +470,21 @@ module tb_fetch;
         w = $urandom_range(0, WARPS - 1);
         off_end = (exp_pc[w] > CODE_END - 256) && (exp_pc[w] < PROBE_BASE);
         chosen = ($urandom_range(0, 99) < redirect_percent) || off_end;
-        if (chosen && started[w] && !popped[w] && (w != launching)
+        if (!redirect.valid && chosen && started[w] && !popped[w] && !pending[w] && (w != launching)
             && !(w == 0 && probe_waiting)) begin
           redirect.valid = 1'b1;
           redirect.warp = warp_t'(w);
           redirect.pc = random_target();
           exp_pc[w] = redirect.pc;
           redirects++;
+        end
+      end
+
+      // Only a resolution can find a held guess
+      if (redirect.valid && !resolving) begin
+        #1;
+        if (u_dut.keep !== 1'b0) begin
+          fail($sformatf("warp %0d redirect kept a guess without a resolution", redirect.warp));
         end
       end
     end
@@ -401,10 +530,23 @@ module tb_fetch;
       launch.pc = (w == 0 && first_pc != '0) ? first_pc : random_target();
       exp_pc[w] = launch.pc;
       started[w] = 1'b1;
+      pending[w] = 1'b0;
+      resolved_open[w] = 1'b0;
       ctx.warp_valid[w] = 1'b1;
     end
     @(negedge clk);
     launch.valid = 1'b0;
+  endtask
+
+  task automatic wait_resolved();
+    bit any;
+    do begin
+      @(negedge clk);
+      any = 1'b0;
+      for (int w = 0; w < WARPS; w++) begin
+        any |= pending[w];
+      end
+    end while (any);
   endtask
 
   task automatic shuffle_active(int percent);
@@ -444,6 +586,8 @@ module tb_fetch;
   task automatic forget_warps();
     for (int w = 0; w < WARPS; w++) begin
       started[w] = 1'b0;
+      pending[w] = 1'b0;
+      resolved_open[w] = 1'b0;
     end
     ctx.warp_valid = '0;
   endtask
@@ -507,6 +651,7 @@ module tb_fetch;
     beat_percent = 75;
     dbg_manual = 1'b0;
     probe_waiting = 1'b0;
+    drop_latency_min = TIMEOUT;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -522,6 +667,7 @@ module tb_fetch;
     ctx.halt_req = 1'b1;
     sched_on = 1'b0;
     redirects_on = 1'b0;
+    wait_resolved();
     repeat (8) @(negedge clk);
     wait_idle();
     check_drained_pcs();
@@ -626,8 +772,9 @@ module tb_fetch;
     end
     loop_on = 1'b0;
     beat_percent = 75;
+    // Each loop holds several control instructions that wait for resolution
     for (int w = 0; w < LOOP_WARPS; w++) begin
-      if (pops[w] - loop_pops[w] < 200) begin
+      if (pops[w] - loop_pops[w] < LOOP_MIN_POPS) begin
         fail($sformatf("looping warp %0d popped only %0d", w, pops[w] - loop_pops[w]));
       end
     end
@@ -655,6 +802,21 @@ module tb_fetch;
     end
     for (int op = 0; op <= LSU_FENCE; op++) begin
       if (!op_seen[UNIT_LSU][op]) fail($sformatf("LSU op %0d never checked", op));
+    end
+    $display("resolve to head: %0d kept guesses at %0d cycle, %0d dropped at %0d cycles min (%0d of them), %0.2f mean",
+             keep_count, keep_latency_max, drop_count, drop_latency_min, drop_at_min,
+             real'(drop_latency_sum) / real'(drop_count));
+    $display("guess cases: %0d squashes, %0d pairs, %0d chained", guess_squashes, guess_pairs,
+             guess_chains);
+    if (guess_squashes == 0 || guess_pairs == 0 || guess_chains == 0) begin
+      fail("a guess case was never reached");
+    end
+    if (keep_count < 100 || keep_latency_max != 1) begin
+      fail("too few kept guesses, or one missed the next cycle");
+    end
+    if (drop_count < 100 || drop_latency_min != DROP_LATENCY) begin
+      fail($sformatf("dropped guesses: %0d, shortest refill %0d cycles, expected %0d", drop_count,
+                     drop_latency_min, DROP_LATENCY));
     end
     if (dual_fetch == 0) begin
       fail("no cycle fetched for two warps");

@@ -610,9 +610,32 @@ module tb_simt;
     end
   endfunction
 
+  // Outcome to redirect latency: the last beat, then the gathered record,
+  // which goes straight to the engine when nothing is queued
+  localparam int unsigned REDIRECT_LATENCY = 2;
+  int unsigned negedges;
+  int unsigned sent_at[WARPS];
+  int unsigned redirect_latency_min = TIMEOUT;
+  int unsigned redirect_at_min;
+  int unsigned redirects_timed;
+
   // Output monitor
   always @(negedge clk) begin
+    negedges++;
     if (rst_n) begin
+      if (branch.valid && 32'(branch.beat) == BEATS - 1) begin
+        sent_at[branch.warp] = negedges;
+      end
+      if (redirect.valid) begin
+        int unsigned latency;
+        latency = negedges - sent_at[redirect.warp];
+        redirects_timed++;
+        if (latency < redirect_latency_min) begin
+          redirect_latency_min = latency;
+          redirect_at_min = 0;
+        end
+        if (latency == redirect_latency_min) redirect_at_min++;
+      end
       if (dut.cascade_valid) stat_cascades++;
       if (int'(dut.queue_count) > max_backlog) max_backlog = int'(dut.queue_count);
       if (redirect.valid && state[redirect.warp] != W_KILLED) begin
@@ -853,6 +876,12 @@ module tb_simt;
              misaligned_faults, directed_faults, misaligned_untaken);
     $display("pops through empty entries %0d, deepest outcome queue %0d", stat_cascades,
              max_backlog);
+    $display("outcome to redirect: %0d of %0d redirects at the minimum of %0d cycles",
+             redirect_at_min, redirects_timed, redirect_latency_min);
+    if (redirect_latency_min != REDIRECT_LATENCY || redirect_at_min == 0) begin
+      fail($sformatf("shortest outcome to redirect %0d cycles, expected %0d",
+                     redirect_latency_min, REDIRECT_LATENCY));
+    end
     if (stat_cascades == 0) fail("no pop went through an empty entry");
     if (loops_done < LOOP_RUNS) fail($sformatf("only %0d divergent loops ran", loops_done));
     if (overflow_faults == 0) fail("no stack overflow was seen");

@@ -20,7 +20,7 @@ Pipeline
      - work
    * - F1, F2, D
      - ``aby_fetch``
-     - instruction cache, decode into ``uop_t``, two-entry buffer per warp
+     - instruction cache, decode into ``uop_t``, two-entry buffer per warp with one static guess behind a control instruction
    * - I
      - ``aby_sched``
      - warp selection, scoreboard, active mask from SIMT control, sequence number
@@ -32,7 +32,7 @@ Pipeline
      - collectors, bank arbitration, MRF reads, in-order dispatch per warp
    * - X
      - ``aby_alu``, ``aby_fpu``, ``aby_div``, ``aby_lsu``
-     - execution, one beat per cycle
+     - execution, one beat per cycle; control outcomes leave the integer lanes' first stage
    * - W
      - ``aby_rfc``
      - destination match against current tags, RFC or MRF write, completion to the scheduler
@@ -86,8 +86,27 @@ Instruction buffer (``aby_ibuf_if``)
   ``head_valid[w]``. A pop removes it in that cycle, and the next buffered
   instruction may be presented in the next cycle. ``active`` marks the warps
   of the active pool, the only warps that fetch works for. Fetch follows the
-  sequential path only. A redirect from SIMT control drops the warp's buffer
-  in the cycle it is seen, and fetch continues at the redirect PC. An
+  sequential path up to a control instruction (``is_ctrl``). Behind it, fetch
+  brings exactly one instruction, the static guess, into the warp's second
+  entry and stops. The guess is the target of a JAL or of a backward
+  conditional branch, fetched as soon as decode has the control instruction,
+  and the fall-through for everything else (forward branches, JALR, SSY,
+  SYNC, PRED, BAR, EXIT). Once the control instruction has been popped, the
+  guess stays out of the head (``head_valid[w]`` low, ``head[w]`` already
+  holding it) until the warp's redirect arrives. A redirect whose PC equals
+  the held guess keeps it, and ``head_valid[w]`` is high in the next cycle
+  with the guess at the head, so the scheduler can issue it in the cycle
+  after the resolve.
+  Any other redirect, including one that arrives before the guess is in the
+  buffer, drops the warp's buffer and its fetches in flight in the cycle it is
+  seen, and fetch continues at the redirect PC. That refill request goes ahead
+  of every ordinary request of its I-cache bank, so with an I-cache hit the
+  new head is valid four cycles after the redirect. For example, at the
+  bottom of a loop ``BNE x5, x0, -40`` is guessed taken and the loop's first
+  instruction sits behind it. When the lanes agree and loop again, that
+  instruction is at the head in the cycle after the resolve. When the loop
+  ends, the buffer is refilled from the fall-through. A kept guess that is
+  itself a control instruction starts the next wait at once. An
   instruction that cannot be executed (an illegal encoding, a register beyond
   the allocation, or a word from a fill that returned an error) is presented
   with ``illegal`` set, its PC, and every other field zero. The L1 records
@@ -172,10 +191,17 @@ SIMT control (``aby_simt_if``, ``aby_branch_if``, ``aby_redirect_if``)
   at a time. SIMT control updates the masks and the stack, sends the next PC
   to fetch, and pulses ``resolve`` to the scheduler, which issues nothing
   more from a warp between a control instruction's issue and its resolve.
-  The integer lanes send each beat of a control instruction on ``branch`` in
-  the cycle the beat is written back, with ``taken`` limited to the active
+  The integer lanes resolve each beat of a control instruction in their first
+  stage and send it on ``branch`` in the next cycle, as the beat moves to the
+  second stage and a cycle before its write-back, with ``taken`` limited to the active
   lanes (always set for JAL, ``rs1`` non-zero for PRED) and ``target`` holding
-  each lane's JALR target or pc + imm for the others. A BAR sends its redirect
+  each lane's JALR target or pc + imm for the others. The link register of a
+  JAL or JALR is still written back by the integer lanes at W, and the
+  scoreboard keeps a reader of it waiting until then. SIMT control gathers
+  the beats in one cycle and resolves the outcome in the next, so
+  ``redirect`` and ``resolve`` come two cycles after the last beat on
+  ``branch`` when no older outcome is queued (an outcome that finds the queue
+  empty skips it). A BAR sends its redirect
   when it arrives and resolves when the barrier releases, and ``bar_wait`` is
   high while the warp waits. A CTA's live-warp count starts at the kernel's
   warps per CTA, so a BAR cannot release before the last warp is launched.

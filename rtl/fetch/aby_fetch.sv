@@ -57,7 +57,6 @@ module aby_fetch
   assign held_pc = ibuf.head[redirect.warp].pc;
   assign keep = redirect.valid && guess_held[redirect.warp]
     && (occupancy[redirect.warp] == 2'd1) && (held_pc == redirect.pc);
-  assign ibuf.keep = keep;
 
   // Launch and any other redirect restart a warp
   logic [WARPS-1:0] flush;

@@ -7,15 +7,13 @@ interface aby_ibuf_if;
   logic [ISSUE_W-1:0] pop_valid;
   warp_t [ISSUE_W-1:0] pop_warp;
   logic [WARPS-1:0] active;
-  logic keep;
 
   modport fetch (
     output head_valid,
     output head,
     input pop_valid,
     input pop_warp,
-    input active,
-    output keep
+    input active
   );
 
   modport sched (
@@ -23,7 +21,6 @@ interface aby_ibuf_if;
     input head,
     output pop_valid,
     output pop_warp,
-    output active,
-    input keep
+    output active
   );
 endinterface

@@ -802,6 +802,19 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - about 27
      - Done without a new stage. The bank winner's holder and source are an OR of the one-hot grants, and the counter events are registered and summed by an adder tree in the next cycle. ``make synth`` (large build) then gives ``aby_mrf`` a worst setup slack of +591 ps, on the path from ``operand.inst`` to ``operand.ready``, where it was -1,402 ps with the same-cycle counter sum.
 
+   * - redirect against the held guess
+     - 48-way select of the head PC by ``redirect.warp``, 32-bit compare, held and occupancy check, then the warp's flush into the F1 and F2 kill selects and the fetch PC
+     - about 18
+     - Done without a new stage. The redirect comes from SIMT control's flops, and the keep decision reads the head PC that the buffer already presents.
+   * - static guess at D
+     - target add from a registered slot PC (``d_next_pc`` for slot 1, so no add sits in front of the decoder), control decision from ``is_ctrl``, steer select into the fetch PC and the squash of younger fetches
+     - about 20
+     - Done without a new stage. The guess uses the raw opcode and immediate, so only ``is_ctrl`` comes through the decoder's legality checks.
+   * - control outcome to SIMT control
+     - stage 1 taken bit and JALR target flops, lane masking, then the JALR group compare in the gather
+     - about 18
+     - Done without a new stage. The outcome leaves from the stage 1 flops, and the compare that used to follow stage 2 now follows stage 1.
+
 One change was cheap and safe enough to make before measured figures. The
 beat of a small-build read is ORed into the collector's row rather than
 added, because rows per warp are a multiple of ``BEATS`` and a beat-0 row has

@@ -53,7 +53,10 @@ module aby_alu
   logic    stage2_load;
   logic    stage2_advance;
   header_t stage1;
+  // The control fields leave from stage 1, so synthesis drops their stage 2 copies
+  // verilator lint_off UNUSEDSIGNAL
   header_t stage2;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign stage2_advance = !stage2_valid || wb.ready;
   assign exec.ready = rst_n && (!stage1_valid || stage2_advance);

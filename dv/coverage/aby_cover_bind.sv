@@ -78,13 +78,13 @@ endmodule
 bind aby_lsu_smem aby_smem_cover #(
     .THREADS    (THREADS),
     .BANK_W     (BANK_W),
-    .WORD_ADDR_W(WORD_ADDR_W)
+    .WORD_ADDR_W(SMEM_WORD_W)
 ) u_cover (
     .clk        (clk),
     .rst_n      (rst_n),
-    .start_valid(start_valid),
-    .start_mask (start_mask),
-    .start_word (start_word)
+    .start_valid(alloc),
+    .start_mask (head.lanes),
+    .start_word (head.word)
 );
 
 bind aby_l1d aby_axi_cover #(

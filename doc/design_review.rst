@@ -298,3 +298,27 @@ and its test.
      - minor
      - State the exception once in the interface document.
      - Document only
+
+Second review of the architecture
+---------------------------------
+
+A reviewer who had no part in the changes read the revised plan (pipelined
+load-store unit, two-stage RFC read, static buffer fill, lazy barrier
+demotion, the SGEMM variants that carry the targets, layout sizes) against
+the measured results. The rows of this review that concern the scheduler are
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - D3
+     - A histogram with 16-warp CTAs at an active limit of 8. Warps A0 to A7 wait at BAR and hold every place in the active pool. A8 to A15 are pending with empty buffers, so none of them is ready, no waiter is demoted for them and the barrier never releases.
+     - critical
+     - A barrier waiter keeps its place and RFC slot until a pending warp whose promotion condition holds (no long-latency register, barrier or fence to wait on) finds the pool full. One waiter is then demoted for each such warp, longest active first. The buffer is not part of the condition, and a promoted warp starts fetching in the cycle it becomes active.
+     - ``dv/unit/sched`` phases ``wide_barrier`` (CTAs of twice the default limit, a barrier every 16 instructions) and ``wide_barrier_limit2``, which fail if the pool stays full of barrier waiters for 8 cycles while a pending warp could run, and ``wide_barrier_all``, which fails if a waiter is demoted with room in the pool; ``make formal`` tasks ``sched:pool`` (``barrier_demotion_has_demand``) and ``sched:progress`` (``barrier_makes_room`` and the promotion bound with ``bar_wait`` free and pending buffers empty); the top-level barrier test with CTAs larger than the active limit at limits 2 and 8

@@ -273,9 +273,24 @@ register path's ``ready`` gate the pick last.
 Demotion and promotion
 ~~~~~~~~~~~~~~~~~~~~~~
 
-A warp is demoted when its head waits on a register marked long-latency, at a
-barrier or on a FENCE. Demotion waits until the warp has no short-latency work
-in flight, then flushes the warp's RFC slot and moves the warp to pending. No
+A warp is demoted when its head waits on a register marked long-latency or
+on a FENCE. Demotion waits until the warp has no short-latency work in
+flight, then flushes the warp's RFC slot and moves the warp to pending.
+
+A warp that waits at a barrier keeps its place and its RFC slot, because it
+usually runs again within a few hundred cycles and its live values would
+otherwise cross two flushes. It leaves only when a pending warp that could be
+promoted (it waits on no long-latency register, barrier or FENCE) finds the
+pool full. We then demote one barrier waiter for each such warp that no
+demotion under way already covers, longest active first, one start a cycle.
+The buffer plays no part: a pending warp is not fetched for, so its buffer
+is usually empty, and a rule that waited for a ready pending warp would hang
+a CTA larger than the active limit at its first barrier. The pending warps
+are counted from the previous cycle's promotion requests, less the warp
+promoted in that cycle, which keeps the count off the scoreboard path. A warp
+whose barrier releases while it is pending is promoted like any other.
+``ibuf.active`` is the registered pool state, so a promoted warp is fetched
+for from the cycle in which it is active. No
 demotion starts while a debug halt flushes the active pool, because that flush
 moves every active warp to pending anyway. A
 pending warp that no longer waits is promoted when the pool has room, the warp

@@ -381,6 +381,13 @@ module aby_sched_formal
     end
   end
 
+  // A pending warp that could be promoted in the previous cycle and was not
+  logic demand_q;
+
+  always_ff @(posedge clk) begin
+    demand_q <= rst_n && (u_sched.promote_request & ~u_sched.promote_touch) != '0;
+  end
+
 // The pool task proves these facts. The bound tasks assume them, which is
 // sound because their environment only narrows that of the pool task.
 `ifdef ABY_FORMAL_POOL
@@ -451,6 +458,14 @@ module aby_sched_formal
 
     issue_from_active: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !u_sched.picked[w] || (u_sched.pool[w] == ACTIVE && !u_sched.demoting[w]));
+
+    // A warp at a barrier is demoted for its own fence or long-latency head,
+    // for a pending warp that finds the pool full, or when forced out
+    barrier_demotion_has_demand: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
+      !(u_sched.demote_valid && u_sched.demote_warp == warp_t'(w) && bar_wait[w]
+        && !u_sched.demote_want[w])
+      || u_sched.force_demote
+      || (demand_q && u_sched.active_count >= u_sched.active_limit));
 
     // The registered ready set holds only warps that are still ready
     registered_ready_sound: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
@@ -727,6 +742,24 @@ module aby_sched_formal
       end
     end
   end
+
+  // Design review D3: a pool full of barrier waiters starts a demotion in the
+  // cycle after a pending warp could have been promoted, whether or not that
+  // warp has an instruction in its buffer
+  logic full_of_waiters;
+
+  always_comb begin
+    full_of_waiters = u_sched.active_count >= u_sched.active_limit && !u_sched.halting;
+    for (int w = 0; w < WARPS; w++) begin
+      if (u_sched.pool[w] == ACTIVE && (!bar_wait[w] || u_sched.demoting[w]
+                                        || ctx.warp_killed[w] || u_sched.stopped[w])) begin
+        full_of_waiters = 1'b0;
+      end
+    end
+  end
+
+  barrier_makes_room: assert property (@(posedge clk) disable iff (!rst_n)
+    !(demand_q && full_of_waiters) || u_sched.demote_valid);
 
   fair_timers_idle: assert property (@(posedge clk) disable iff (!rst_n)
     (issue.valid[0] || issue_wait == '0) && (flush_busy || flush_wait == '0));

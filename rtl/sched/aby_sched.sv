@@ -1,8 +1,9 @@
 // Two-level warp scheduler. Launched warps wait in the pending pool and are
 // promoted, longest-ready first, into an active pool whose size is set at run
 // time. Active warps issue greedy-then-oldest against a per-warp scoreboard,
-// and a warp that waits on memory, a barrier or a fence is drained, has its
-// RFC slot written back and goes back to pending.
+// and a warp that waits on memory or a fence is drained, has its RFC slot
+// written back and goes back to pending. A warp at a barrier keeps its place
+// until a pending warp needs it.
 module aby_sched
   import aby_pkg::*;
 (
@@ -149,8 +150,7 @@ module aby_sched
       // and count against forced demotions.
       demote_want[w] = is_active[w] && !demoting[w] && !ctx.warp_killed[w] && !stopped[w]
                      && halt_state != HALT_FLUSH
-                     && (simt.bar_wait[w] || fence_pending[w]
-                         || (head_known[w] && long_wait[w]));
+                     && (fence_pending[w] || (head_known[w] && long_wait[w]));
       illegal_head[w] = is_active[w] && !demoting[w] && head_known[w] && !csr_pending[w]
                       && ibuf.head[w].illegal && !ctx.warp_killed[w] && !stopped[w]
                       && !halting;
@@ -437,8 +437,57 @@ module aby_sched
   assign pool_stalled = 32'(since_promote) >= STARVE_CYCLES;
   assign force_demote = pool_stalled && (starved_count > demoting_count) && !pool_room
                       && !halting && (victim != '0);
-  assign demote_valid = (demote_want != '0) || force_demote;
-  assign demote_warp = (demote_want != '0) ? first_warp(demote_want) : warp_onehot_index(victim);
+
+  // Barrier waiters keep their slots until a pending warp that could be
+  // promoted finds the pool full. Then one waiter per such warp is demoted,
+  // longest active first. The pending warps are counted from the previous
+  // cycle's promotion requests, less the warp promoted in it, to keep the
+  // count off the scoreboard path.
+  logic        [WARPS-1:0] barrier_request;
+  logic        [WARPS-1:0] barrier_victim;
+  warp_count_t             promote_count;
+  warp_count_t             promote_count_q;
+  logic                    barrier_demote;
+
+  always_comb begin
+    promote_count = '0;
+    for (int w = 0; w < WARPS; w++) begin
+      promote_count = promote_count + warp_count_t'(promote_request[w] && !promote_touch[w]);
+      barrier_request[w] = is_active[w] && !demoting[w] && !ctx.warp_killed[w] && !stopped[w]
+                         && simt.bar_wait[w];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      promote_count_q <= '0;
+    end else begin
+      promote_count_q <= promote_count;
+    end
+  end
+
+  aby_sched_oldest #(
+      .N(WARPS)
+  ) u_barrier_oldest (
+      .older_than (active_older),
+      .request (barrier_request),
+      .grant   (barrier_victim)
+  );
+
+  assign barrier_demote = (promote_count_q > demoting_count) && !pool_room && !halting
+                        && (barrier_victim != '0);
+
+  assign demote_valid = (demote_want != '0) || barrier_demote || force_demote;
+
+  always_comb begin
+    if (demote_want != '0) begin
+      demote_warp = first_warp(demote_want);
+    end else if (barrier_demote) begin
+      demote_warp = warp_onehot_index(barrier_victim);
+    end else begin
+      demote_warp = warp_onehot_index(victim);
+    end
+  end
 
   // Slot flushes: demotion and halt write back, exit and kill drop
   logic      [WARPS-1:0] flush_request;

@@ -141,6 +141,9 @@ module tb_sched;
   logic                   halt_seen;
   int                     spin_count;
   int                     ready_percent;
+  int                     bar_period;
+  int                     since_demand;
+  int                     barrier_stall;
 
   // Statistics
   int                     stat_issued;
@@ -153,6 +156,7 @@ module tb_sched;
   int                     stat_halts;
   int                     stat_dual;
   int                     stat_ends;
+  int                     stat_bar_demotions;
 
   int                     trace_warp;
 
@@ -226,7 +230,7 @@ module tb_sched;
       ctrl = CTRL_EXIT;
       return uop;
     end
-    if (!spinning[w] && index == BAR_INDEX) begin
+    if (!spinning[w] && (index == BAR_INDEX || (bar_period > 0 && index % bar_period == 0))) begin
       uop.op = 6'(ALU_BAR);
       uop.is_ctrl = 1'b1;
       uop.rs1_en = 1'b0;
@@ -817,6 +821,54 @@ module tb_sched;
     if (active_count > limit)
       fail($sformatf("%0d active warps over limit %0d", active_count, limit));
     if (count.demotion) stat_demotions++;
+
+    // A warp at a barrier is demoted only for a pending warp that could take
+    // its place. The scheduler counts those a cycle late, so a demand seen up
+    // to three cycles back is accepted.
+    begin
+      logic demand;
+      demand = 1'b0;
+      for (int w = 0; w < n_warps; w++) begin
+        if (tstate[w] == T_RUN && !ibuf.active[w] && !bar_waiting[w] && fence_open[w] == 0) begin
+          demand = 1'b1;
+        end
+      end
+      since_demand = (demand && active_count >= limit) ? 0 : since_demand + 1;
+    end
+    // A pool full of barrier waiters must not hold out a pending warp that
+    // waits on nothing, whether or not its buffer has an instruction
+    begin
+      logic held_out;
+      logic all_waiting;
+      held_out = 1'b0;
+      all_waiting = active_count >= limit;
+      for (int w = 0; w < n_warps; w++) begin
+        logic long_wait;
+        long_wait = 1'b0;
+        foreach (outstanding[i]) begin
+          if (outstanding[i].warp == w && outstanding[i].marked && outstanding[i].rd_en) begin
+            long_wait = 1'b1;
+          end
+        end
+        if (tstate[w] == T_RUN && !ibuf.active[w] && !bar_waiting[w] && fence_open[w] == 0
+            && !long_wait) begin
+          held_out = 1'b1;
+        end
+        if (ibuf.active[w] && (!bar_waiting[w] || dut.demoting[w])) all_waiting = 1'b0;
+      end
+      barrier_stall = (held_out && all_waiting && !halt_on) ? barrier_stall + 1 : 0;
+      if (barrier_stall == 8) begin
+        fail("the pool stays full of barrier waiters while a pending warp could run");
+      end
+    end
+    if (count.demotion && bar_waiting[dut.demote_warp] && fence_open[dut.demote_warp] == 0) begin
+      stat_bar_demotions++;
+      if (since_demand > 3) begin
+        fail($sformatf(
+             "warp %0d demoted at a barrier with no pending warp to take its place", dut.demote_warp
+             ));
+      end
+    end
     if (dut.promote_valid) stat_promote_events++;
 
     // A demotion waits only for work that can still touch the RFC slot
@@ -1150,6 +1202,10 @@ module tb_sched;
     halt_seen = 1'b0;
     illegal_on = 1'b0;
     ready_percent = 90;
+    bar_period = 0;
+    since_demand = 1000;
+    barrier_stall = 0;
+    stat_bar_demotions = 0;
     stat_issued = 0;
     stat_demotions = 0;
     stat_promotions = 0;
@@ -1235,6 +1291,34 @@ module tb_sched;
     run_spin_phase();
     run_fair_phase();
 
+    // Design review D3: CTAs larger than the active limit meet at a barrier
+    // every 16 instructions. The pending half of a CTA has empty buffers, and
+    // only demotions of the waiters let it reach the barrier.
+    bar_period = 16;
+    begin
+      int demoted_before;
+      demoted_before = stat_bar_demotions;
+      run_phase("wide_barrier", int'(aby_cfg_pkg::ACTIVE_DEFAULT), 1'b0, 3,
+                2 * int'(aby_cfg_pkg::ACTIVE_DEFAULT), 1'b0, 1'b0);
+      run_phase("wide_barrier_limit2", 2, 1'b0, 3, 5, 1'b0, 1'b0);
+      if (stat_bar_demotions == demoted_before) fail("no warp was demoted at a barrier");
+    end
+
+    // With every warp active a barrier waiter has no reason to leave
+    begin
+      int demoted_before;
+      demoted_before = stat_bar_demotions;
+      run_phase("wide_barrier_all", WARPS, 1'b0, 2, int'(aby_cfg_pkg::ACTIVE_DEFAULT) + 2, 1'b0,
+                1'b0);
+      if (stat_bar_demotions != demoted_before) begin
+        fail(
+            $sformatf(
+            "%0d barrier waiters demoted with room in the pool", stat_bar_demotions - demoted_before
+            ));
+      end
+    end
+    bar_period = 0;
+
     // A shared load that completes while a global load is out must not leave
     // the demotion waiting for the global load
     for (int w = 0; w < 4; w++) mixed[w] = 1'b1;
@@ -1272,8 +1356,8 @@ module tb_sched;
 
     $display("issued %0d (dual %0d), demotions %0d, slot assigns %0d, flushes %0d", stat_issued,
              stat_dual, stat_demotions, stat_promotions, stat_flushes);
-    $display("kills %0d, illegal faults %0d, halts %0d, warp ends %0d", stat_kills, stat_faults,
-             stat_halts, stat_ends);
+    $display("kills %0d, illegal faults %0d, halts %0d, warp ends %0d, barrier demotions %0d",
+             stat_kills, stat_faults, stat_halts, stat_ends, stat_bar_demotions);
     if (stat_demotions == 0) fail("no demotion was seen");
     if (stat_flushes == 0) fail("no slot flush was seen");
     if (stat_halts == 0) fail("the halt never completed");

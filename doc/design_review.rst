@@ -226,8 +226,8 @@ and its test.
    * - L15
      - A CTA is killed while a non-greedy ready warp of another CTA sits at the edge of the issue bound. A guard that stops the oldest and overdue pickers whenever any registered ready warp is killed costs that warp one counted cycle per kill, and without a kill term in the registered set it would stop them for the whole drain of the killed CTA.
      - major
-     - The registered ready set is loaded from the full ready condition, which already excludes killed warps, so a killed warp leaves it one cycle after the kill. Only the chosen warp is checked against ``warp_killed``, and a killed winner drops that slot's pick for the cycle. The winner was ahead of the waiting warp anyway and leaves the active pool in the next cycle, so the bound T + A - 1 still holds, and ``aby_sched_checker`` asserts that a registered ready warp is still ready unless it was killed in that cycle.
-     - ``make formal`` task ``sched:issue`` (issue bound by k-induction, with ``warp_killed`` rising in the cycle of ``kill_valid`` as the control unit drives it) and ``sched:pool`` (registered set sound); ``dv/unit/sched`` kills under traffic on both builds
+     - The registered ready set is loaded from the full ready condition, which already excludes killed warps, so a killed warp leaves it one cycle after the kill. Only the chosen warp is checked against ``warp_killed``, and a killed winner drops that slot's pick for the cycle. The winner was ahead of the waiting warp anyway and leaves the active pool in the next cycle, so the bound T + A - 1 still holds, and ``aby_sched_checker`` asserted that a registered ready warp is still ready unless it was killed in that cycle. The registered set has since been replaced by pickers that work on the same-cycle ready bits, which exclude a killed warp, so the case cannot arise.
+     - ``make formal`` task ``sched:issue`` (issue bound by k-induction, with ``warp_killed`` rising in the cycle of ``kill_valid`` as the control unit drives it); ``dv/unit/sched`` kills under traffic on both builds
    * - L16
      - A forced demotion is due while a warp was promoted less than T cycles ago, so none starts. The promotion-bound text named only cycles in which every active warp is younger than T as the scheduler's own, so a reader taking "due" to include the time since the last promotion would leave up to 63 cycles per promotion out of the count.
      - minor

@@ -248,27 +248,32 @@ not behind a CSR access or a FENCE.
 Issue timing
 ~~~~~~~~~~~~
 
-No path runs from the buffer heads through a 48-warp picker to the pop. Every
-cycle we compute each warp's ready bit for the next cycle and register it per
-issue slot. The bit takes this cycle's completions and address checks into
-account, so a warp whose scoreboard bit clears is in the set when the old
-check would have found it ready. The oldest and overdue pickers choose from
-that registered set, less the warps that have since left the active pool,
-started a demotion or stopped, and less those with an instruction in the
-other slot's output register. Only the greedy warp of each slot is checked
-against its current head, so the greedy warp still issues in back-to-back
-cycles. A warp whose head arrives from fetch, or whose control instruction
-resolves, reaches the registered set a cycle later. A resolve cannot be taken
-early because the redirect that comes with it replaces the head.
+Every picker works on this cycle's ready bits, so a warp can issue in the
+cycle its head arrives from fetch, and in the cycle after SIMT control
+resolves its control instruction (``ctrl_pending`` clears then, and fetch
+raises ``head_valid`` in the same cycle when its static guess was right). The
+path from the buffer heads to the scoreboard is kept short by its structure
+rather than by a pipeline stage:
 
-A warp in the registered set is still ready one cycle later, because
-everything that blocks issue (a scoreboard bit, an unresolved control
-instruction, an unchecked memory instruction, a CSR access, a FENCE, a new
-head) comes from the warp's own issue, and an issue clears the warp's
-registered bit. A kill is the exception, since ``warp_killed`` rises without
-notice. The chosen warp is therefore checked against ``warp_killed``, and a
-killed winner drops its slot's pick for that cycle. The halt request and the
-register path's ``ready`` gate the pick last.
+* Each warp's ready bit is the scoreboard check of its own head (a decoded
+  register ANDed with the busy row and OR-reduced), ANDed with flops.
+* The oldest and overdue pickers are age-matrix reductions, and the greedy
+  warp is held as a one-hot, so its check is an AND-OR as well.
+* A slot's grant is a one-hot vector. The scoreboard sets a warp's
+  destination bit from that warp's own decoded head, gated by the warp's
+  grant bit, so no picked instruction is muxed on the way to ``busy``.
+* The picked instruction, warp number and slot for the issue register are
+  one OR reduction per bit over the grant, and every lowest-first pick and
+  one-hot encode in the scheduler is a prefix OR or an OR reduction.
+
+Written as a loop that ORs each warp's head into an accumulator, the pick
+select became a chain of 48 gates, because the synthesis script maps without
+restructuring. With the chains gone the worst path runs from ``ibuf.head``
+through the register decode, the age reduction and the grant into ``busy``.
+
+The pickers take the other slot's output register as it stands, which keeps
+``issue.ready`` out of their request vectors. Only the greedy check and the
+final enable of each slot see ``issue.ready``.
 
 Demotion and promotion
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -381,10 +386,7 @@ A ready active warp issues within the issue bound, counting only the cycles
 in which its issue slot can take an instruction (the register path is ready
 and the warp has no instruction in the other slot's output register). Within
 T such cycles it is overdue, and after that at most A - 1 overdue warps that
-issued less recently can go first, each once. The registered ready set holds
-a warp back only in the first cycle of its readiness, which lies within those
-T cycles, so it adds nothing to the bound. A killed winner is one of the A - 1
-warps and leaves the active pool in the next cycle.
+issued less recently can go first, each once.
 
 A ready pending warp is promoted within the promotion bound, counting every
 cycle except drain cycles. A forced demotion is due when there are more

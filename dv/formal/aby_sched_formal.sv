@@ -467,11 +467,6 @@ module aby_sched_formal
       || u_sched.force_demote
       || (demand_q && u_sched.active_count >= u_sched.active_limit));
 
-    // The registered ready set holds only warps that are still ready
-    registered_ready_sound: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
-      !u_sched.candidate[0][w] || ctx.warp_killed[w] || u_sched.halting
-      || u_sched.issuable[0][w]);
-
     // The scheduler's counts agree with the instructions it handed out
     wire held = issue.valid[0] && issue.inst[0].warp == warp_t'(w);
     wire held_lsu = held && issue.inst[0].uop.unit == UNIT_LSU;
@@ -623,10 +618,6 @@ module aby_sched_formal
 
     since_issue_saturates: assert property (@(posedge clk) disable iff (!rst_n)
       32'(u_sched.since_issue[w]) <= STARVE_CYCLES);
-
-    // From the second cycle of readiness the warp is in the registered set
-    ready_run_registered: assert property (@(posedge clk) disable iff (!rst_n)
-      ready_cycles == '0 || u_sched.u_issue.ready_q[0][w]);
 
     // Once overdue, a warp waits only for the overdue warps that issued less
     // recently. Each of them is active and leaves that set when it is picked,

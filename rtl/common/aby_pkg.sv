@@ -80,14 +80,28 @@ package aby_pkg;
     return data[int'(beat)*LANES+:LANES];
   endfunction
 
-  // Index of a one-hot warp vector, an OR per bit rather than a priority chain
+  // Index of a one-hot warp vector. Each bit is an OR reduction, which maps
+  // as a balanced tree, where an OR accumulated in a loop stays a chain.
   function automatic warp_t warp_onehot_index(logic [WARPS-1:0] bits);
     warp_t index;
-    index = '0;
-    for (int w = 0; w < WARPS; w++) begin
-      index |= bits[w] ? warp_t'(w) : '0;
+    for (int b = 0; b < WARP_W; b++) begin
+      logic [WARPS-1:0] with_bit;
+      for (int w = 0; w < WARPS; w++) begin
+        with_bit[w] = bits[w] && ((w >> b) & 1) != 0;
+      end
+      index[b] = |with_bit;
     end
     return index;
+  endfunction
+
+  // Lowest set bit of a warp vector, by a prefix OR of logarithmic depth
+  function automatic logic [WARPS-1:0] warp_lowest(logic [WARPS-1:0] bits);
+    logic [WARPS-1:0] below;
+    below = bits << 1;
+    for (int d = 1; d < WARPS; d = d * 2) begin
+      below = below | (below << d);
+    end
+    return bits & ~below;
   endfunction
 
   // Functional units

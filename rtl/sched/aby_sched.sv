@@ -49,14 +49,7 @@ module aby_sched
   } halt_e;
 
   function automatic warp_t first_warp(logic [WARPS-1:0] bits);
-    warp_t index;
-    index = '0;
-    for (int w = WARPS - 1; w >= 0; w--) begin
-      if (bits[w]) begin
-        index = warp_t'(w);
-      end
-    end
-    return index;
+    return warp_onehot_index(warp_lowest(bits));
   endfunction
 
   // Per-warp state
@@ -83,20 +76,10 @@ module aby_sched
   // Scoreboard
   logic      [ISSUE_W-1:0] pick_valid;
   warp_t     [ISSUE_W-1:0] pick_warp;
-  uop_t      [ISSUE_W-1:0] pick_uop;
-  logic      [ISSUE_W-1:0] board_set;
-  reg_t      [ISSUE_W-1:0] board_rd;
+  logic      [  WARPS-1:0] picked;
   logic      [  WARPS-1:0] hazard;
-  logic      [  WARPS-1:0] hazard_next;
   logic      [  WARPS-1:0] long_wait;
   logic      [  WARPS-1:0] any_long;
-
-  always_comb begin
-    for (int s = 0; s < ISSUE_W; s++) begin
-      board_set[s] = pick_valid[s] && pick_uop[s].rd_en;
-      board_rd[s]  = pick_uop[s].rd;
-    end
-  end
 
   aby_sched_board #(
       .DONE_PORTS(DONE_PORTS)
@@ -104,9 +87,7 @@ module aby_sched
       .clk        (clk),
       .rst_n      (rst_n),
       .head       (ibuf.head),
-      .set_valid  (board_set),
-      .set_warp   (pick_warp),
-      .set_rd     (board_rd),
+      .picked     (picked),
       .clear_valid(done.valid & done.rd_en),
       .clear_warp (done.warp),
       .clear_rd   (done.rd),
@@ -114,7 +95,6 @@ module aby_sched
       .mark_warp  (lsu.mark_warp),
       .mark_rd    (lsu.mark_rd),
       .hazard     (hazard),
-      .hazard_next(hazard_next),
       .long_wait  (long_wait),
       .any_long   (any_long)
   );
@@ -129,7 +109,6 @@ module aby_sched
   logic [WARPS-1:0] demote_want;
   logic [WARPS-1:0] issue_open;
   logic [WARPS-1:0] can_issue;
-  logic [WARPS-1:0] ready_next;
   logic [WARPS-1:0] check_hit;
   logic [WARPS-1:0] illegal_head;
   logic             halting;
@@ -159,11 +138,6 @@ module aby_sched
                     && !ctx.warp_killed[w] && !stopped[w] && !halting
                     && (!ibuf.head[w].is_csr || inflight[w] == '0);
       can_issue[w] = issue_open[w] && !check_pending[w] && !hazard[w];
-
-      // Ready in the next cycle unless picked now, taking this cycle's
-      // completions and address checks. A resolve is not taken early,
-      // because the redirect that comes with it replaces the head.
-      ready_next[w] = issue_open[w] && (!check_pending[w] || check_hit[w]) && !hazard_next[w];
     end
   end
 
@@ -174,7 +148,6 @@ module aby_sched
   logic [WARPS-1:0][WARPS-1:0] issue_older;
   logic [WARPS-1:0]            launch_touch;
   logic [WARPS-1:0]            promote_touch;
-  logic [WARPS-1:0]            picked;
 
   always_comb begin
     launch_touch = '0;
@@ -221,18 +194,14 @@ module aby_sched
 
   // Issue
   logic [WARPS-1:0] overdue;
-  logic [WARPS-1:0] eligible;
-  // Only the bound checker reads the ready sets
+  // Only the bound checker reads the waiting set
   // verilator lint_off UNUSEDSIGNAL
   logic [WARPS-1:0] waiting;
-  logic [ISSUE_W-1:0][WARPS-1:0] issuable;
-  logic [ISSUE_W-1:0][WARPS-1:0] candidate;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int w = 0; w < WARPS; w++) begin
-      overdue[w]  = 32'(since_issue[w]) >= STARVE_CYCLES;
-      eligible[w] = is_active[w] && !demoting[w] && !stopped[w];
+      overdue[w] = 32'(since_issue[w]) >= STARVE_CYCLES;
     end
   end
 
@@ -241,9 +210,6 @@ module aby_sched
       .rst_n       (rst_n),
       .head        (ibuf.head),
       .can_issue   (can_issue),
-      .ready_next  (ready_next),
-      .eligible    (eligible),
-      .killed      (ctx.warp_killed),
       .halting     (halting),
       .overdue     (overdue),
       .launch_older(launch_older),
@@ -254,11 +220,8 @@ module aby_sched
       .slot_of     (slot_of),
       .pick_valid  (pick_valid),
       .pick_warp   (pick_warp),
-      .pick_uop    (pick_uop),
       .picked      (picked),
       .waiting     (waiting),
-      .issuable    (issuable),
-      .candidate   (candidate),
       .issue       (issue)
   );
 

@@ -9,9 +9,7 @@ module aby_sched_board
     input  logic                   clk,
     input  logic                   rst_n,
     input  uop_t  [     WARPS-1:0] head,
-    input  logic  [   ISSUE_W-1:0] set_valid,
-    input  warp_t [   ISSUE_W-1:0] set_warp,
-    input  reg_t  [   ISSUE_W-1:0] set_rd,
+    input  logic  [     WARPS-1:0] picked,
     input  logic  [DONE_PORTS-1:0] clear_valid,
     input  warp_t [DONE_PORTS-1:0] clear_warp,
     input  reg_t  [DONE_PORTS-1:0] clear_rd,
@@ -19,7 +17,6 @@ module aby_sched_board
     input  warp_t                  mark_warp,
     input  reg_t                   mark_rd,
     output logic  [     WARPS-1:0] hazard,
-    output logic  [     WARPS-1:0] hazard_next,
     output logic  [     WARPS-1:0] long_wait,
     output logic  [     WARPS-1:0] any_long
 );
@@ -30,16 +27,16 @@ module aby_sched_board
   regs_t [WARPS-1:0] long_latency;
 
   function automatic regs_t one_hot(reg_t register, logic enable);
-    return regs_t'(enable) << register;
+    return (regs_t'(1) << register) & {REGS{enable}};
   endfunction
 
-  // Set at issue, clear at completion
+  // Set at issue from the picked warp's own head, so that the pick gates the
+  // decoded destination last. Clear at completion.
   regs_t [WARPS-1:0] set_bits;
   regs_t [WARPS-1:0] clear_bits;
   regs_t [WARPS-1:0] mark_bits;
 
-  // Registers named by each head. The hazard after this cycle's completions
-  // feeds the registered ready set.
+  // Registers named by each head
   regs_t [WARPS-1:0] uses;
 
   always_comb begin
@@ -49,7 +46,6 @@ module aby_sched_board
           one_hot(head[w].rs3, head[w].rs3_en || (head[w].dead && head[w].dead_en[2])) |
           one_hot(head[w].rd, head[w].rd_en);
       hazard[w] = |(uses[w] & busy[w]);
-      hazard_next[w] = |(uses[w] & busy[w] & ~clear_bits[w]);
       long_wait[w] = |(uses[w] & busy[w] & long_latency[w]);
       any_long[w] = |(busy[w] & long_latency[w]);
     end
@@ -57,11 +53,8 @@ module aby_sched_board
 
   always_comb begin
     for (int w = 0; w < WARPS; w++) begin
-      set_bits[w]   = '0;
+      set_bits[w]   = one_hot(head[w].rd, head[w].rd_en) & {REGS{picked[w]}};
       clear_bits[w] = '0;
-      for (int s = 0; s < ISSUE_W; s++) begin
-        set_bits[w] |= one_hot(set_rd[s], set_valid[s] && set_warp[s] == warp_t'(w));
-      end
       for (int p = 0; p < DONE_PORTS; p++) begin
         clear_bits[w] |= one_hot(clear_rd[p], clear_valid[p] && clear_warp[p] == warp_t'(w));
       end

@@ -18,8 +18,6 @@ module aby_sched_checker
     input warp_t     [       ISSUE_W-1:0]              pick_warp,
     input logic      [         WARPS-1:0]              ready,
     input logic      [         WARPS-1:0]              waiting,
-    input logic      [       ISSUE_W-1:0][  WARPS-1:0] issuable,
-    input logic      [       ISSUE_W-1:0][  WARPS-1:0] candidate,
     input logic      [         WARPS-1:0]              picked,
     input logic      [         WARPS-1:0]              promotable,
     input logic                                        halting,
@@ -433,16 +431,6 @@ module aby_sched_checker
     else $error("sched: issue slot %0d dropped or changed a held instruction", s);
   end
 
-  // A warp in the registered ready set is still ready for its slot, unless it
-  // was killed in this cycle
-  for (genvar s = 0; s < ISSUE_W; s++) begin : g_registered
-    for (genvar w = 0; w < WARPS; w++) begin : g_warp
-      assert property (@(posedge clk) disable iff (!rst_n)
-        candidate[s][w] && !killed[w] && !halting |-> issuable[s][w])
-      else $error("sched: warp %0d registered ready for slot %0d but no longer ready", w, s);
-    end
-  end
-
   if (ISSUE_W > 1) begin : g_dual
     assert property (@(posedge clk) disable iff (!rst_n)
       !(pick_valid[0] && pick_valid[1] && pick_warp[0] == pick_warp[1]))
@@ -476,8 +464,6 @@ bind aby_sched aby_sched_checker #(
     .pick_warp      (pick_warp),
     .ready          (can_issue),
     .waiting        (waiting),
-    .issuable       (issuable),
-    .candidate      (candidate),
     .picked         (picked),
     .promotable     (promotable),
     .halting        (halting),

@@ -1,8 +1,9 @@
 // Greedy-then-oldest issue pickers and the issue output registers. Slot 0 takes
 // integer, divide and memory instructions and slot 1 the FP lanes in the large
-// build, and the small build has slot 0 for every unit. The oldest and the
-// overdue pickers work on a ready set computed a cycle ahead, so only the
-// greedy warp of each slot is checked against the current head.
+// build, and the small build has slot 0 for every unit. Every picker works on
+// this cycle's ready bits, so a warp can issue in the cycle its head arrives or
+// its control instruction resolves. The winners leave as one-hot grants, and
+// every select behind them is an AND-OR tree.
 module aby_sched_issue
   import aby_pkg::*;
 (
@@ -10,9 +11,6 @@ module aby_sched_issue
     input  logic                                     rst_n,
     input  uop_t            [  WARPS-1:0]            head,
     input  logic            [  WARPS-1:0]            can_issue,
-    input  logic            [  WARPS-1:0]            ready_next,
-    input  logic            [  WARPS-1:0]            eligible,
-    input  logic            [  WARPS-1:0]            killed,
     input  logic                                     halting,
     input  logic            [  WARPS-1:0]            overdue,
     input  logic            [  WARPS-1:0][WARPS-1:0] launch_older,
@@ -23,11 +21,8 @@ module aby_sched_issue
     input  rfc_slot_t       [  WARPS-1:0]            slot_of,
     output logic            [ISSUE_W-1:0]            pick_valid,
     output warp_t           [ISSUE_W-1:0]            pick_warp,
-    output uop_t            [ISSUE_W-1:0]            pick_uop,
     output logic            [  WARPS-1:0]            picked,
     output logic            [  WARPS-1:0]            waiting,
-    output logic            [ISSUE_W-1:0][WARPS-1:0] issuable,
-    output logic            [ISSUE_W-1:0][WARPS-1:0] candidate,
            aby_issue_if.src                          issue
 );
 
@@ -40,9 +35,9 @@ module aby_sched_issue
 
   // A warp whose instruction waits in one slot's output register does not
   // issue into the other, so that the instructions of a warp leave in issue
-  // order. The registered pickers take the output register as it stands,
-  // which keeps issue.ready off their path. The greedy check also knows
-  // whether the waiting instruction leaves in this cycle.
+  // order. The oldest and overdue pickers take the output register as it
+  // stands, which keeps issue.ready off their request vectors. The greedy
+  // check also knows whether the waiting instruction leaves in this cycle.
   logic [ISSUE_W-1:0][WARPS-1:0] held_any;
   logic [ISSUE_W-1:0][WARPS-1:0] held_now;
 
@@ -61,58 +56,33 @@ module aby_sched_issue
     end
   end
 
-  // Ready per slot, now and for the next cycle
-  logic [ISSUE_W-1:0][WARPS-1:0] issuable_next;
-  logic [ISSUE_W-1:0][WARPS-1:0] ready_q;
+  // Ready per slot
+  logic [ISSUE_W-1:0][WARPS-1:0] issuable;
+  logic [ISSUE_W-1:0][WARPS-1:0] candidate;
 
   always_comb begin
     for (int s = 0; s < ISSUE_W; s++) begin
       for (int w = 0; w < WARPS; w++) begin
         if (ISSUE_W == 1) begin
           issuable[s][w] = can_issue[w];
-          issuable_next[s][w] = ready_next[w];
         end else begin
           issuable[s][w] = can_issue[w] && ((head[w].unit == UNIT_FPU) == (s == 1));
-          issuable_next[s][w] = ready_next[w] && ((head[w].unit == UNIT_FPU) == (s == 1));
         end
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ready_q <= '0;
-    end else begin
-      for (int s = 0; s < ISSUE_W; s++) begin
-        ready_q[s] <= issuable_next[s] & ~picked;
-      end
-    end
-  end
-
-  // A registered ready warp can have changed only through its pool, a
-  // demotion start or a stop, which eligible gives from flops, or through a
-  // kill, which is checked on the winner
-  always_comb begin
-    for (int s = 0; s < ISSUE_W; s++) begin
-      candidate[s] = ready_q[s] & eligible & ~held_any[s];
+      candidate[s] = issuable[s] & ~held_any[s];
     end
     waiting = '0;
     for (int s = 0; s < ISSUE_W; s++) begin
-      waiting |= issuable[s] & ~held_any[s] & {WARPS{pick_enable[s]}};
+      waiting |= candidate[s] & {WARPS{pick_enable[s]}};
     end
   end
 
   // Pickers
-  logic      [ISSUE_W-1:0][WARPS-1:0] starving;
-  logic      [ISSUE_W-1:0][WARPS-1:0] oldest;
-  logic      [ISSUE_W-1:0][WARPS-1:0] longest_idle;
-  logic      [ISSUE_W-1:0][WARPS-1:0] grant;
-  logic      [ISSUE_W-1:0]            last_valid;
-  warp_t     [ISSUE_W-1:0]            last_warp;
-  seq_t      [ISSUE_W-1:0]            pick_seq;
-  mask_t     [ISSUE_W-1:0]            pick_mask;
-  logic      [ISSUE_W-1:0]            pick_has_slot;
-  rfc_slot_t [ISSUE_W-1:0]            pick_slot;
+  logic [ISSUE_W-1:0][WARPS-1:0] starving;
+  logic [ISSUE_W-1:0][WARPS-1:0] oldest;
+  logic [ISSUE_W-1:0][WARPS-1:0] longest_idle;
+  logic [ISSUE_W-1:0][WARPS-1:0] grant;
+  logic [ISSUE_W-1:0][WARPS-1:0] last_onehot;
 
   always_comb begin
     for (int s = 0; s < ISSUE_W; s++) begin
@@ -123,12 +93,10 @@ module aby_sched_issue
   // Ordering the overdue warps by launch would let older warps that are all
   // overdue keep the youngest one out for good
   for (genvar s = 0; s < ISSUE_W; s++) begin : g_pick
-    logic  greedy;
-    logic  use_starving;
-    logic  use_oldest;
-    logic  winner_killed;
-    warp_t oldest_warp;
-    warp_t idle_warp;
+    logic greedy;
+    logic use_starving;
+    logic use_greedy;
+    logic use_oldest;
 
     aby_sched_oldest #(
         .N(WARPS)
@@ -146,51 +114,23 @@ module aby_sched_issue
         .grant     (longest_idle[s])
     );
 
-    assign oldest_warp = warp_onehot_index(oldest[s]);
-    assign idle_warp = warp_onehot_index(longest_idle[s]);
+    // Greedy warp, held as a one-hot so that its check is an AND-OR
+    assign greedy = |(last_onehot[s] & issuable[s] & ~held_now[s]);
 
-    // Same-cycle check of the greedy warp
-    assign greedy = last_valid[s] && issuable[s][last_warp[s]] && !held_now[s][last_warp[s]];
+    assign use_starving = |starving[s];
+    assign use_greedy = !use_starving && greedy;
+    assign use_oldest = !use_starving && !greedy;
 
-    assign use_starving = starving[s] != '0;
-    assign use_oldest = !use_starving && !greedy && (candidate[s] != '0);
-
-    // A warp killed in this cycle may still sit in the registered set
-    assign winner_killed = (use_starving && ((longest_idle[s] & killed) != '0))
-                         || (use_oldest && ((oldest[s] & killed) != '0));
+    assign pick_valid[s] = (use_starving || greedy || (candidate[s] != '0)) && pick_enable[s]
+                         && !halting;
 
     always_comb begin
-      pick_valid[s] = (use_starving || greedy || use_oldest) && pick_enable[s] && !halting
-                    && !winner_killed;
-      if (use_starving) begin
-        grant[s] = longest_idle[s];
-        pick_warp[s] = idle_warp;
-      end else if (greedy) begin
-        grant[s] = '0;
-        grant[s][last_warp[s]] = 1'b1;
-        pick_warp[s] = last_warp[s];
-      end else begin
-        grant[s] = oldest[s];
-        pick_warp[s] = oldest_warp;
-      end
-      if (!pick_valid[s]) begin
-        grant[s] = '0;
-      end
-      pick_uop[s] = '0;
-      pick_seq[s] = '0;
-      pick_mask[s] = '0;
-      pick_has_slot[s] = 1'b0;
-      pick_slot[s] = '0;
-      for (int w = 0; w < WARPS; w++) begin
-        if (grant[s][w]) begin
-          pick_uop[s] |= head[w];
-          pick_seq[s] |= seq[w];
-          pick_mask[s] |= active_mask[w];
-          pick_has_slot[s] |= has_slot[w];
-          pick_slot[s] |= slot_of[w];
-        end
-      end
+      grant[s] = ({WARPS{use_starving}} & longest_idle[s]) | ({WARPS{use_greedy}} & last_onehot[s])
+               | ({WARPS{use_oldest}} & oldest[s]);
+      grant[s] &= {WARPS{pick_valid[s]}};
     end
+
+    assign pick_warp[s] = warp_onehot_index(grant[s]);
   end
 
   always_comb begin
@@ -200,18 +140,44 @@ module aby_sched_issue
     end
   end
 
+  // Picked instruction, an AND-OR tree over the warps, pairwise by level
+  issue_t [ISSUE_W-1:0] pick_inst;
+
+  always_comb begin
+    for (int s = 0; s < ISSUE_W; s++) begin
+      issue_t [WARPS-1:0] masked;
+      for (int w = 0; w < WARPS; w++) begin
+        masked[w] = '{
+            uop: head[w],
+            warp: warp_t'(w),
+            seq: seq[w],
+            mask: active_mask[w],
+            has_slot: has_slot[w],
+            slot: slot_of[w]
+        };
+        masked[w] &= {$bits(issue_t) {grant[s][w]}};
+      end
+      for (int span = 1; span < WARPS; span = span * 2) begin
+        for (int w = 0; w + span < WARPS; w = w + 2 * span) begin
+          masked[w] |= masked[w+span];
+        end
+      end
+      pick_inst[s] = masked[0];
+    end
+  end
+
   // Issue registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid  <= '0;
-      last_valid <= '0;
+      out_valid   <= '0;
+      last_onehot <= '0;
     end else begin
       for (int s = 0; s < ISSUE_W; s++) begin
         if (pick_enable[s]) begin
           out_valid[s] <= pick_valid[s];
         end
         if (pick_valid[s]) begin
-          last_valid[s] <= 1'b1;
+          last_onehot[s] <= grant[s];
         end
       end
     end
@@ -220,15 +186,7 @@ module aby_sched_issue
   always_ff @(posedge clk) begin
     for (int s = 0; s < ISSUE_W; s++) begin
       if (pick_valid[s]) begin
-        last_warp[s] <= pick_warp[s];
-        out_inst[s] <= '{
-            uop: pick_uop[s],
-            warp: pick_warp[s],
-            seq: pick_seq[s],
-            mask: pick_mask[s],
-            has_slot: pick_has_slot[s],
-            slot: pick_slot[s]
-        };
+        out_inst[s] <= pick_inst[s];
       end
     end
   end

@@ -144,6 +144,8 @@ module tb_sched;
   int                     bar_period;
   int                     since_demand;
   int                     barrier_stall;
+  int                     serial_quiet        [    WARPS];
+  int                     stat_idle_checks;
 
   // Statistics
   int                     stat_issued;
@@ -555,6 +557,38 @@ module tb_sched;
             issue.inst[0].warp,
             ibuf.pop_valid
             ));
+    end
+
+    // An issue slot that can take an instruction stays idle only when no warp
+    // is ready for it. A warp whose head has just arrived, or whose control
+    // instruction resolved in the previous cycle, counts as ready. The CSR and
+    // FENCE blocks are left two cycles to clear, because the scheduler clears
+    // them from its own registered counts.
+    for (int w = 0; w < n_warps; w++) begin
+      if (csr_open[w] != 0 || fence_open[w] != 0) serial_quiet[w] = 0;
+      else if (serial_quiet[w] < 3) serial_quiet[w]++;
+    end
+    for (int s = 0; s < ISSUE_W; s++) begin
+      if (!ibuf.pop_valid[s] && (!issue.valid[s] || issue.ready[s]) && !halt_on && !dut.halting)
+      begin
+        for (int w = 0; w < n_warps; w++) begin
+          logic held;
+          held = 1'b0;
+          for (int other = 0; other < ISSUE_W; other++) begin
+            if (other != s && issue.valid[other] && int'(issue.inst[other].warp) == w) held = 1'b1;
+          end
+          if (tstate[w] == T_RUN && ibuf.active[w] && !dut.demoting[w] && head_present[w]
+              && !head_uop[w].illegal && (uses_of(
+                  head_uop[w]
+              ) & busy[w]) == '0 && !ctrl_wait[w] && !check_wait[w] && serial_quiet[w] >= 3 &&
+                  !ctx.warp_killed[w] && !held && !(head_uop[w].is_csr && outstanding_of(
+                  w
+              ) != 0) && (ISSUE_W == 1 || (head_uop[w].unit == UNIT_FPU) == (s == 1))) begin
+            fail($sformatf("slot %0d idle while warp %0d is ready", s, w));
+          end
+        end
+        stat_idle_checks++;
+      end
     end
 
     // Picks
@@ -1204,6 +1238,7 @@ module tb_sched;
     ready_percent = 90;
     bar_period = 0;
     since_demand = 1000;
+    stat_idle_checks = 0;
     barrier_stall = 0;
     stat_bar_demotions = 0;
     stat_issued = 0;
@@ -1232,6 +1267,7 @@ module tb_sched;
       warp_slot[w] = -1;
       issued_total[w] = 0;
       bar_waiting[w] = 1'b0;
+      serial_quiet[w] = 3;
       simt.active_mask[w] = mask_t'({$urandom});
     end
     for (int s = 0; s < n_slots; s++) begin

@@ -226,8 +226,8 @@ and its test.
    * - L15
      - A CTA is killed while a non-greedy ready warp of another CTA sits at the edge of the issue bound. A guard that stops the oldest and overdue pickers whenever any registered ready warp is killed costs that warp one counted cycle per kill, and without a kill term in the registered set it would stop them for the whole drain of the killed CTA.
      - major
-     - The registered ready set is loaded from the full ready condition, which already excludes killed warps, so a killed warp leaves it one cycle after the kill. Only the chosen warp is checked against ``warp_killed``, and a killed winner drops that slot's pick for the cycle. The winner was ahead of the waiting warp anyway and leaves the active pool in the next cycle, so the bound T + A - 1 still holds, and ``aby_sched_checker`` asserts that a registered ready warp is still ready unless it was killed in that cycle.
-     - ``make formal`` task ``sched:issue`` (issue bound by k-induction, with ``warp_killed`` rising in the cycle of ``kill_valid`` as the control unit drives it) and ``sched:pool`` (registered set sound); ``dv/unit/sched`` kills under traffic on both builds
+     - The registered ready set is loaded from the full ready condition, which already excludes killed warps, so a killed warp leaves it one cycle after the kill. Only the chosen warp is checked against ``warp_killed``, and a killed winner drops that slot's pick for the cycle. The winner was ahead of the waiting warp anyway and leaves the active pool in the next cycle, so the bound T + A - 1 still holds, and ``aby_sched_checker`` asserted that a registered ready warp is still ready unless it was killed in that cycle. The registered set has since been replaced by pickers that work on the same-cycle ready bits, which exclude a killed warp, so the case cannot arise.
+     - ``make formal`` task ``sched:issue`` (issue bound by k-induction, with ``warp_killed`` rising in the cycle of ``kill_valid`` as the control unit drives it); ``dv/unit/sched`` kills under traffic on both builds
    * - L16
      - A forced demotion is due while a warp was promoted less than T cycles ago, so none starts. The promotion-bound text named only cycles in which every active warp is younger than T as the scheduler's own, so a reader taking "due" to include the time since the last promotion would leave up to 63 cycles per promotion out of the count.
      - minor
@@ -298,6 +298,30 @@ and its test.
      - minor
      - State the exception once in the interface document.
      - Document only
+
+Second review of the architecture
+---------------------------------
+
+A reviewer who had no part in the changes read the revised plan (pipelined
+load-store unit, two-stage RFC read, static buffer fill, lazy barrier
+demotion, the SGEMM variants that carry the targets, layout sizes) against
+the measured results. The rows of this review that concern the scheduler are
+below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - D3
+     - A histogram with 16-warp CTAs at an active limit of 8. Warps A0 to A7 wait at BAR and hold every place in the active pool. A8 to A15 are pending with empty buffers, so none of them is ready, no waiter is demoted for them and the barrier never releases.
+     - critical
+     - A barrier waiter keeps its place and RFC slot until a pending warp whose promotion condition holds (no long-latency register, barrier or fence to wait on) finds the pool full. One waiter is then demoted for each such warp, longest active first. The buffer is not part of the condition, and a promoted warp starts fetching in the cycle it becomes active.
+     - ``dv/unit/sched`` phases ``wide_barrier`` (CTAs of twice the default limit, a barrier every 16 instructions) and ``wide_barrier_limit2``, which fail if the pool stays full of barrier waiters for 8 cycles while a pending warp could run, and ``wide_barrier_all``, which fails if a waiter is demoted with room in the pool; ``make formal`` tasks ``sched:pool`` (``barrier_demotion_has_demand``) and ``sched:progress`` (``barrier_makes_room`` and the promotion bound with ``bar_wait`` free and pending buffers empty); the top-level barrier test with CTAs larger than the active limit at limits 2 and 8
 
 Load-store pipeline
 -------------------

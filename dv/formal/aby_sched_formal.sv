@@ -381,6 +381,13 @@ module aby_sched_formal
     end
   end
 
+  // A pending warp that could be promoted in the previous cycle and was not
+  logic demand_q;
+
+  always_ff @(posedge clk) begin
+    demand_q <= rst_n && (u_sched.promote_request & ~u_sched.promote_touch) != '0;
+  end
+
 // The pool task proves these facts. The bound tasks assume them, which is
 // sound because their environment only narrows that of the pool task.
 `ifdef ABY_FORMAL_POOL
@@ -452,10 +459,13 @@ module aby_sched_formal
     issue_from_active: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !u_sched.picked[w] || (u_sched.pool[w] == ACTIVE && !u_sched.demoting[w]));
 
-    // The registered ready set holds only warps that are still ready
-    registered_ready_sound: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
-      !u_sched.candidate[0][w] || ctx.warp_killed[w] || u_sched.halting
-      || u_sched.issuable[0][w]);
+    // A warp at a barrier is demoted for its own fence or long-latency head,
+    // for a pending warp that finds the pool full, or when forced out
+    barrier_demotion_has_demand: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
+      !(u_sched.demote_valid && u_sched.demote_warp == warp_t'(w) && bar_wait[w]
+        && !u_sched.demote_want[w])
+      || u_sched.force_demote
+      || (demand_q && u_sched.active_count >= u_sched.active_limit));
 
     // The scheduler's counts agree with the instructions it handed out
     wire held = issue.valid[0] && issue.inst[0].warp == warp_t'(w);
@@ -609,10 +619,6 @@ module aby_sched_formal
     since_issue_saturates: assert property (@(posedge clk) disable iff (!rst_n)
       32'(u_sched.since_issue[w]) <= STARVE_CYCLES);
 
-    // From the second cycle of readiness the warp is in the registered set
-    ready_run_registered: assert property (@(posedge clk) disable iff (!rst_n)
-      ready_cycles == '0 || u_sched.u_issue.ready_q[0][w]);
-
     // Once overdue, a warp waits only for the overdue warps that issued less
     // recently. Each of them is active and leaves that set when it is picked,
     // and no warp joins it without the warp itself being picked.
@@ -727,6 +733,24 @@ module aby_sched_formal
       end
     end
   end
+
+  // Design review D3: a pool full of barrier waiters starts a demotion in the
+  // cycle after a pending warp could have been promoted, whether or not that
+  // warp has an instruction in its buffer
+  logic full_of_waiters;
+
+  always_comb begin
+    full_of_waiters = u_sched.active_count >= u_sched.active_limit && !u_sched.halting;
+    for (int w = 0; w < WARPS; w++) begin
+      if (u_sched.pool[w] == ACTIVE && (!bar_wait[w] || u_sched.demoting[w]
+                                        || ctx.warp_killed[w] || u_sched.stopped[w])) begin
+        full_of_waiters = 1'b0;
+      end
+    end
+  end
+
+  barrier_makes_room: assert property (@(posedge clk) disable iff (!rst_n)
+    !(demand_q && full_of_waiters) || u_sched.demote_valid);
 
   fair_timers_idle: assert property (@(posedge clk) disable iff (!rst_n)
     (issue.valid[0] || issue_wait == '0) && (flush_busy || flush_wait == '0));

@@ -1,8 +1,9 @@
 // Two-level warp scheduler. Launched warps wait in the pending pool and are
 // promoted, longest-ready first, into an active pool whose size is set at run
 // time. Active warps issue greedy-then-oldest against a per-warp scoreboard,
-// and a warp that waits on memory, a barrier or a fence is drained, has its
-// RFC slot written back and goes back to pending.
+// and a warp that waits on memory or a fence is drained, has its RFC slot
+// written back and goes back to pending. A warp at a barrier keeps its place
+// until a pending warp needs it.
 module aby_sched
   import aby_pkg::*;
 (
@@ -48,14 +49,7 @@ module aby_sched
   } halt_e;
 
   function automatic warp_t first_warp(logic [WARPS-1:0] bits);
-    warp_t index;
-    index = '0;
-    for (int w = WARPS - 1; w >= 0; w--) begin
-      if (bits[w]) begin
-        index = warp_t'(w);
-      end
-    end
-    return index;
+    return warp_onehot_index(warp_lowest(bits));
   endfunction
 
   // Per-warp state
@@ -82,20 +76,10 @@ module aby_sched
   // Scoreboard
   logic      [ISSUE_W-1:0] pick_valid;
   warp_t     [ISSUE_W-1:0] pick_warp;
-  uop_t      [ISSUE_W-1:0] pick_uop;
-  logic      [ISSUE_W-1:0] board_set;
-  reg_t      [ISSUE_W-1:0] board_rd;
+  logic      [  WARPS-1:0] picked;
   logic      [  WARPS-1:0] hazard;
-  logic      [  WARPS-1:0] hazard_next;
   logic      [  WARPS-1:0] long_wait;
   logic      [  WARPS-1:0] any_long;
-
-  always_comb begin
-    for (int s = 0; s < ISSUE_W; s++) begin
-      board_set[s] = pick_valid[s] && pick_uop[s].rd_en;
-      board_rd[s]  = pick_uop[s].rd;
-    end
-  end
 
   aby_sched_board #(
       .DONE_PORTS(DONE_PORTS)
@@ -103,9 +87,7 @@ module aby_sched
       .clk        (clk),
       .rst_n      (rst_n),
       .head       (ibuf.head),
-      .set_valid  (board_set),
-      .set_warp   (pick_warp),
-      .set_rd     (board_rd),
+      .picked     (picked),
       .clear_valid(done.valid & done.rd_en),
       .clear_warp (done.warp),
       .clear_rd   (done.rd),
@@ -113,7 +95,6 @@ module aby_sched
       .mark_warp  (lsu.mark_warp),
       .mark_rd    (lsu.mark_rd),
       .hazard     (hazard),
-      .hazard_next(hazard_next),
       .long_wait  (long_wait),
       .any_long   (any_long)
   );
@@ -128,7 +109,6 @@ module aby_sched
   logic [WARPS-1:0] demote_want;
   logic [WARPS-1:0] issue_open;
   logic [WARPS-1:0] can_issue;
-  logic [WARPS-1:0] ready_next;
   logic [WARPS-1:0] check_hit;
   logic [WARPS-1:0] illegal_head;
   logic             halting;
@@ -149,8 +129,7 @@ module aby_sched
       // and count against forced demotions.
       demote_want[w] = is_active[w] && !demoting[w] && !ctx.warp_killed[w] && !stopped[w]
                      && halt_state != HALT_FLUSH
-                     && (simt.bar_wait[w] || fence_pending[w]
-                         || (head_known[w] && long_wait[w]));
+                     && (fence_pending[w] || (head_known[w] && long_wait[w]));
       illegal_head[w] = is_active[w] && !demoting[w] && head_known[w] && !csr_pending[w]
                       && ibuf.head[w].illegal && !ctx.warp_killed[w] && !stopped[w]
                       && !halting;
@@ -159,11 +138,6 @@ module aby_sched
                     && !ctx.warp_killed[w] && !stopped[w] && !halting
                     && (!ibuf.head[w].is_csr || inflight[w] == '0);
       can_issue[w] = issue_open[w] && !check_pending[w] && !hazard[w];
-
-      // Ready in the next cycle unless picked now, taking this cycle's
-      // completions and address checks. A resolve is not taken early,
-      // because the redirect that comes with it replaces the head.
-      ready_next[w] = issue_open[w] && (!check_pending[w] || check_hit[w]) && !hazard_next[w];
     end
   end
 
@@ -174,7 +148,6 @@ module aby_sched
   logic [WARPS-1:0][WARPS-1:0] issue_older;
   logic [WARPS-1:0]            launch_touch;
   logic [WARPS-1:0]            promote_touch;
-  logic [WARPS-1:0]            picked;
 
   always_comb begin
     launch_touch = '0;
@@ -221,18 +194,14 @@ module aby_sched
 
   // Issue
   logic [WARPS-1:0] overdue;
-  logic [WARPS-1:0] eligible;
-  // Only the bound checker reads the ready sets
+  // Only the bound checker reads the waiting set
   // verilator lint_off UNUSEDSIGNAL
   logic [WARPS-1:0] waiting;
-  logic [ISSUE_W-1:0][WARPS-1:0] issuable;
-  logic [ISSUE_W-1:0][WARPS-1:0] candidate;
   // verilator lint_on UNUSEDSIGNAL
 
   always_comb begin
     for (int w = 0; w < WARPS; w++) begin
-      overdue[w]  = 32'(since_issue[w]) >= STARVE_CYCLES;
-      eligible[w] = is_active[w] && !demoting[w] && !stopped[w];
+      overdue[w] = 32'(since_issue[w]) >= STARVE_CYCLES;
     end
   end
 
@@ -241,9 +210,6 @@ module aby_sched
       .rst_n       (rst_n),
       .head        (ibuf.head),
       .can_issue   (can_issue),
-      .ready_next  (ready_next),
-      .eligible    (eligible),
-      .killed      (ctx.warp_killed),
       .halting     (halting),
       .overdue     (overdue),
       .launch_older(launch_older),
@@ -254,11 +220,8 @@ module aby_sched
       .slot_of     (slot_of),
       .pick_valid  (pick_valid),
       .pick_warp   (pick_warp),
-      .pick_uop    (pick_uop),
       .picked      (picked),
       .waiting     (waiting),
-      .issuable    (issuable),
-      .candidate   (candidate),
       .issue       (issue)
   );
 
@@ -437,8 +400,57 @@ module aby_sched
   assign pool_stalled = 32'(since_promote) >= STARVE_CYCLES;
   assign force_demote = pool_stalled && (starved_count > demoting_count) && !pool_room
                       && !halting && (victim != '0);
-  assign demote_valid = (demote_want != '0) || force_demote;
-  assign demote_warp = (demote_want != '0) ? first_warp(demote_want) : warp_onehot_index(victim);
+
+  // Barrier waiters keep their slots until a pending warp that could be
+  // promoted finds the pool full. Then one waiter per such warp is demoted,
+  // longest active first. The pending warps are counted from the previous
+  // cycle's promotion requests, less the warp promoted in it, to keep the
+  // count off the scoreboard path.
+  logic        [WARPS-1:0] barrier_request;
+  logic        [WARPS-1:0] barrier_victim;
+  warp_count_t             promote_count;
+  warp_count_t             promote_count_q;
+  logic                    barrier_demote;
+
+  always_comb begin
+    promote_count = '0;
+    for (int w = 0; w < WARPS; w++) begin
+      promote_count = promote_count + warp_count_t'(promote_request[w] && !promote_touch[w]);
+      barrier_request[w] = is_active[w] && !demoting[w] && !ctx.warp_killed[w] && !stopped[w]
+                         && simt.bar_wait[w];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      promote_count_q <= '0;
+    end else begin
+      promote_count_q <= promote_count;
+    end
+  end
+
+  aby_sched_oldest #(
+      .N(WARPS)
+  ) u_barrier_oldest (
+      .older_than (active_older),
+      .request (barrier_request),
+      .grant   (barrier_victim)
+  );
+
+  assign barrier_demote = (promote_count_q > demoting_count) && !pool_room && !halting
+                        && (barrier_victim != '0);
+
+  assign demote_valid = (demote_want != '0) || barrier_demote || force_demote;
+
+  always_comb begin
+    if (demote_want != '0) begin
+      demote_warp = first_warp(demote_want);
+    end else if (barrier_demote) begin
+      demote_warp = warp_onehot_index(barrier_victim);
+    end else begin
+      demote_warp = warp_onehot_index(victim);
+    end
+  end
 
   // Slot flushes: demotion and halt write back, exit and kill drop
   logic      [WARPS-1:0] flush_request;

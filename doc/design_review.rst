@@ -305,8 +305,8 @@ Second review of the architecture
 A reviewer who had no part in the changes read the revised plan (pipelined
 load-store unit, two-stage RFC read, static buffer fill, lazy barrier
 demotion, the SGEMM variants that carry the targets, layout sizes) against
-the measured results. The rows of this review that concern the scheduler are
-below.
+the measured results. Rows D2 and D4, which concern the RFC's read, are in
+the two-stage RFC read section below.
 
 .. list-table::
    :header-rows: 1
@@ -317,11 +317,21 @@ below.
      - severity
      - fix
      - covering test or run
+   * - D1
+     - One SGEMM of at most 20 registers cannot carry every target. A 2 x 2 tile has 4 FMAs against about 4.75 other instructions a k step, so FMA issue stays under 84% before any stall, and a 2 x 3 tile saves at most about 42% of MRF writes.
+     - critical
+     - The suite's SGEMM (``msgemm``) fits 48 warps and carries targets 1 and 2. A 4 x 4 register-tiled variant (``msgemm4x4``) carries target 3, and the README gives every target's figures for both.
+     - ``make measure`` on ``msgemm`` and ``msgemm4x4`` in both builds, with the FP-slot idle-reason table of the testbench probe
    * - D3
      - A histogram with 16-warp CTAs at an active limit of 8. Warps A0 to A7 wait at BAR and hold every place in the active pool. A8 to A15 are pending with empty buffers, so none of them is ready, no waiter is demoted for them and the barrier never releases.
      - critical
      - A barrier waiter keeps its place and RFC slot until a pending warp whose promotion condition holds (no long-latency register, barrier or fence to wait on) finds the pool full. One waiter is then demoted for each such warp, longest active first. The buffer is not part of the condition, and a promoted warp starts fetching in the cycle it becomes active.
-     - ``dv/unit/sched`` phases ``wide_barrier`` (CTAs of twice the default limit, a barrier every 16 instructions) and ``wide_barrier_limit2``, which fail if the pool stays full of barrier waiters for 8 cycles while a pending warp could run, and ``wide_barrier_all``, which fails if a waiter is demoted with room in the pool; ``make formal`` tasks ``sched:pool`` (``barrier_demotion_has_demand``) and ``sched:progress`` (``barrier_makes_room`` and the promotion bound with ``bar_wait`` free and pending buffers empty); the top-level barrier test with CTAs larger than the active limit at limits 2 and 8
+     - ``dv/unit/sched`` phases ``wide_barrier`` (CTAs of twice the default limit, a barrier every 16 instructions) and ``wide_barrier_limit2``, which fail if the pool stays full of barrier waiters for 8 cycles while a pending warp could run, and ``wide_barrier_all``, which fails if a waiter is demoted with room in the pool; ``make formal`` tasks ``sched:pool`` (``barrier_demotion_has_demand``) and ``sched:progress`` (``barrier_makes_room`` and the promotion bound with ``bar_wait`` free and pending buffers empty); top-level cases ``barrier_rounds`` (limit 2, both builds), ``barrier_rounds_limit8`` (large) and ``barrier_rounds_limit4`` (small), CTAs larger than the active limit meeting at a barrier in many rounds
+   * - D5
+     - The small build is far over a million cells, and at about 18 GB per 60,000 cells it cannot be routed whole on a 24 GB machine.
+     - major
+     - The small build is attempted whole and the stage it reached is recorded, then the whole SM goes through at reduced parameters and the large build unit by unit, as the README states.
+     - ``make pnr PNR_BUILD=small`` and ``make pnr-table``; the whole small build reached the end of synthesis (2,408,503 cells) and no layout stage
 
 Load-store pipeline
 -------------------

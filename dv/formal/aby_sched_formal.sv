@@ -532,6 +532,15 @@ module aby_sched_formal
     !flush_done_q || (u_sched.has_slot[done_owner] && u_sched.slot_of[done_owner] == flush_done_slot_q
                       && u_sched.flush_busy[done_owner]));
 
+  // The greedy warp is held as a one-hot, and a greedy grant is that vector
+  // unmasked, so two bits in it would issue two warps at once
+  for (genvar s = 0; s < ISSUE_W; s++) begin : g_greedy
+    wire [WARPS-1:0] last_pick = u_sched.u_issue.last_onehot[s];
+
+    greedy_one_hot: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
+      (last_pick & (last_pick - 1'b1)) == '0);
+  end
+
   issue_decoded: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
     !issue.valid[0] || (issue.inst[0].uop.unit inside {UNIT_ALU, UNIT_FPU, UNIT_DIV, UNIT_LSU}
                         && (!issue.inst[0].uop.is_mem || issue.inst[0].uop.unit == UNIT_LSU)));

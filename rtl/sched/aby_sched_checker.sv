@@ -19,6 +19,7 @@ module aby_sched_checker
     input logic      [         WARPS-1:0]              ready,
     input logic      [         WARPS-1:0]              waiting,
     input logic      [         WARPS-1:0]              picked,
+    input logic      [       ISSUE_W-1:0][  WARPS-1:0] last_pick,
     input logic      [         WARPS-1:0]              promotable,
     input logic                                        halting,
     input logic      [         WARPS-1:0][COUNT_W-1:0] inflight,
@@ -429,6 +430,10 @@ module aby_sched_checker
         issue_inst[s]
     ))
     else $error("sched: issue slot %0d dropped or changed a held instruction", s);
+
+    // A greedy grant is the held vector itself
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(last_pick[s]))
+    else $error("sched: slot %0d holds more than one greedy warp", s);
   end
 
   if (ISSUE_W > 1) begin : g_dual
@@ -465,6 +470,7 @@ bind aby_sched aby_sched_checker #(
     .ready          (can_issue),
     .waiting        (waiting),
     .picked         (picked),
+    .last_pick      (u_issue.last_onehot),
     .promotable     (promotable),
     .halting        (halting),
     .inflight       (inflight),

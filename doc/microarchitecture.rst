@@ -1256,6 +1256,13 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - about 18
      - Done without a new stage. The outcome leaves from the stage 1 flops, and the compare that used to follow stage 2 now follows stage 1.
 
+Synthesis of the two-stage read (``make synth SYN_SMALL= SYN_LARGE=aby_rfc``,
+large build) gives -1,959.2 ps. The R-side paths are gone, and the worst
+paths now start at a write-back port's warp and run through the W stage's
+slot and tag match, victim choice and write-queue grant into the data of
+write-queue port 0, 87 cells deep. They need the W stage's write-queue
+pushes registered in the way R2's are.
+
 One change was cheap and safe enough to make before measured figures. The
 beat of a small-build read is ORed into the collector's row rather than
 added, because rows per warp are a multiple of ``BEATS`` and a beat-0 row has
@@ -1329,6 +1336,10 @@ warp's PC and the tags of the looked-up set are read through AND-OR selects
 on the one-hot grant and the decoded set, and the halt request gates the
 arbiter's enable rather than every warp's eligibility. This took the large
 ``aby_fetch`` from -568.5 ps to +214.1 ps (``make synth SYN_SMALL=
-SYN_LARGE=aby_fetch``). Its worst path still runs from a warp's ``warp_valid`` through
+SYN_LARGE=aby_fetch``). Its worst path then ran from a warp's ``warp_valid`` through
 the pick, the tag compare and the hit into that warp's ``inflight`` count,
-45 cells deep.
+45 cells deep. The static guess put the refill priority in front of the
+pick and the guess bookkeeping after the hit, and the same run now gives
+-570.5 ps on a 68-cell path from ``warp_valid`` into ``guess_fetched``. The
+refill priority and the guess state must come from flops of the previous
+cycle to close it.

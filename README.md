@@ -44,30 +44,35 @@ set, the host interface and the design review are in `doc/`.
 
 ## Features
 
-Every unit below is built and passes its own testbench on both builds
-(`make test-unit`), and the whole SM runs the kernel suite, the directed cases
-and the random programs on both builds against the reference model
-(`make test-top`).
+Every unit below is built and passes its own testbench on both builds, and
+the whole SM runs the kernel suite, the directed cases and the random
+programs on both builds against the reference model, both in `make test`.
 
 - Fetch and decode: 16 KB 4-way instruction cache with two data banks, two
   warps fetched a cycle, decoder for RV32IMF, Zicsr (`fcsr`, `frm`, `fflags`),
   FENCE, AMO*.W, AMOCAS.W and the SIMT extension, illegal-encoding and
-  register-allocation checks, two-entry buffer per warp.
+  register-allocation checks, two-entry buffer per warp whose second entry
+  holds a static guess behind a control instruction (the target of a JAL or a
+  backward branch, otherwise the fall-through), issued in the cycle after
+  resolution when the resolved PC matches.
 - Scheduler: pending and active pools (active limit 2 to 48, or 2 to 16),
   scoreboard over 64 registers with long-latency marks, greedy-then-oldest
   issue with a 64-cycle starvation bound (overdue warps least recently issued
   first), two issue slots in the large build, demotion and promotion with RFC
   flushes, an exact short-latency count from the load-store unit's address
-  check, oldest and overdue pickers working from a registered ready set,
-  forced demotions of warps active for 64 cycles while ready pending warps
+  check, pickers on the same-cycle ready bits (a warp issues in the cycle
+  its head arrives or the cycle after its control instruction resolves),
+  lazy barrier demotion (a barrier waiter keeps its place and RFC slot until
+  a pending warp that could be promoted finds the pool full), forced demotions of warps active for 64 cycles while ready pending warps
   starve and no warp has been promoted for 64 cycles, CSR serialization, exit and kill after drain, debug halt,
   issue and promotion bounds stated as formulas and checked in every test.
 - SIMT control: 16-entry reconvergence stack per warp with overflow fault,
   divergent branches (backward branches run the fall-through lanes first),
   JALR groups, PRED, SSY/SYNC, EXIT, per-CTA barriers, misaligned-target
-  faults.
-- Register file cache: 8 (4) slots of 6 entries per thread, destination match
-  at write-back, entries that hold part of a register (results under a
+  faults. Branch outcomes leave the integer lanes from their first stage.
+- Register file cache: 8 (4) slots of 6 entries per thread, a two-stage read
+  (R1 registers the source match, R2 reads by the registered entry, with the
+  matched entries pinned until R2 acts), destination match at write-back, entries that hold part of a register (results under a
   partial mask allocate, a read that needs other threads merges through the
   write queue), FIFO victims that never take an entry written in the same
   cycle, entries freed at their DEAD hint with elided-write counting,
@@ -82,10 +87,15 @@ and the random programs on both builds against the reference model
   modes and flags, compare, convert, move), 8 (4) SFU lanes (reciprocal,
   reciprocal square root, log2, exp2) taking one beat a cycle, per-thread
   `fcsr`.
-- Load-store: address checks before any access, coalescer, 64 KB (16 KB)
-  shared memory in 32 (16) banks with broadcast and replay, shared atomics.
+- Load-store: a pipeline that takes a warp memory instruction every cycle
+  (every two cycles in the small build) and reports its address checks
+  exactly two cycles later, then an in-order shared queue and an in-order
+  global queue, 64 return tags, a coalescer sending one line request a
+  cycle, stores done once the L1 has taken their lines, 64 KB (16 KB) shared
+  memory in 32 (16) banks with broadcast and replay, shared atomics.
 - L1 and memory interface: 32 KB (8 KB) 4-way L1, 64 (16) MSHRs with merging,
-  four line fill buffers, a queue for direct R beats, same-line ordering,
+  eight (four) line fill buffers, hits, merges, misses and store lines taken
+  every cycle, a queue for direct R beats, same-line ordering,
   exclusive-pair global atomics with four line sequences in flight, FENCE,
   instruction fills through the MSHR file, bus errors of stores and
   instruction fills recorded as faults.
@@ -99,16 +109,18 @@ and the random programs on both builds against the reference model
 The flow uses Verilator 5, slang, Yosys with `read_slang`, SymbiYosys,
 Python 3 with `softfloatpy`, `gcc-riscv64-unknown-elf` for the kernels and
 `qemu-user` for the instruction-set cross-check. `.ci/run` installs the
-packages and runs these targets in this order:
+packages and runs these targets, with as many jobs as `nproc` gives:
 
 ```
-make lint       # Verilator -Wall and slang on both builds
-make elab       # Yosys elaboration of both builds: no latch, loop, undriven or multiply driven net
-make test       # unit testbenches, top-level tests, qemu cross-check, measured targets
-make coverage   # line, branch and cover-point coverage over make test's cases, both builds
+make lint elab  # Verilator -Wall and slang, and Yosys elaboration (no latch, loop, undriven or multiply driven net), both builds
+make test       # unit testbenches and top-level tests of both builds, each simulator built once with coverage,
+                # then the qemu cross-check and the coverage report of those same runs
+make formal     # SymbiYosys proofs at 4 warps and 2 lanes (rtl/cfg/formal), run beside make test
 make mutants    # the deliberate test bugs of dv/mutants/table.tsv, each on a copy
-make formal     # SymbiYosys proofs at 4 warps and 2 lanes (rtl/cfg/formal)
 ```
+
+`make coverage` reports the coverage data of the last `make test` again.
+The measured targets (`make measure`), synthesis and layout are outside CI.
 
 Other targets, outside CI:
 
@@ -120,6 +132,7 @@ make random SEEDS=100-199            # random programs of a seed range on both b
 make isa-check                       # single-thread kernels against qemu-riscv32
 make model                           # Murphi model of the L1's same-line ordering and MSHR rules
 make synth                           # ASAP7 synthesis and slow-corner timing, then make synth-table
+make pnr PNR_BUILD=layout PNR_TOP=aby_sm   # placement and routing with the stock flow, then make pnr-table
 make gate-sim                        # synthesized small build: saxpy, and reset from unknown state
 make lane-timing                     # slow-corner timing of the FP lane modules at 2.5 ns
 ```
@@ -129,6 +142,17 @@ configuration and one SDC (`syn/config.mk`, `syn/constraints.sdc`, a 2,500 ps
 clock and separate minimum and maximum delays on every port). The small build
 is synthesized whole and the large build unit by unit at full size, each unit
 with its interface ports flattened and 500 ps boundary delays.
+
+`make pnr` takes one top through the stock flow (`syn/pnr.sh`) from the same
+configuration and SDC, with placement and routing settings added, setup timed
+at the WC corner and hold at the BC corner. Each run has a wall-clock and a
+memory limit (`PNR_TIME_LIMIT`, `PNR_MEMORY_GB`) and records in
+`pnr_status.txt` the stage it reached, its peak memory and what stopped it.
+`make pnr-table` reads the flow's reports into one table (area, utilization,
+macros, setup WNS and TNS, hold WNS, DRC count, power) and fails on a missing
+section. `PNR_BUILD=layout` selects `rtl/cfg/layout`, the whole SM at 4
+threads on 2 lanes, 4 warps and 2 RFC slots, and `PNR_BUILD=small` the whole
+small build.
 
 `make gate-sim` runs the small build's netlist. Yosys first replaces every
 cell with its logic (`dv/gate/aby_gate_expand.tcl`), because Verilator 5.052
@@ -154,53 +178,59 @@ DEAD hints, injected faults and bus errors, as described in
 ## Measured results
 
 Figures are from the make target named beside each, run on this tree unless
-the row says otherwise. The customer's targets 1 to 3 are in the second
-table.
+the row says otherwise. The customer's targets 1 to 3 and the probe tables
+follow the first table.
 
 | result | figure | make target |
 |---|---|---|
-| unit testbenches, both builds | 22 of 22 pass (11 units) | `make test-unit` |
-| top-level tests against the reference model, both builds | 101 of 101 runs pass (51 large, 50 small), none listed as a known failure; the reference model alone passes all 114 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make test-top` |
-| random programs outside CI, on this tree's testbench and the RTL before this tree's timing restructures (L1, load-store unit, RFC, MRF, fetch, scheduler halt flush) | small: seeds 9 to 115, 107 of 107 pass; large: seeds 9 to 12, 4 of 4 (the rest of the large range did not run); stress variants on the small build (faults in CTAs of 2 to 7 warps, wide CTAs with atomics, depth-8 divergence, partial warps, FCSR traffic, bus errors), 24 of 24 pass | `make random SEEDS=9-200` (stopped after small seed 78), `make -f dv/top.mk random BUILDS=small SEEDS=79-200` (stopped after seed 115) and `BUILDS=large SEEDS=9-200` (stopped after seed 12), `dv/tests/run_case` with generator flags |
-| random programs outside CI, earlier trees | large: seeds 25 to 120, 96 of 96 pass on the tree before the scheduler, RFC and instruction-fill changes of this tree; small: seeds 1 to 120 with the current generator, 130 of 130 runs pass (with the kernel and fault cases) on the tree before the scheduler and RFC changes; stress variants (faults in CTAs of 2 to 7 warps, wide CTAs with atomics, depth-7 divergence, partial warps, FCSR traffic, bus errors, long loops) 26 of 26 large and 77 of 78 small, the failure being the instruction-fill error fixed in this tree | `make random SEEDS=25-120`, `make -f dv/top.mk random RANDGEN_FLAGS=...` |
-| single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` |
-| coverage of `rtl/` over the unit tests and every top-level case of `make test`, both builds (123 runs) | 98.5% of line points and 99.5% of branches (lowest unit `aby_fetch`, 96.8% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them; 1,046 s with 8 jobs | `make coverage` |
+| unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
+| top-level tests against the reference model, both builds | 113 of 113 runs pass (57 large, 56 small), the random programs of seeds 1 to 8 among them, none listed as a known failure; the reference model alone passes all 128 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make -f dv/top.mk` (and again in `make test`) |
+| random programs outside CI | none on this tree beyond the 8 seeds a build of `make test`; the longer seed ranges (small seeds 1 to 120 and 9 to 115, large seeds 9 to 12 and 25 to 120, all passing) ran on trees before the load-store pipeline, the two-stage RFC read, the static guess and the scheduler changes | `make random SEEDS=...` |
+| single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
+| coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.6% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` |
-| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound proved unbounded by k-induction (135 s, 7 s and 42 s) | `make formal` |
+| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 544 s, 159 s and 168 s in the clean-clone run below (116 s, 5 s and 30 s alone on a lightly loaded machine) | `make formal` |
 | SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
-| MRF write queue at two results a cycle under bypass | large 1.89 writes retired a cycle with no write-back stall (1.00 and 1,085 stall cycles with one retire a cycle) | `make unit TEST=regpath` |
-| L1 streaming loads at a 200-cycle L2 latency | large 26.3, small 8.5 bytes a cycle (32 aimed for in the large build) | `make unit TEST=l1d` |
-| L1 histogram atomics at a 200-cycle L2 latency | large 0.45, small 0.44 lanes a cycle (0.11 with one atomic at a time) | `make unit TEST=l1d` |
-| L1 ordering model | 504,824 states, no error, no deadlock | `make model` |
+| MRF write queue at two results a cycle under bypass | large 1.90 writes retired a cycle with no write-back stall | `make unit TEST=regpath` |
+| shared loads, conflict-free stream | large 256 loads accepted in 256 cycles (1.000 a cycle), small 0.501 a cycle | `make unit TEST=lsu` |
+| L1 streaming loads at a 200-cycle L2 latency, 256 lines | whole stream large 26.5, small 8.5 bytes a cycle; sustained after the first round trip large 31.9 of a 32.0 bound (R never held by the L1), small 10.8 | `make unit TEST=l1d` |
+| L1 requests taken a cycle | hitting loads 1.00 (large) and 0.26 (small, 32 B a read), misses to distinct lines 1.00 and 1.00, streams of 4 store lines 1.00, of 32 store lines 0.22 | `make unit TEST=l1d` |
+| L1 histogram atomics at a 200-cycle L2 latency | large 0.44, small 0.46 lanes a cycle | `make unit TEST=l1d` |
+| static guess in the instruction buffer | a matching guess is at the head 1 cycle after resolution and a mismatch refills in 4 cycles at the least (both asserted); branch outcomes leave the integer lanes 1 cycle after acceptance and the redirect follows 2 cycles later | `make unit TEST=fetch`, `TEST=alu`, `TEST=simt` |
+| L1 ordering model | 504,824 states, no error, no deadlock (tree before the eighth fill buffer, whose rules are unchanged) | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
-| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_l1d` +264.2 ps (651,593; 41,919; 39), `aby_lsu` +579.7 ps (399,167; 22,580; 64), `aby_fetch` +214.1 ps (155,282; 17,852; 16), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_simt` +545.9 ps (133,170; 12,360; 9), `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0), `aby_alu` +248.1 ps (318,577; 6,848; 0), `aby_rfc` -2,168.2 ps (872,283; 53,115; 0), `aby_sched` -580.1 ps (169,087; 19,001; 0); the small build not finished | `make synth` (one unit: `make synth SYN_SMALL= SYN_LARGE=<unit>`) |
+| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -1,959.2 ps (922,700; 59,701; 0), `aby_sched` +56.6 ps (172,559; 19,005; 0), `aby_lsu` +660.0 ps (598,223; 50,193; 64), `aby_fetch` -570.5 ps (172,390; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` not timed on this tree (its run had not finished; +264.2 ps on the tree before, with four fill buffers); on the tree before, whose RTL of these units this tree keeps: `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
+| synthesis of the whole small build | 2,408,503 cells and 303,012 um2 after the flow's synthesis step (2 h 13 min, 5.4 GB peak, on the tree before the changes listed under Features that this tree adds); its timing run was stopped after 65 minutes at 10.7 GB | `make pnr PNR_BUILD=small` (its synthesis step) |
+| layout, `aby_div` at 2 of its 8 lanes (11,303 cells) | after clock-tree synthesis: 1,436 um2, 43.7% utilization, setup WNS +625.8 ps and hold WNS +20.0 ps (worst over WC and BC), 4.74 mW; stopped in global routing at its 2,700 s limit | `make pnr PNR_BUILD=layout PNR_TOP=aby_div` |
+| `.ci/run` on a clean clone, 8 cores | passed in 5,737 s (`make test` 4,171 s of it) while `make measure` (for its first 30 minutes), two synthesis runs and for 40 minutes a 10 GB timing run shared the machine, and free memory ran out at times; not timed on a quiet machine | `.ci/run` |
 
 The targets were measured by `make measure` on the measurement cases of
 `dv/tests/cases/measure`, each run against a fixed 200-cycle L2 with no
 backpressure, with the counters read back over AXI4-Lite. Target 1 compares
 the default run with the same run under RFC bypass, target 2 compares the
 default active limit (8, small build 4) with all warps active (48, small
-build 16), and target 3 is the FMA-issue counter over the cycle counter.
+build 16), and target 3 is the FMA-issue counter over the cycle counter. The
+tree before this one is given in parentheses.
 
 | kernel | build | MRF reads fall (35% aimed) | MRF writes fall (45% aimed) | cycles over all-active (5% at most) | FMA issue (85% aimed) |
 |---|---|---|---|---|---|
-| mbitonic | large | 34.6% | 31.0% | 13.7% | |
-| mhistogram | large | 50.3% | 33.4% | 20.2% | |
-| mreduction | large | 56.7% | 39.4% | 34.6% | |
-| msaxpy | large | 52.5% | 42.0% | 1.6% | |
-| msgemm | large | 9.8% | 4.4% | -1.8% | 15.1% |
-| msgemm4x4 | large | | | | 24.0% |
-| mstencil | large | 51.6% | 43.2% | 4.0% | |
-| suite | large | 22.6% | 17.6% | | |
-| mbitonic | small | 30.7% | 23.2% | 50.1% | |
-| mhistogram | small | 46.8% | 33.0% | 24.2% | |
-| mreduction | small | 51.4% | 33.0% | 68.0% | |
-| msaxpy | small | 44.5% | 39.7% | 35.5% | |
-| msgemm_small | small | 19.9% | 6.4% | 6.3% | 8.9% |
-| msgemm4x4_small | small | | | | 13.9% |
-| mstencil | small | 44.8% | 39.4% | 29.9% | |
-| suite | small | 26.6% | 15.6% | | |
+| mbitonic | large | 36.7% (34.6%) | 34.9% (31.0%) | 5.0% (13.7%) | |
+| mhistogram | large | 50.9% (50.3%) | 33.8% (33.4%) | 18.6% (20.2%) | |
+| mreduction | large | 57.2% (56.7%) | 40.9% (39.4%) | 22.4% (34.6%) | |
+| msaxpy | large | 54.6% (52.5%) | 43.4% (42.0%) | 11.6% (1.6%) | |
+| msgemm | large | 32.7% (9.8%) | 19.6% (4.4%) | 3.6% (-1.8%) | 35.6% (15.1%) |
+| msgemm4x4 | large | | | | 43.5% (24.0%) |
+| mstencil | large | 52.7% (51.6%) | 44.2% (43.2%) | 12.6% (4.0%) | |
+| suite | large | 38.1% (22.6%) | 27.7% (17.6%) | | |
+| mbitonic | small | 31.4% (30.7%) | 24.1% (23.2%) | 37.7% (50.1%) | |
+| mhistogram | small | 48.5% (46.8%) | 33.1% (33.0%) | 19.6% (24.2%) | |
+| mreduction | small | 53.3% (51.4%) | 35.8% (33.0%) | 41.9% (68.0%) | |
+| msaxpy | small | 45.0% (44.5%) | 41.9% (39.7%) | 35.9% (35.5%) | |
+| msgemm_small | small | 23.2% (19.9%) | 10.1% (6.4%) | 15.4% (6.3%) | 11.8% (8.9%) |
+| msgemm4x4_small | small | | | | 16.2% (13.9%) |
+| mstencil | small | 44.9% (44.8%) | 39.6% (39.4%) | 29.4% (29.9%) | |
+| suite | small | 29.1% (26.6%) | 18.5% (15.6%) | | |
 
 `msgemm` and `msgemm_small` fill every warp slot (48 and 16) at about 21
 registers a thread, so they use a 2 x 4 register tile and serve targets 1
@@ -209,171 +239,258 @@ registers a warp (32 and 8 resident warps), double-buffered shared-memory
 tiles and early next-tile loads. They run at the default active limit only
 and carry target 3, and they are left out of the suite totals.
 
+### Where the cycles and MRF accesses go
+
+`make measure` also prints four tables from testbench probes that watch the
+scheduler's, the register path's and the MRF's interfaces. The figures below
+are from the same run as the targets. The probes keep their own copy of each
+warp's scoreboard, control and address-check waits from those interfaces, so
+a wait they do not model (a CSR access, a FENCE, a demotion's drain) is
+counted as "other" or "not picked".
+
+FP issue slot, share of cycles (default active pool). "Operands" is an FP
+instruction ready at the scheduler whose operands are not yet collected.
+
+| kernel | build | FP issue | no FP instruction ready | operands | load-store back-pressure | fetch |
+|---|---|---|---|---|---|---|
+| msgemm | large | 35.9% | 30.2% | 28.3% | 5.1% | 0.4% |
+| msgemm4x4 | large | 43.9% | 19.2% | 33.6% | 3.1% | 0.3% |
+| mstencil | large | 7.7% | 85.6% | 0.0% | 0.3% | 6.5% |
+| msgemm_small | small | 11.9% | 65.6% | 22.1% | 0.1% | 0.3% |
+| msgemm4x4_small | small | 16.4% | 45.2% | 37.5% | 0.2% | 0.1% |
+
+Issue slot 0 (integer, divide and load-store class), share of slot cycles,
+at the default active pool and with every warp active (large build).
+
+| kernel | active | used | control wait | check wait | empty buffer | short wait | unit busy | other |
+|---|---|---|---|---|---|---|---|---|
+| mbitonic | 8 | 70.1% | 2.0% | 0.1% | 2.0% | 1.3% | 9.7% | 14.7% |
+| mbitonic | 48 | 73.6% | 1.4% | 0.3% | 2.1% | 0.1% | 20.4% | 2.1% |
+| mhistogram | 8 | 60.3% | 0.4% | 0.0% | 1.1% | 1.3% | 19.7% | 17.1% |
+| mhistogram | 48 | 71.5% | 0.3% | 0.0% | 1.2% | 0.3% | 19.7% | 6.9% |
+| mreduction | 8 | 72.2% | 1.5% | 0.0% | 0.2% | 6.2% | 4.7% | 15.1% |
+| mreduction | 48 | 88.4% | 0.1% | 0.1% | 0.2% | 0.1% | 10.5% | 0.5% |
+| msaxpy | 8 | 78.3% | 0.0% | 0.0% | 0.3% | 2.5% | 9.7% | 9.2% |
+| msaxpy | 48 | 87.4% | 0.1% | 0.0% | 0.3% | 0.1% | 11.4% | 0.7% |
+| msgemm | 8 | 39.0% | 0.5% | 12.1% | 0.1% | 1.1% | 11.4% | 35.7% |
+| msgemm | 48 | 40.4% | 0.3% | 16.8% | 0.2% | 0.8% | 23.0% | 18.5% |
+| mstencil | 8 | 78.9% | 0.1% | 0.1% | 0.3% | 1.0% | 8.2% | 11.3% |
+| mstencil | 48 | 88.9% | 0.1% | 0.0% | 0.4% | 0.0% | 9.9% | 0.8% |
+
+Long-latency, barrier and promotion waits stay under 0.2% of slot cycles in
+every large-build row. In the small build at 4 active, short waits take 10.8%
+(`mbitonic`) to 28.3% (`msaxpy`) of the slot cycles of the five kernels other
+than SGEMM, against 0.4% to 9.9% at 16 active.
+
+MRF traffic by cause in the large build, default mode (warp-register writes
+by why they reach the MRF; reads by the cause of the thread's last MRF
+write). Under bypass every write other than load data and launch is a result
+of a warp without the RFC, and every read is a register never cached. The
+small build's figures are printed too, but they count beats and are not
+compared with the counters, because a small-build register access takes one
+beat or two.
+
+| kernel | writes | load | launch | evict | flush | FMA accumulator | uncached | reads | never cached | evicted | flushed |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| mbitonic | 27,232 | 10,368 | 1,088 | 0 | 15,736 | 0 | 40 | 62,959 | 28,547 | 0 | 34,412 |
+| mhistogram | 4,365 | 1,140 | 256 | 21 | 2,904 | 0 | 44 | 4,574 | 1,917 | 0 | 2,657 |
+| mreduction | 17,565 | 2,176 | 1,024 | 961 | 13,250 | 0 | 154 | 26,822 | 3,603 | 120 | 23,099 |
+| msaxpy | 21,849 | 14,224 | 2,032 | 0 | 5,012 | 0 | 581 | 24,007 | 17,278 | 0 | 6,729 |
+| msgemm | 208,091 | 5,376 | 128 | 2,372 | 69,138 | 131,053 | 24 | 364,849 | 136,725 | 20,522 | 207,602 |
+| msgemm4x4 | 198,693 | 4,864 | 64 | 1,734 | 60,959 | 131,022 | 50 | 379,555 | 136,064 | 21,928 | 221,563 |
+| mstencil | 25,415 | 12,932 | 1,024 | 1,895 | 9,384 | 0 | 180 | 28,636 | 15,944 | 1,531 | 11,161 |
+
+No partial-mask or R-stage spill writes were seen in these kernels, and no
+read found a partial entry. Reads are split by thread, so a warp read whose
+threads differ counts in parts.
+
+Control latency, cycles from a control instruction's issue to its warp's next
+issue (BAR and EXIT left out), default active pool.
+
+| kernel | build | count | mean | 8 or less | 12 or less | over 64 |
+|---|---|---|---|---|---|---|
+| mbitonic | large | 52,696 | 34.8 | 14.2% | 62.8% | 4.5% |
+| mhistogram | large | 3,136 | 14.3 | 21.9% | 84.8% | 0.7% |
+| mreduction | large | 36,736 | 11.0 | 23.3% | 66.4% | 0.0% |
+| msaxpy | large | 8,129 | 20.2 | 29.5% | 88.9% | 1.8% |
+| msgemm | large | 2,048 | 20.2 | 2.4% | 88.8% | 1.6% |
+| mstencil | large | 4,332 | 58.9 | 25.3% | 86.0% | 7.0% |
+| mbitonic | small | 52,696 | 45.2 | 0.0% | 40.4% | 12.1% |
+| mreduction | small | 36,736 | 14.1 | 0.0% | 66.3% | 1.1% |
+
+No control latency below 7 cycles was seen. The static guess saves the
+buffer refill, but from issue to resolution a control instruction still
+passes R1, R2, collection or direct dispatch and the first integer stage,
+and the warp's next instruction then needs its own pick. The same probe was
+not run on the tree before these changes, so there is no before figure.
+
 ## Known issues
 
 Each line is a missed target, a feature not yet built or a weakness found by
 a test, a probe or by reading, with its reason. Failing top-level tests would
 be listed in `dv/tests/known_failures.txt`, which is empty now.
 
-- Target 1 is missed on both builds. Over the suite, MRF reads fall 22.6%
-  (large) and 26.6% (small) against 35%, and writes 17.6% and 15.6% against
-  45%. Four large-build kernels now meet the read figure, none the write
-  figure, and SGEMM is the worst (9.8% and 4.4%). Two attempts were made: RFC
-  entries that hold part of a register, with entries freed at their DEAD hint
-  and a late RFC slot for a warp promoted while every slot was taken, and a
-  forced-demotion rule that waits until the pool stops turning over. A profile of the large build before the second
-  attempt put most of the remaining MRF traffic on demotion flushes, the
-  reads that follow them, and global-load data, which goes to the MRF by
-  design. Live evictions were almost nil, so six entries are enough between
-  demotions. The reference paper's policy gives the same traffic, because it
-  also writes back at demotion and allocates on writes only. Meeting the
-  target needs far fewer demotions or an RFC fill on a read miss, a new
-  MRF-to-RFC path that has not been designed.
-- Target 2 is missed by `mbitonic` (13.7%), `mhistogram` (20.2%) and
-  `mreduction` (34.6%) in the large build, and by all six kernels in the small
-  build (6.3% to 68.0% at 4 against 16 active). A probe bound to the
-  scheduler showed that at an active limit of 8 about 3 of the active warps
-  wait on a control instruction's resolution and 1 on an instruction-buffer
-  refill, which 8 warps cannot hide, and that demotions wait for the
-  load-store unit's in-order address check. The registered ready set that
-  closed the scheduler's timing adds a cycle for a warp whose head has just
-  arrived from fetch or whose control instruction has just resolved, which
-  made `mbitonic` and most small-build kernels slower. Two attempts were made
-  (the registered set with this cycle's completions folded in, and the
-  forced-demotion rule).
-- Target 3 is missed: 24.0% of cycles issue an FMA in the large build and
-  13.9% in the small build (15.1% and 8.9% for the 48-warp SGEMM). It is
-  reported on
-  `msgemm4x4`, the 4 x 4 register tile the requirements describe, at 32
-  registers a warp and so 32 resident warps. The load-store unit takes one
-  memory instruction at a time, about 7 cycles each in the large build, and
-  was busy in 99% of the cycles of a probed run, which caps FMA issue near
-  25%. In the small build a warp FMA holds the FP lanes for two cycles, so
-  the figure cannot exceed 50% there. Two attempts at the operand collectors
-  (a hand-off to the dispatch registers) raised the rate by 0.2 points and
-  were left out of the design. A pipelined shared-load path taking a new
-  instruction about every two cycles is needed before the collectors and
-  forced demotions become the limits.
-- `aby_rfc` misses 2,500 ps by 2,168 ps (`make synth`, large build, 872,283
-  cells). Its worst paths run from the instruction held at R
-  (`operand.inst`) to the data of write-queue port 0, 105 cells deep. The
-  flattened netlist does not name the logic between, which must include the
-  source match, the R-stage write-back choice (a merge or a load's spill), the
-  write-queue grant count and the port's entry select. Two attempts were
-  made: the data array in one module per slot, which brought the unit from
-  1,813,336 cells that could not be timed to a timed netlist, and eight read
-  ports a slot instead of thirteen, with victims, tag hits and write-queue
-  grants computed side by side instead of port after port. Closing the
-  remaining paths needs a pipeline stage on the RFC's side of the write
-  queue and on the source read. A plan to read the source data in the cycle
-  after R was reviewed and not built. The review found a combinational loop
-  through the victim exclusion of firing lanes, stale operands from a
-  collector that dispatches before its data is captured, and half the
-  dispatch throughput, besides costing every all-hit instruction a cycle.
+- Target 1 is met for reads in the large build's suite (38.1%) and missed for
+  writes (27.7% against 45%), and missed on both in the small build (29.1% and
+  18.5%). The breakdown above puts most of the remaining MRF writes on
+  demotion flushes and, in SGEMM, on FMA accumulators, which rule 1 of the
+  register path writes around the RFC (131,053 of `msgemm`'s 208,091 writes).
+  Global-load data is the third part and goes to the MRF by design. This tree
+  rebuilt the RFC's read for timing and changed no write policy, so the rise
+  from 22.6% and 17.6% comes with the scheduler, fetch and load-store changes;
+  which of them cut the flushes has not been measured. The refinements the architecture names (load data written to
+  the RFC while its warp holds a slot, a read miss filling the RFC) have not
+  been built.
+- Target 2 is missed in the large build by `mbitonic` (5.0%, at the limit),
+  `mhistogram` (18.6%), `mreduction` (22.4%), `msaxpy` (11.6%) and `mstencil`
+  (12.6%), and by all six small-build kernels. `msaxpy` and `mstencil` got
+  worse than on the tree before (1.6% and 4.0%), because the all-active runs
+  gained more from the load-store pipeline than the runs at 8 active. The
+  issue-slot probe shows the slot 0 losses at 8 active mostly as "other" and
+  busy units, and in SGEMM 12.1% of slot 0 waits for an address check. Issue
+  of integer, FP, SFU and divide instructions behind a warp's own unchecked
+  memory instruction, which the architecture now allows, is not built: a warp
+  still issues nothing behind a memory instruction until its check returns
+  two cycles after the load-store unit takes it.
+- Target 3 is missed: `msgemm4x4` issues an FMA in 43.5% of cycles in the
+  large build and 16.2% in the small build (24.0% and 13.9% before the
+  load-store pipeline), and `msgemm` in 35.6% and 11.8%. The FP-slot probe
+  now puts the largest loss on operands not collected (33.6% of cycles in
+  `msgemm4x4`), so the four collectors are the next limit, as design-review
+  row D1 estimated (1.6 to 1.7 collector allocations a cycle). In the small
+  build a warp FMA holds the FP lanes for two cycles, so the figure cannot
+  exceed 50% there. One attempt (the load-store pipeline) was made on this
+  tree.
+- `aby_rfc` misses 2,500 ps by 1,959.2 ps (`make synth`, large build,
+  922,700 cells) with its read split into R1 and R2. The R-side paths of the
+  tree before (105 cells from the instruction held at R to write-queue port 0)
+  are gone. The worst paths now run from a write-back port's warp
+  (`wb_fpu.warp`) through the W stage's slot and tag match, victim choice and
+  write-queue grant into the data of write-queue port 0, 87 cells deep, so the
+  W stage's write-queue pushes need a registered stage like R2's. The RFC
+  stores 49,152 data bits (8 slots of 6 entries of 32 threads), 18.8 cells a
+  stored bit, with 6 source read ports, 2 write-queue read ports and 4 write
+  ports a slot. This tree made one attempt on the two-stage design, after the
+  two of the tree before (-2,168.2 ps).
+- `aby_fetch` misses 2,500 ps by 570.5 ps (`make synth`, large build), where
+  the tree before had +214.1 ps. The refill priority of the static guess
+  lengthened the path from `ctx.warp_valid` through the request select, the
+  pick, the tag compare and the hit into the guess bookkeeping
+  (`guess_fetched`) to 68 cells. It has not been fixed.
 - `make synth` maps with `syn/abc_fast.script` (one `&nf` pass, no choice
   computation) in place of the flow's area script, because the choice step did
   not finish on the register-path and L1 units in an hour. The slacks are
   somewhat pessimistic for it (about 9% more delay on an integer lane) and
   optimistic for the lack of placement, wire delay and clock skew.
-- `aby_sched` misses 2,500 ps by 580 ps (`make synth`, large build). Its worst
-  paths run from the instruction-buffer head port (`ibuf.head`) through the
-  pick and issue into the scoreboard's `busy` and `long_latency` bits, 58 to
-  60 cells deep. The tree before the halt-flush demotion condition gives the
-  same -580.1 ps, and the unit had +459 ps on an earlier tree, before the
-  change that shares the terms of the current and next-cycle ready bits and
-  moves the warp one-hot encoder into the package, so that change is the
-  likely cause. It has not been confirmed or fixed.
-- The small build has not been
-  synthesized with the RFC split, so `make gate-sim` has not run on an
-  `aby_sm` netlist. Its testbenches were checked on stand-ins only (the RTL
-  with the fakeram models passes `gate-saxpy` in 8,705 cycles, and stub
-  modules with an unreset or Z output fail `gate-reset`). `make pnr` is not
-  built.
-- Each unit is timed on its own with 500 ps of its neighbour's logic on every
-  port. The data-memory request from the load-store unit's lead-lane select
-  and line compares through the L1's accept decision and back is the boundary
-  where that is least safe, and it is timed only by a synthesis of the whole
-  SM, which has not run.
+- The whole small build was synthesized (2,408,503 cells) on the tree before
+  this one's changes, but its timing run was stopped after 65 minutes at
+  10.7 GB to free the machine, so the paths across unit boundaries (the
+  load-store unit's line request through the L1's accept and back, dispatch,
+  write-back) are still timed only per unit. No gate-level run has been made
+  on an `aby_sm` netlist: `make gate-saxpy` cannot take a 2.4-million-cell
+  netlist through Verilator in the time a run has here, `make gate-reset`'s
+  Icarus build of the reduced SM's netlist was killed for memory, and the
+  reduced configuration's 4-thread warps do not fit the testbench and model,
+  which assume 32 threads.
+- `make pnr` has brought no design through routing. The whole small build
+  stopped after synthesis (design-review row D5). The reduced whole SM
+  (`rtl/cfg/layout`, 4 threads on 2 lanes, 4 warps) is still 690,366 cells,
+  because the L1, the instruction cache and the 128-byte line paths do not
+  shrink with lanes or warps, and its run was stopped in the floorplan's
+  repair step after 2,926 s. Of the large build's units only `aby_div` has
+  been laid out, at 2 of its 8 lanes, and it stopped in global routing at its
+  2,700 s limit after clock-tree synthesis. Every other unit, at full or
+  reduced size, has not been attempted, because at about 18 GB per 60,000
+  cells the full units do not fit this machine and each reduced run takes
+  about an hour.
 - Do not pass `-t` in `YOSYS_FLAGS` to `make synth`: the flow reads module
   lists back from Yosys output, and the timestamps make it fail with "module
   not found".
 - Yosys 0.69 crashes in `fsm_extract` on the flat small SM, so the flattened
   synthesis pass runs with `-nofsm`.
-- Register coherence is not proved. The harness tracks one warp, register
-  and thread chosen by the solver and splits the induction into five parts.
-  `regpath:order`, `regpath:lemmas` and `regpath:entry` pass unbounded (193 s,
-  263 s and 58 s on a loaded machine), but `regpath:view` and `regpath:prove`,
-  the parts that cover the write queue, the banks and the reads themselves,
-  did not finish their inductive step in 24 minutes. No regpath task is in
-  `make formal`, so the property is checked only by `aby_mrf_coherence_checker`
-  in the top-level simulations. A planted fault in the RFC's beat-to-thread
-  map fails `regpath:entry` in 29 s, but no bounded trace from reset has been
-  found for it yet.
-- A demotion waits for every memory instruction of the warp until the
-  load-store unit has checked it, and the unit checks in order, so behind a
-  global atomic or a store that spans 32 lines a demotion can take hundreds to
-  thousands of cycles.
-- Scattered per-thread stores are slow, because each store holds the
-  load-store unit until the L1 has taken all of its lines. Random programs get
-  a 1,000,000-cycle watchdog (one took 622,007 cycles for 8,091 warp
-  instructions), and `regs_max` a 400,000-cycle one (257,897 cycles on the
-  small build).
-- L1 streaming loads reach 26.3 bytes a cycle in the large build against the
-  32 the MSHRs are sized for, because lines that find no fill buffer still cost
-  the array port four beat writes and a read.
+- Register coherence is not proved, and no `regpath` task is in `make formal`.
+  The harness in `dv/formal` reads internals of the RFC from before its
+  two-stage read and has not been moved to it. On the RFC before, the `entry`
+  part failed its inductive step on two unreachable states (one register held
+  twice in a slot, and the registered bypass bit disagreeing with its input);
+  a lemma for each and a rule that no two write-back ports carry one warp
+  register in a cycle were added and have not been run, and the `view` and
+  `prove` parts have never finished. The property is checked in simulation by
+  `aby_mrf_coherence_checker` in every top-level test.
+- The load-store unit reserves a global-queue place and a return tag for every
+  instruction it takes, so global atomics that hold the L1 also hold back
+  shared accesses of other warps at acceptance (review row Q4). The delay
+  this causes has not been measured.
+- The L1 takes a long stream of store lines at one line every 5 cycles (four
+  W beats and one issuer cycle), so scattered per-thread stores are still
+  slow. Random programs keep a 1,000,000-cycle watchdog and `regs_max` a
+  400,000-cycle one.
+- The L1 streaming figure over a 256-line stream is held near 26.8 bytes a
+  cycle by the first 200-cycle round trip; the sustained figure after it is
+  31.9 of 32.
 - Global atomics of one line take one exclusive round trip each, so a
   histogram whose bins fit in two lines has at most two sequences in flight.
 - The divider holds one warp instruction at a time (radix 2, about 142 cycles
   a full warp in the large build).
 - The counter cross-check at the end of every top-level test compares cycles,
-  issue slots, RFC hits and misses, L1 hits and misses, FMA issues and
-  shared-memory replays exactly, MRF reads and writes within bounds from the
-  MRF's RAM accesses, and demotions and elided writes within bounds. Elided
-  writes have only an upper bound, one for each register named by an issued
-  DEAD hint, because an RFC entry that holds some threads of a register is
-  elided on its own, so one register can be elided once on each side of a
-  divergent branch. Bank conflicts are not cross-checked, because neither the
-  specification nor any interface fixes when a collector requests a read.
+  issue slots, RFC hits and misses, L1 hits and misses, FMA issues,
+  shared-memory replays and bank conflicts exactly, MRF reads and writes
+  within bounds from the MRF's RAM accesses, and demotions and elided writes
+  within bounds. Elided writes have only an upper bound, one for each
+  register named by an issued DEAD hint, because an RFC entry that holds some
+  threads of a register is elided on its own.
 - In random programs with a fault, a store of the killed CTA still in flight
   at the kill is checked only to leave its own or an older value, and words
   touched by an atomic in flight are left out of the final memory comparison.
-  The older-value branch of that check has not been seen to fire.
-- The register-path review asked for a directed test of an R lane held while
-  the other lane's DEAD of the same warp fires. It is not written; the rule
-  is checked by an `aby_rfc_checker` assertion and the random streams.
+  The monitor stops comparing a faulting warp at its faulting instruction.
+- Directed register-path cases for review rows V1 (a kill while R2 holds an
+  instruction and the slot is reused) and V3 (a write port waiting for a
+  victim while the slot holds pins) are not written; the rows rest on
+  `aby_rfc_rstage_checker` and `aby_rfc_checker` assertions and random
+  streams. On the copy without the row D4 rule the older same-cycle victim
+  case fails first, so the new `directed_hit_alloc` case has not been seen to
+  fail on its own. The directed test for an R lane held while the other
+  lane's DEAD of the same warp fires is not written either.
+- By reading only: a misaligned-JAL fault can now reach SIMT control before
+  the JAL's link write-back when write-back stalls for two or more cycles, so
+  the discarded link write could differ from the model's. No test has shown
+  it.
+- The SIMT control's skip of its empty outcome queue and the L1's new accept
+  rules (a queued hit holds back only misses and store hits of its own set,
+  merges and misses take the target RAM port first) were not reviewed by
+  anyone who had no part in them.
+- The `make formal` scheduler harness has one issue slot, so the large build's
+  second greedy slot is covered only by the checker's one-hot assertion in
+  simulation.
 - Verilator 5.052 does not count the line point of a `case` arm that is a
   `return`, so `make coverage` excludes the line points of the shared-atomic
   arms in `aby_lsu_smem.sv` with that reason. Their branch points count and
-  are hit. The same effect leaves a few line points of `aby_fpu_fma`,
-  `aby_fpu_misc` and `aby_fetch_decode` shown unhit, without an exclusion.
+  are hit.
 - M18 of the deliberate test bugs is waived as equivalent.
 - Each top-level run has a 900 s wall-clock limit besides its cycle
-  watchdog. On a machine at a load average near 30, the large build's
-  `random_3`, `random_5` and `regs_max` passed it while still making progress
-  (`random_5` took 741 s alone there, against 157 s in `.ci/run` on a quiet
-  machine), so a loaded host can fail them without a design fault.
-- `.ci/run` took 4,534 s (about 75 minutes) on a clean clone of this tree
-  on 8 cores, while four single-threaded synthesis runs shared the machine,
-  against the half hour aimed for. The tree before took 3,020 s on a quiet
-  machine. `make coverage` took 1,046 s of it and `make formal` 184 s, and
-  most of the rest went to `make test`.
+  watchdog, so a heavily loaded host can fail a long case without a design
+  fault.
+- `.ci/run` has not been shown to stay under 45 minutes on 8 cores. Its one
+  clean-clone run on this tree took 5,737 s on a machine shared with
+  measurement and synthesis runs, and a 2-core machine takes two to three
+  times as long as a quiet 8-core one.
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, `aby_large.f`, `aby_small.f` and `aby_checkers.f` file lists |
-| `rtl/cfg/` | configuration packages of the two builds and of the formal proofs |
+| `rtl/cfg/` | configuration packages of the two builds, of the reduced layout configuration and of the formal proofs |
 | `dv/unit/` | unit testbenches |
-| `dv/tb/`, `dv/model/` | top-level testbench and the C reference model over DPI |
+| `dv/tb/`, `dv/model/` | top-level testbench with its probes, and the C reference model over DPI |
 | `dv/gen/` | random program generator and the DEAD-hint liveness check |
 | `dv/tests/cases/` | kernels and test cases written for the project, with the measurement cases in `measure/` and the qemu cross-check programs in `isa/` |
 | `dv/formal/` | SymbiYosys harnesses and tasks |
-| `dv/coverage/` | coverage scripts, cover points and exclusions |
+| `dv/coverage/` | coverage report script, cover points and exclusions |
 | `dv/gate/` | gate-level testbenches and the fakeram simulation model |
 | `dv/mutants/` | table of deliberate test bugs |
 | `dv/model_check/` | Murphi model of the L1 protocol |
 | `doc/` | specification (reStructuredText) |
 | `include/` | host register header |
-| `syn/` | elaboration, synthesis configuration and SDC, timing and table scripts |
+| `syn/` | elaboration, synthesis and layout configuration and SDC, timing and table scripts |
 | `scripts/` | measurement table, mutant runner and the SFU table generator |

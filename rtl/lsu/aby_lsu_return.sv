@@ -68,24 +68,27 @@ module aby_lsu_return
   lsu_op_e [LSU_TAGS-1:0] tag_op;
   lane_bytes_t [LSU_TAGS-1:0] tag_byte;
 
-  // Lowest free tag
-  logic [LSU_TAGS-1:0] free_below;
-  logic [LSU_TAGS-1:0] free_first;
-
-  always_comb begin
-    free_below = ~tag_valid << 1;
+  // Lowest set tag, a log-depth prefix OR and an OR tree per index bit
+  function automatic lsu_tag_t lowest_tag(logic [LSU_TAGS-1:0] bits);
+    logic [LSU_TAGS-1:0] below;
+    logic [LSU_TAGS-1:0] first;
+    lsu_tag_t number;
+    below = bits << 1;
     for (int span = 1; span < LSU_TAGS; span = span * 2) begin
-      free_below = free_below | (free_below << span);
+      below = below | (below << span);
     end
-    free_first = ~tag_valid & ~free_below;
+    first = bits & ~below;
     for (int b = 0; b < LSU_TAG_W; b++) begin
       logic [LSU_TAGS-1:0] select;
       for (int t = 0; t < LSU_TAGS; t++) begin
-        select[t] = free_first[t] && (((t >> b) & 1) != 0);
+        select[t] = first[t] && (((t >> b) & 1) != 0);
       end
-      free_tag[b] = |select;
+      number[b] = |select;
     end
-  end
+    return number;
+  endfunction
+
+  assign free_tag = lowest_tag(~tag_valid);
 
   // Response stage
   logic resp_busy;
@@ -159,8 +162,6 @@ module aby_lsu_return
 
   // Completion pick, lowest tag that owes nothing
   logic [LSU_TAGS-1:0] complete;
-  logic [LSU_TAGS-1:0] complete_below;
-  logic [LSU_TAGS-1:0] complete_first;
   lsu_tag_t complete_tag;
   logic done_load;
   logic done_pop;
@@ -169,19 +170,9 @@ module aby_lsu_return
     for (int t = 0; t < LSU_TAGS; t++) begin
       complete[t] = tag_valid[t] && tag_sent[t] && !tag_shared[t] && (tag_count[t] == '0);
     end
-    complete_below = complete << 1;
-    for (int span = 1; span < LSU_TAGS; span = span * 2) begin
-      complete_below = complete_below | (complete_below << span);
-    end
-    complete_first = complete & ~complete_below;
-    for (int b = 0; b < LSU_TAG_W; b++) begin
-      logic [LSU_TAGS-1:0] select;
-      for (int t = 0; t < LSU_TAGS; t++) begin
-        select[t] = complete_first[t] && (((t >> b) & 1) != 0);
-      end
-      complete_tag[b] = |select;
-    end
   end
+
+  assign complete_tag = lowest_tag(complete);
 
   assign done_pop  = done_valid && done_ready;
   assign done_load = (|complete) && (!done_valid || done_pop);

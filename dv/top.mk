@@ -21,8 +21,9 @@ RANDOMS     := $(addprefix random_,$(shell seq 1 $(RANDOM_PROGRAMS)))
 else
 RANDOMS     := $(addprefix random_,$(shell seq $(subst -, ,$(SEEDS))))
 endif
+# Random programs are the longest runs, so they go first and the short cases fill in behind them
 MODEL_TESTS ?= fp decode rules liveness $(CASES) $(RANDOMS)
-TOP_TESTS   ?= $(CASES) $(RANDOMS)
+TOP_TESTS   ?= $(RANDOMS) $(CASES)
 
 MODEL_SRC   := dv/model/aby_model.c dv/model/aby_fp.c dv/model/aby_mem.c dv/model/aby_case.c \
                dv/model/aby_golden.c

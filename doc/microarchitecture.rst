@@ -1085,6 +1085,46 @@ bank with a held write always offers one, and that a write retires only
 through its own bank. ``aby_mrf_checker`` asserts that no read or debug read
 is granted while a write of its register is queued.
 
+Collectors
+~~~~~~~~~~
+
+A collector holds an instruction that reads the MRF from the cycle R2 hands
+it over until its unit takes its last beat. With one MRF source and no
+conflict the large build goes through these cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - collector
+   * - A
+     - R2 hands the instruction over, the RFC data of its hits is captured and a pending bit is set for every source row to read
+   * - A + 1
+     - the read wins its bank and the SRAM is read
+   * - A + 2
+     - the data returns and the instruction is offered to its unit with that data taken straight from the bank, and released if the unit takes it
+   * - A + 3
+     - the collector is free to R2 again
+
+A collector therefore turns over every three cycles, and the four of them can
+take 1.33 instructions a cycle. Each lost arbitration or wait on a queued
+write adds a cycle. In the small build every source is read as two rows of
+one bank, so the second row returns a cycle after the first.
+
+For every source whose read returns in the offered cycle, from whichever
+bank, the unit gets the bank output, and every other operand comes from the
+collector register. The register is written in the same cycle, so a unit that
+refuses the offer sees the same value from the register in the next cycle.
+``aby_mrf_checker`` keeps its own arrival bit per holder, source and beat and
+asserts that every operand of an offered beat has arrived or arrives in that
+cycle, and that a refused offer keeps its operands.
+
+A collector is free to R2 only from the cycle after its release, so the free
+count comes from flops. Counting a releasing collector as free would save
+another cycle, but it would put the units' ``ready`` on the path through R2's
+accept and the R1 move to the scheduler's issue enable (design review row
+L18), which crosses four separately synthesized units.
+
 Bank arbiter
 ~~~~~~~~~~~~
 
@@ -1243,6 +1283,10 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - about 27
      - Done without a new stage. The bank winner's holder and source are an OR of the one-hot grants, and the counter events are registered and summed by an adder tree in the next cycle. ``make synth`` (large build) then gives ``aby_mrf`` a worst setup slack of +591 ps, on the path from ``operand.inst`` to ``operand.ready``, where it was -1,402 ps with the same-cycle counter sum.
 
+   * - MRF read data to a unit operand
+     - macro read data, match of the four bank returns against the offered holder, source and beat, 4-way OR, 2:1 select against the collector register, then the unit's first stage
+     - about 5 in ``aby_mrf``, with the match from flops and the dispatch pick in parallel with the macro read
+     - Done without a new stage, so a collector dispatches in the cycle its last read returns. Unit-by-unit synthesis times the ``aby_mrf`` side up to the port.
    * - redirect against the held guess
      - 48-way select of the head PC by ``redirect.warp``, 32-bit compare, held and occupancy check, then the warp's flush into the F1 and F2 kill selects and the fetch PC
      - about 18

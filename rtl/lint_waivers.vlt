@@ -28,6 +28,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu_result.sv" -match "*'alloc_e
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu_coalesce.sv" -match "*'source'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu.sv" -match "*'shared_second'*"
 
-// The same FP-lane loop, reported from the MRF's side when the register path
-// changes the order in which Verilator visits it
-lint_off -rule UNOPTFLAT -file "*rtl/mrf/aby_mrf.sv" -lines 342
+// The FP-lane loop and the operand handshake, reported from the MRF's side. A
+// dispatch register is free to R2 in its release cycle, so the unit ready
+// reaches operand.ready; make elab checks it bit by bit and finds no loop
+lint_off -rule UNOPTFLAT -file "*rtl/mrf/aby_mrf.sv" -match "*'aby_sm.u_mrf.unit_ready'*"
+lint_off -rule UNOPTFLAT -file "*rtl/mrf/aby_mrf.sv" -match "*'aby_sm.u_mrf.hold_release'*"

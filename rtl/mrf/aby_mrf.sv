@@ -324,17 +324,6 @@ module aby_mrf
     ret_beat   <= bank_beat;
   end
 
-  logic [HOLDERS-1:0] hold_inflight;
-
-  always_comb begin
-    hold_inflight = '0;
-    for (int b = 0; b < NB; b++) begin
-      if (ret_valid[b]) begin
-        hold_inflight[ret_holder[b]] = 1'b1;
-      end
-    end
-  end
-
   // Dispatch in issue order per warp, oldest first per unit
   logic [HOLDERS-1:0] eligible;
   logic [UNITS-1:0] unit_valid;
@@ -350,7 +339,7 @@ module aby_mrf
 
   always_comb begin
     for (int h = 0; h < HOLDERS; h++) begin
-      eligible[h] = hold_valid[h] && !(|hold_pend[h]) && !hold_inflight[h];
+      eligible[h] = hold_valid[h] && !(|hold_pend[h]);
       for (int k = 0; k < HOLDERS; k++) begin
         if (k != h && hold_valid[k] && older[k][h] && hold_inst[k].warp == hold_inst[h].warp) begin
           eligible[h] = 1'b0;
@@ -377,7 +366,9 @@ module aby_mrf
         end
       end
     end
+  end
 
+  always_comb begin
     unit_fire = unit_valid & unit_ready;
     hold_release = '0;
     hold_advance = '0;
@@ -407,34 +398,60 @@ module aby_mrf
     end
   end
 
+  // Unit operands. A collector dispatches in the cycle its last reads return,
+  // so every source whose read returns in that cycle, from whichever bank,
+  // takes the bank data around the collector register.
+  lane_data_t [UNITS-1:0][SOURCES-1:0] unit_operand;
+
+  always_comb begin
+    for (int u = 0; u < UNITS; u++) begin
+      for (int j = 0; j < SOURCES; j++) begin
+        logic bypass;
+        bypass = 1'b0;
+        unit_operand[u][j] = '0;
+        for (int b = 0; b < NB; b++) begin
+          if (ret_valid[b] && ret_holder[b] == unit_holder[u] && ret_source[b] == SOURCE_W'(j) &&
+              ret_beat[b] == hold_beat[unit_holder[u]]) begin
+            bypass = 1'b1;
+            unit_operand[u][j] = unit_operand[u][j] | bank_rdata[b];
+          end
+        end
+        if (!bypass) begin
+          unit_operand[u][j] = beat_data_slice(hold_data[unit_holder[u]][j],
+                                               hold_beat[unit_holder[u]]);
+        end
+      end
+    end
+  end
+
   // Unit outputs
   assign exec_alu.valid = unit_valid[0];
   assign exec_alu.inst = hold_inst[unit_holder[0]];
   assign exec_alu.beat = hold_beat[unit_holder[0]];
-  assign exec_alu.a = beat_data_slice(hold_data[unit_holder[0]][0], exec_alu.beat);
-  assign exec_alu.b = beat_data_slice(hold_data[unit_holder[0]][1], exec_alu.beat);
-  assign exec_alu.c = beat_data_slice(hold_data[unit_holder[0]][2], exec_alu.beat);
+  assign exec_alu.a = unit_operand[0][0];
+  assign exec_alu.b = unit_operand[0][1];
+  assign exec_alu.c = unit_operand[0][2];
 
   assign exec_fpu.valid = unit_valid[1];
   assign exec_fpu.inst = hold_inst[unit_holder[1]];
   assign exec_fpu.beat = hold_beat[unit_holder[1]];
-  assign exec_fpu.a = beat_data_slice(hold_data[unit_holder[1]][0], exec_fpu.beat);
-  assign exec_fpu.b = beat_data_slice(hold_data[unit_holder[1]][1], exec_fpu.beat);
-  assign exec_fpu.c = beat_data_slice(hold_data[unit_holder[1]][2], exec_fpu.beat);
+  assign exec_fpu.a = unit_operand[1][0];
+  assign exec_fpu.b = unit_operand[1][1];
+  assign exec_fpu.c = unit_operand[1][2];
 
   assign exec_div.valid = unit_valid[2];
   assign exec_div.inst = hold_inst[unit_holder[2]];
   assign exec_div.beat = hold_beat[unit_holder[2]];
-  assign exec_div.a = beat_data_slice(hold_data[unit_holder[2]][0], exec_div.beat);
-  assign exec_div.b = beat_data_slice(hold_data[unit_holder[2]][1], exec_div.beat);
-  assign exec_div.c = beat_data_slice(hold_data[unit_holder[2]][2], exec_div.beat);
+  assign exec_div.a = unit_operand[2][0];
+  assign exec_div.b = unit_operand[2][1];
+  assign exec_div.c = unit_operand[2][2];
 
   assign exec_lsu.valid = unit_valid[3];
   assign exec_lsu.inst = hold_inst[unit_holder[3]];
   assign exec_lsu.beat = hold_beat[unit_holder[3]];
-  assign exec_lsu.a = beat_data_slice(hold_data[unit_holder[3]][0], exec_lsu.beat);
-  assign exec_lsu.b = beat_data_slice(hold_data[unit_holder[3]][1], exec_lsu.beat);
-  assign exec_lsu.c = beat_data_slice(hold_data[unit_holder[3]][2], exec_lsu.beat);
+  assign exec_lsu.a = unit_operand[3][0];
+  assign exec_lsu.b = unit_operand[3][1];
+  assign exec_lsu.c = unit_operand[3][2];
 
   // Acceptance from the R stage
   logic [COLLECTOR_CNT_W-1:0] free_count;
@@ -444,6 +461,8 @@ module aby_mrf
   logic [ISSUE_W-1:0] accept_collector;
   holder_t [ISSUE_W-1:0] accept_holder;
 
+  // A collector is free to R2 from the cycle after its release, so the free
+  // count comes from flops and no unit ready reaches the issue path through it.
   always_comb begin
     free_count = '0;
     free_collector = '0;

@@ -36,7 +36,15 @@ module aby_mrf_checker
   input issue_t [      HOLDERS-1:0]                                 hold_inst,
   input logic                                                       any_blocked,
   input logic  [       ISSUE_W-1:0]                                 accept,
-  input logic  [       ISSUE_W-1:0]                                 accept_collector
+  input logic  [       ISSUE_W-1:0]                                 accept_collector,
+  input logic  [       ISSUE_W-1:0][$clog2(HOLDERS)-1:0]            accept_holder,
+  input logic  [       ISSUE_W-1:0][        SOURCES-1:0][BEATS-1:0] accept_pend,
+  input beat_t [       HOLDERS-1:0]                                 hold_beat,
+  input logic  [     MRF_BANKS-1:0]                                 ret_valid,
+  input logic  [     MRF_BANKS-1:0][$clog2(HOLDERS)-1:0]            ret_holder,
+  input logic  [     MRF_BANKS-1:0][1:0]                            ret_source,
+  input beat_t [     MRF_BANKS-1:0]                                 ret_beat,
+  input lane_data_t [    UNITS-1:0][        SOURCES-1:0]            unit_operand
 );
 
   // Read rows place the beat with an OR, which needs whole beats per warp
@@ -91,6 +99,47 @@ module aby_mrf_checker
     else $error("aby_mrf: holder %0d released with reads pending", h);
   end
 
+  // A collector is taken only when it was free at the start of the cycle
+  for (genvar i = 0; i < ISSUE_W; i++) begin : g_accept
+    assert property (@(posedge clk) disable iff (!rst_n)
+      accept[i] && accept_collector[i] |-> !hold_valid[accept_holder[i]])
+    else $error("aby_mrf: lane %0d took collector %0d while it was held", i, accept_holder[i]);
+  end
+
+  // Two lanes never take one holder
+  if (ISSUE_W > 1) begin : g_two_lanes
+    assert property (@(posedge clk) disable iff (!rst_n)
+      accept[0] && accept[1] |-> accept_holder[0] != accept_holder[1])
+    else $error("aby_mrf: both lanes took holder %0d", accept_holder[0]);
+  end
+
+  // Operand arrival, kept apart from the design: set at the accept for every
+  // row that needs no read and when a read returns
+  logic [HOLDERS-1:0][SOURCES-1:0][BEATS-1:0] arrived;
+  logic [HOLDERS-1:0][SOURCES-1:0][BEATS-1:0] returning;
+
+  always_comb begin
+    returning = '0;
+    for (int b = 0; b < MRF_BANKS; b++) begin
+      if (ret_valid[b]) begin
+        returning[ret_holder[b]][ret_source[b]][ret_beat[b]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrived <= '0;
+    end else begin
+      arrived <= arrived | returning;
+      for (int i = 0; i < ISSUE_W; i++) begin
+        if (accept[i]) begin
+          arrived[accept_holder[i]] <= ~accept_pend[i];
+        end
+      end
+    end
+  end
+
   for (genvar u = 0; u < UNITS; u++) begin : g_unit
     // Dispatch in issue order within a warp
     for (genvar k = 0; k < HOLDERS; k++) begin : g_older
@@ -99,6 +148,20 @@ module aby_mrf_checker
         hold_warp[k] == hold_warp[unit_holder[u]] |-> !older[k][unit_holder[u]])
       else $error("aby_mrf: unit %0d dispatch passes an older instruction of its warp", u);
     end
+
+    // Every operand of an offered beat has arrived or arrives in that cycle
+    for (genvar j = 0; j < SOURCES; j++) begin : g_source
+      assert property (@(posedge clk) disable iff (!rst_n)
+        unit_valid[u] |-> arrived[unit_holder[u]][j][hold_beat[unit_holder[u]]] ||
+                          returning[unit_holder[u]][j][hold_beat[unit_holder[u]]])
+      else $error("aby_mrf: unit %0d offered holder %0d before source %0d arrived", u,
+                  unit_holder[u], j);
+    end
+
+    // A refused beat is offered again with the same operands
+    assert property (@(posedge clk) disable iff (!rst_n)
+      unit_valid[u] && !unit_ready[u] |=> $stable(unit_operand[u]))
+    else $error("aby_mrf: unit %0d operands changed under a refused offer", u);
 
     // A beat offered to a unit stays until taken
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -173,5 +236,13 @@ bind aby_mrf aby_mrf_checker #(
   .hold_inst     (hold_inst),
   .any_blocked   (any_blocked),
   .accept        (accept),
-  .accept_collector(accept_collector)
+  .accept_collector(accept_collector),
+  .accept_holder (accept_holder),
+  .accept_pend   (accept_pend),
+  .hold_beat     (hold_beat),
+  .ret_valid     (ret_valid),
+  .ret_holder    (ret_holder),
+  .ret_source    (ret_source),
+  .ret_beat      (ret_beat),
+  .unit_operand  (unit_operand)
 );

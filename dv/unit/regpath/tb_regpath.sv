@@ -1293,6 +1293,37 @@ module tb_regpath;
     end
   endtask
 
+  // Directed: three sources in different banks return in one cycle, and the
+  // FMA is offered with all three straight from the banks, taken at once or
+  // refused first and then taken from the collector
+  task automatic directed_forward(int ready_pct);
+    int w;
+    int regs[3];
+    longint conflicts_before, reads_before;
+    w = 0;
+    for (int j = 0; j < n_sources; j++) regs[j] = 1 + j;
+    for (int j = 0; j < n_sources; j++) prog[w].push_back(make_inst(K_ALU, regs[j], 0, -1, -1, '1));
+    run_program(w);
+    flush_all();
+    conflicts_before = cnt_conflicts;
+    reads_before = cnt_reads;
+    exec_ready_pct[U_FPU] = ready_pct;
+    prog[w].push_back(make_inst(K_FMA, 8, regs[0], regs[1], regs[2], '1));
+    while (prog[w].size() != 0) @(posedge clk);
+    repeat (12) @(posedge clk);
+    exec_ready_pct[U_FPU] = 100;
+    run_program(w);
+    drain();
+    exec_ready_pct[U_FPU] = 80;
+    if (cnt_reads - reads_before != 3) begin
+      fail($sformatf("three-bank read counted %0d MRF reads, expected 3", cnt_reads - reads_before));
+    end
+    if (NB >= 3 && cnt_conflicts != conflicts_before) begin
+      fail($sformatf("three-bank read counted %0d conflicts, expected none",
+                     cnt_conflicts - conflicts_before));
+    end
+  endtask
+
   // Directed: demotion with dirty entries and a load in flight to one of them
   task automatic directed_demotion(bit [31:0] load_mask);
     int w;
@@ -1645,6 +1676,8 @@ module tb_regpath;
     // Directed cases
     launch_all();
     directed_bank();
+    directed_forward(100);
+    directed_forward(0);
     directed_demotion('1);
     directed_demotion(32'h00ff_0f0f);
     directed_victim();

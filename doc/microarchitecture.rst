@@ -179,7 +179,9 @@ MRF write queue (``aby_mrfwr_if``)
   queued write wait for it. Port k is ready when at least k + 1 entries are
   free, so ``ready`` does not depend on ``valid``. A producer enqueues every
   beat of a register write, beat 0 included, and writes from the control
-  unit always fill the whole row.
+  unit always fill the whole row. On the two RFC ports ``data`` comes one
+  cycle after the handshake that carries the rest of the write, and the queue
+  does not retire the entry before its data is in.
 
 Slots (``aby_slot_if``)
   The scheduler gives RFC slot s to warp w with ``assign_valid``. A flush of
@@ -953,7 +955,7 @@ own bound checker where it carries invariants.
    * - ``aby_rfc_flush``
      - slot ownership and the flush walker
    * - ``aby_rfc_data``
-     - slot data (``aby_rfc_slot_data``, one per slot) with its read selects and the write-queue port data
+     - slot data (``aby_rfc_slot_data``, one per slot) with its read selects and the push stage's read of the entries it sends
 
 Two-stage read
 ~~~~~~~~~~~~~~
@@ -977,8 +979,8 @@ allocation, a flush step, a slot drop or an R2 removal can change an entry in
 that same cycle, so every registered entry is cleared if its entry is
 allocated or cleared in that cycle. A source whose entry was taken this way
 becomes a miss and reads the MRF, where the victim's write-back or the
-flushed value is already queued, since a victim is pushed in the cycle it is
-taken. A W-stage write that hits a matched entry cannot occur, because the
+flushed value is already queued, since a victim's write is queued in the
+cycle it is taken (its data follows a cycle later, see Push stage). A W-stage write that hits a matched entry cannot occur, because the
 scoreboard holds every source and destination of an issued instruction free
 of results in flight.
 
@@ -1045,6 +1047,58 @@ the scheduler's issue and promotion bounds are unchanged. The added cycle
 lengthens a warp's short-latency work in flight by one cycle and so adds one
 cycle to D_short.
 
+Push stage
+~~~~~~~~~~
+
+The W stage grants write-queue places in its own cycle, but the data of a
+push follows a cycle later from a registered push stage. In the grant cycle
+the queue takes the warp, register, beat, lane mask, sequence number and
+cause of each push, so its search, its written bits, its age order and the
+warps' busy bits are exactly what they were before. The push stage holds,
+for each of the two RFC ports, whether the push comes from an entry, the
+slot, entry and beat it reads, and the result itself for a direct write. In
+the next cycle it reads the entry through the port's read select and drives
+``data``. The queue writes that data into the entry it allocated and keeps
+the entry off its bank's head for that one cycle. When a bank's oldest entry
+is still waiting for its data, the bank writes nothing that cycle, because
+taking the next oldest could reorder two writes of one register.
+
+An entry must still hold the old value when the push stage reads it. We get
+that by writing an allocation's data one cycle late as well. The tags,
+valid, dirty, filled and dead bits of an allocation change at the end of the
+W cycle as before, and the data lands at the end of the next cycle from a
+late-write register of the port. A hit writes its data in its own cycle. If
+a hit and a late write reach one entry together, which happens when the
+second beat of a small-build register follows its first beat at once, the
+hit wins on its threads. The late write is safe for the reads of the R
+stage, because nothing reads an entry in the cycle after its allocation. An
+R1 match in the allocation cycle is cleared by the entry change rule, an R2
+instruction that still has to read holds its entries pinned so they are
+never victims, and an R1 match one cycle later reads at R2 after the data
+has landed.
+
+For example, warp 3 finishes ``FADD.S f5`` on the FP port in cycle t and
+misses in its slot. The FIFO victim is entry 0 with a dirty f9. In cycle t
+the entry's tag becomes f5 and the queue takes the write of f9 with its mask.
+In t+1 the push stage reads entry 0, which still holds f9, and sends it on
+port 1, and at the end of t+1 the value of f5 lands in entry 0. A read of f9
+issued at t+1 misses in the RFC and waits on the queued write, and a read of
+f5 matched at t+1 reads entry 0 at R2 in t+2.
+
+The same holds for the other entries the push stage reads. A flushed entry
+or one pushed at R2 is freed in the grant cycle. An allocation that takes it
+in the next cycle lands one cycle after that, when the push stage has read
+it. An entry allocated in cycle t-1 can be a victim again in t, and its
+value from t-1 has landed by the time the push stage reads it in t+1.
+
+Victim candidates are ranked per slot from flops (FIFO pointer, valid and
+pending bits and the pins of R2), so the ranking runs alongside the W-stage
+match. Every entry gets a rank. The W stage then skips candidates that a
+write of its own cycle hits and takes the usable candidate whose place among
+the usable ones equals the number of allocating ports of its slot below it.
+Skipping keeps the order of the remaining candidates, so the choice is the
+one the earlier ranking after the hits would have made.
+
 The cause of each write-queue push does not change. A dirty victim is
 ``MRFWR_EVICT``, the flush walker ``MRFWR_FLUSH``, an R2 push of a load's
 destination or a merging entry ``MRFWR_SPILL``, a direct result under a
@@ -1081,8 +1135,8 @@ free, whatever the other ports do.
 The checker ``aby_mrf_wq_checker`` stamps every write as it arrives, apart
 from the age matrix, and asserts that two writes of one register retire in
 stamp order, that every pair of held entries is ordered one way only, that a
-bank with a held write always offers one, and that a write retires only
-through its own bank. ``aby_mrf_checker`` asserts that no read or debug read
+bank with a held write always offers one, that a write retires only
+through its own bank, and that no entry retires before its data is in. ``aby_mrf_checker`` asserts that no read or debug read
 is granted while a write of its register is queued.
 
 Bank arbiter

@@ -3,6 +3,7 @@
 // writes leave in one cycle. A register always maps to one bank, so two
 // writes of one register leave in the order they came. The queue also keeps
 // the written bits, which turn the first write of a row into a full-row write.
+// The two RFC ports deliver their data one cycle after the push.
 module aby_mrf_wq
   import aby_pkg::*;
 #(
@@ -40,6 +41,7 @@ module aby_mrf_wq
   localparam int unsigned COUNT_W = SLOT_W + 1;
   localparam int unsigned POP_W = $clog2(NB + 1);
   localparam int unsigned CTRL_PORT = 3;
+  localparam int unsigned LATE_PORTS = 2;
 
   typedef logic [NB_W-1:0] bank_t;
   typedef logic [SLOT_W-1:0] slot_t;
@@ -82,6 +84,7 @@ module aby_mrf_wq
 
   // Entry state
   logic [DEPTH-1:0] entry_valid_q;
+  logic [DEPTH-1:0] entry_late_q;
   warp_t [DEPTH-1:0] entry_warp_q;
   reg_t [DEPTH-1:0] entry_rd_q;
   beat_t [DEPTH-1:0] entry_beat_q;
@@ -170,6 +173,8 @@ module aby_mrf_wq
     end
   end
 
+  // A bank whose oldest entry still waits for its data writes nothing this
+  // cycle. Taking the next oldest instead would reorder one register's writes.
   always_comb begin
     head_valid  = '0;
     head_warp   = '0;
@@ -180,7 +185,7 @@ module aby_mrf_wq
     for (int b = 0; b < NB; b++) begin
       for (int e = 0; e < DEPTH; e++) begin
         if (head_onehot[b][e]) begin
-          head_valid[b]  = 1'b1;
+          head_valid[b]  = !entry_late_q[e];
           head_warp[b]   = head_warp[b] | entry_warp_q[e];
           head_rd[b]     = head_rd[b] | entry_rd_q[e];
           head_beat[b]   = head_beat[b] | entry_beat_q[e];
@@ -229,13 +234,48 @@ module aby_mrf_wq
     end
   end
 
+  // Late data of the RFC ports
+  logic [LATE_PORTS-1:0] late_due;
+  slot_t [LATE_PORTS-1:0] late_slot;
+  lane_mask_t [LATE_PORTS-1:0] late_mask;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_due <= '0;
+      entry_late_q <= '0;
+    end else begin
+      for (int k = 0; k < LATE_PORTS; k++) begin
+        late_due[k] <= port_push[k];
+      end
+      entry_late_q <= '0;
+      for (int k = 0; k < LATE_PORTS; k++) begin
+        if (port_push[k]) begin
+          entry_late_q[port_slot[k]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < LATE_PORTS; k++) begin
+      if (port_push[k]) begin
+        late_slot[k] <= port_slot[k];
+        late_mask[k] <= port_mask[k];
+      end
+    end
+  end
+
   // Entry payload, with masked-off lanes zeroed for a first write
   lane_data_t [PORTS-1:0] port_masked;
 
   always_comb begin
     for (int k = 0; k < PORTS; k++) begin
       for (int l = 0; l < LANES; l++) begin
-        port_masked[k][l] = port_data[k][l] & {32{port_mask[k][l]}};
+        if (k < LATE_PORTS) begin
+          port_masked[k][l] = port_data[k][l] & {32{late_mask[k][l]}};
+        end else begin
+          port_masked[k][l] = port_data[k][l] & {32{port_mask[k][l]}};
+        end
       end
     end
   end
@@ -248,6 +288,15 @@ module aby_mrf_wq
         entry_beat_q[port_slot[k]] <= port_beat[k];
         entry_bank_q[port_slot[k]] <= port_bank[k];
         entry_enable_q[port_slot[k]] <= port_mask[k] | {LANES{port_first[k]}};
+      end
+    end
+    for (int k = 0; k < LATE_PORTS; k++) begin
+      if (late_due[k]) begin
+        entry_data_q[late_slot[k]] <= port_masked[k];
+      end
+    end
+    for (int k = LATE_PORTS; k < PORTS; k++) begin
+      if (port_push[k]) begin
         entry_data_q[port_slot[k]] <= port_masked[k];
       end
     end

@@ -13,6 +13,7 @@ module aby_mrf_wq_checker
   input warp_t [    DEPTH-1:0]                    entry_warp,
   input reg_t  [    DEPTH-1:0]                    entry_rd,
   input logic  [    DEPTH-1:0][        DEPTH-1:0] older,
+  input logic  [    DEPTH-1:0]                    entry_late,
   input logic  [MRF_BANKS-1:0][        DEPTH-1:0] head_onehot,
   input logic  [MRF_BANKS-1:0]                    head_pop
 );
@@ -79,6 +80,13 @@ module aby_mrf_wq_checker
     end
   end
 
+  // An RFC push gets its data in the cycle after, never later
+  for (genvar e = 0; e < DEPTH; e++) begin : g_late
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_late[e] |-> entry_valid[e] && !$past(entry_late[e]))
+    else $error("aby_mrf_wq: entry %0d waited more than one cycle for its data", e);
+  end
+
   for (genvar n = 0; n < MRF_BANKS; n++) begin : g_bank
     // One head per bank, holding a register of that bank
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(head_onehot[n]))
@@ -97,6 +105,9 @@ module aby_mrf_wq_checker
 
     assert property (@(posedge clk) disable iff (!rst_n) |in_bank |-> |head_onehot[n])
     else $error("aby_mrf_wq: bank %0d holds writes but offers none", n);
+
+    assert property (@(posedge clk) disable iff (!rst_n) head_pop[n] |-> !(|(head_onehot[n] & entry_late)))
+    else $error("aby_mrf_wq: bank %0d retired an entry before its data arrived", n);
 
     for (genvar e = 0; e < DEPTH; e++) begin : g_entry
       if (NB_W > 0) begin : g_map
@@ -138,6 +149,7 @@ bind aby_mrf_wq aby_mrf_wq_checker #(
   .entry_warp (entry_warp_q),
   .entry_rd   (entry_rd_q),
   .older      (older_q),
+  .entry_late (entry_late_q),
   .head_onehot(head_onehot),
   .head_pop   (head_pop)
 );

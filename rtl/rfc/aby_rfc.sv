@@ -1,9 +1,10 @@
 // Register file cache. The R stages (aby_rfc_rstage) match an instruction's
 // sources at R1 and read the hit data at R2. At W (aby_rfc_wstage) every
 // result is matched against the tags as they are then, and it updates an
-// entry, replaces a victim or goes to the MRF write queue. This module
-// arbitrates the two write-queue ports between the flush walker, the R2
-// pushes and the four write-back ports, and drives the entry updates.
+// entry, replaces a victim or goes to the MRF write queue. A write-queue push
+// is granted at W with its register, mask and cause, and its data follows
+// from the push stage a cycle later, so an allocation's data also lands a
+// cycle late, after the push stage has read the victim it replaces.
 module aby_rfc
   import aby_pkg::*;
   import aby_rfc_pkg::*;
@@ -39,9 +40,9 @@ module aby_rfc
   reg_t [RFC_SLOTS-1:0][ENTRIES-1:0] tag;
   mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] dead;
   mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] filled;
-  rfc_entry_mask_t [RFC_SLOTS-1:0][PORTS-1:0] rank_entry;
-  logic [RFC_SLOTS-1:0][PORTS-1:0] rank_found;
-  logic [RFC_SLOTS-1:0][PORTS-1:0] rank_valid;
+  rfc_entry_mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] rank_entry;
+  logic [RFC_SLOTS-1:0][ENTRIES-1:0] rank_found;
+  logic [RFC_SLOTS-1:0][ENTRIES-1:0] rank_valid;
   rfc_entry_mask_t [RFC_SLOTS-1:0] excluded;
 
   // Entry updates
@@ -51,6 +52,7 @@ module aby_rfc
   rfc_entry_mask_t [RFC_SLOTS-1:0] entry_last;
   rfc_entry_mask_t [RFC_SLOTS-1:0] entry_change;
   logic [RFC_SLOTS-1:0][ENTRIES-1:0][PORTS-1:0] entry_port;
+  logic [RFC_SLOTS-1:0][ENTRIES-1:0][PORTS-1:0] hit_port;
   mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] dead_set;
   logic [RFC_SLOTS-1:0] fifo_move;
   rfc_entry_t [RFC_SLOTS-1:0] fifo_next;
@@ -102,7 +104,6 @@ module aby_rfc
   logic [PORTS-1:0] w_ready;
   logic [PORTS-1:0] w_write;
   logic [PORTS-1:0] w_slot_ok;
-  logic [PORTS-1:0][RFC_SLOTS-1:0] w_slot_match;
   rfc_slot_t [PORTS-1:0] w_slot;
   rfc_entry_mask_t [PORTS-1:0] w_hit_entry;
   rfc_wb_kind_e [PORTS-1:0] w_kind;
@@ -123,13 +124,26 @@ module aby_rfc
   reg_t [WRITES-1:0] wr_rd;
   beat_t [WRITES-1:0] wr_beat;
   lane_mask_t [WRITES-1:0] wr_mask;
-  lane_data_t [WRITES-1:0] wr_data;
   seq_t [WRITES-1:0] wr_seq;
   mrfwr_cause_e [WRITES-1:0] wr_cause;
   logic [WRITES-1:0] wr_from_entry;
   rfc_slot_t [WRITES-1:0] wr_slot;
   rfc_entry_t [WRITES-1:0] wr_entry;
   logic [WRITES-1:0][1:0] wr_port;
+
+  // Push stage
+  logic [WRITES-1:0] push_valid;
+  logic [WRITES-1:0] push_from_entry;
+  rfc_slot_t [WRITES-1:0] push_slot;
+  rfc_entry_t [WRITES-1:0] push_entry;
+  beat_t [WRITES-1:0] push_beat;
+  lane_data_t [WRITES-1:0] push_result;
+  lane_data_t [WRITES-1:0] push_data;
+
+  // Late allocation writes
+  logic [RFC_SLOTS-1:0][ENTRIES-1:0][PORTS-1:0] late_port;
+  mask_t [PORTS-1:0] late_threads;
+  lane_data_t [PORTS-1:0] late_data;
 
   assign write_capacity = mrfwr0.ready ? (mrfwr1.ready ? 2'd2 : 2'd1) : 2'd0;
 
@@ -253,7 +267,6 @@ module aby_rfc
       .w_seq         (w_seq),
       .w_write       (w_write),
       .w_slot_ok     (w_slot_ok),
-      .w_slot_match  (w_slot_match),
       .w_slot        (w_slot),
       .w_hit_entry   (w_hit_entry),
       .w_kind        (w_kind),
@@ -267,31 +280,31 @@ module aby_rfc
   );
 
   aby_rfc_data u_data (
-      .clk          (clk),
-      .entry_port   (entry_port),
-      .w_wide_data  (w_wide_data),
-      .w_threads    (w_threads),
-      .w_data       (w_data),
-      .r2_act       (r2_act),
-      .r2_inst      (r2_inst),
-      .r2_hit_entry (r2_hit_entry),
-      .wr_from_entry(wr_from_entry),
-      .wr_slot      (wr_slot),
-      .wr_entry     (wr_entry),
-      .wr_beat      (wr_beat),
-      .wr_port      (wr_port),
-      .r2_read      (r2_read),
-      .wr_data      (wr_data)
+      .clk            (clk),
+      .hit_port       (hit_port),
+      .w_wide_data    (w_wide_data),
+      .w_threads      (w_threads),
+      .late_port      (late_port),
+      .late_threads   (late_threads),
+      .late_data      (late_data),
+      .r2_act         (r2_act),
+      .r2_inst        (r2_inst),
+      .r2_hit_entry   (r2_hit_entry),
+      .push_valid     (push_valid),
+      .push_from_entry(push_from_entry),
+      .push_slot      (push_slot),
+      .push_entry     (push_entry),
+      .push_beat      (push_beat),
+      .push_result    (push_result),
+      .r2_read        (r2_read),
+      .push_data      (push_data)
   );
 
-  // Victims never include an entry that another write hits this cycle, one
-  // whose later beats are still to come, or one pinned by R2
+  // Victims never include an entry whose later beats are still to come or
+  // one pinned by R2. The W stage itself skips entries hit in its cycle.
   always_comb begin
     for (int s = 0; s < RFC_SLOTS; s++) begin
       excluded[s] = pending[s];
-      for (int p = 0; p < PORTS; p++) begin
-        excluded[s] = excluded[s] | (w_slot_match[p][s] ? w_hit_entry[p] : '0);
-      end
       for (int i = 0; i < ISSUE_W; i++) begin
         excluded[s] = excluded[s] | ((r2_inst[i].slot == rfc_slot_t'(s)) ? r2_pin[i] : '0);
       end
@@ -470,12 +483,35 @@ module aby_rfc
     end
   end
 
+  // Push stage. The queue takes the register at the grant and the data here,
+  // one cycle later. Entries read here cannot have changed since the grant,
+  // because allocations land late and freed entries are reallocated late too.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      push_valid <= '0;
+    end else begin
+      push_valid <= wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < WRITES; q++) begin
+      if (wr_valid[q]) begin
+        push_from_entry[q] <= wr_from_entry[q];
+        push_slot[q] <= wr_slot[q];
+        push_entry[q] <= wr_entry[q];
+        push_beat[q] <= wr_beat[q];
+        push_result[q] <= w_data[wr_port[q]];
+      end
+    end
+  end
+
   assign mrfwr0.valid = wr_valid[0];
   assign mrfwr0.warp = wr_warp[0];
   assign mrfwr0.rd = wr_rd[0];
   assign mrfwr0.beat = wr_beat[0];
   assign mrfwr0.mask = wr_mask[0];
-  assign mrfwr0.data = wr_data[0];
+  assign mrfwr0.data = push_data[0];
   assign mrfwr0.seq = wr_seq[0];
   assign mrfwr0.cause = wr_cause[0];
   assign mrfwr1.valid = wr_valid[1];
@@ -483,7 +519,7 @@ module aby_rfc
   assign mrfwr1.rd = wr_rd[1];
   assign mrfwr1.beat = wr_beat[1];
   assign mrfwr1.mask = wr_mask[1];
-  assign mrfwr1.data = wr_data[1];
+  assign mrfwr1.data = push_data[1];
   assign mrfwr1.seq = wr_seq[1];
   assign mrfwr1.cause = wr_cause[1];
 
@@ -508,6 +544,7 @@ module aby_rfc
     entry_written = '0;
     entry_last = '0;
     entry_port = '0;
+    hit_port = '0;
     dead_set = '0;
     fifo_move = '0;
     fifo_next = '0;
@@ -549,6 +586,7 @@ module aby_rfc
           entry_written[s][e] = 1'b1;
           entry_last[s][e] = w_last[p];
           entry_port[s][e][p] = 1'b1;
+          hit_port[s][e][p] = w_kind[p] == WB_HIT;
           if (w_kind[p] == WB_ALLOC) begin
             entry_alloc[s][e] = 1'b1;
             fifo_move[s] = 1'b1;
@@ -562,6 +600,30 @@ module aby_rfc
   always_comb begin
     for (int s = 0; s < RFC_SLOTS; s++) begin
       entry_change[s] = entry_clear[s] | entry_alloc[s];
+    end
+  end
+
+  // Allocation data, one cycle late. Only a first beat allocates, so the
+  // data sits in beat 0. A hit on the same entry in the landing cycle is the
+  // younger value and wins on its threads.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_port <= '0;
+    end else begin
+      for (int s = 0; s < RFC_SLOTS; s++) begin
+        for (int k = 0; k < ENTRIES; k++) begin
+          late_port[s][k] <= entry_alloc[s][k] ? entry_port[s][k] : '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (w_accept[p] && w_kind[p] == WB_ALLOC) begin
+        late_threads[p] <= w_threads[p];
+        late_data[p] <= w_data[p];
+      end
     end
   end
 

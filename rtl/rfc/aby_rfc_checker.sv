@@ -45,7 +45,16 @@ module aby_rfc_checker
     input logic                                                  lsu_done,
     input warp_t                                                 lsu_done_warp,
     input logic                                                  bypass,
-    input logic                                                  bypass_next
+    input logic                                                  bypass_next,
+    input logic            [RFC_WRITES-1:0]                      wr_from_entry,
+    input rfc_slot_t       [RFC_WRITES-1:0]                      wr_slot,
+    input rfc_entry_t      [RFC_WRITES-1:0]                      wr_entry,
+    input logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] hit_port,
+    input logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] late_port,
+    input logic            [RFC_WRITES-1:0]                      push_valid,
+    input logic            [RFC_WRITES-1:0]                      push_from_entry,
+    input rfc_slot_t       [RFC_WRITES-1:0]                      push_slot,
+    input rfc_entry_t      [RFC_WRITES-1:0]                      push_entry
 );
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
@@ -55,6 +64,23 @@ module aby_rfc_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (wr_valid[0] -> write_capacity >= 2'd1) && (wr_valid[1] -> write_capacity >= 2'd2 && wr_valid[0]))
   else $error("aby_rfc: write-queue port raised without room");
+
+  // The push stage reads an entry a cycle after the grant, so no hit may
+  // write that entry in the grant cycle
+  for (genvar q = 0; q < RFC_WRITES; q++) begin : g_push
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid[q] && wr_from_entry[q] |-> hit_port[wr_slot[q]][wr_entry[q]] == '0)
+    else $error("aby_rfc: a hit wrote the entry that write-queue port %0d sends", q);
+  end
+
+  // An allocation's late data never lands on an entry that R2 still has to read
+  for (genvar i = 0; i < ISSUE_W; i++) begin : g_lane
+    for (genvar k = 0; k < ENTRIES; k++) begin : g_entry
+      assert property (@(posedge clk) disable iff (!rst_n)
+        r2_pin[i][k] |-> late_port[r2_inst[i].slot][k] == '0)
+      else $error("aby_rfc: late data landed on entry %0d pinned by R2 lane %0d", k, i);
+    end
+  end
 
   // Pinned entries of each slot
   logic [RFC_SLOTS-1:0][ENTRIES-1:0] pinned;
@@ -129,8 +155,15 @@ module aby_rfc_checker
   logic dead_free;
   logic partly_dead_writeback;
   logic hit_with_alloc;
+  logic victim_lands;
 
   always_comb begin
+    victim_lands = 1'b0;
+    for (int q = 0; q < RFC_WRITES; q++) begin
+      if (push_valid[q] && push_from_entry[q] && late_port[push_slot[q]][push_entry[q]] != '0) begin
+        victim_lands = 1'b1;
+      end
+    end
     demote_dirty_load = flush_start && !flush_start_drop && owner_valid[flush_start_slot]
                       && dirty[flush_start_slot] != '0 && loads[owner[flush_start_slot]] != '0;
     load_hits_dirty = 1'b0;
@@ -181,6 +214,7 @@ module aby_rfc_checker
     dead_free: coverpoint dead_free iff (rst_n) {bins hit = {1'b1};}
     dead_one_side: coverpoint partly_dead_writeback iff (rst_n) {bins hit = {1'b1};}
     hit_with_alloc: coverpoint hit_with_alloc iff (rst_n) {bins hit = {1'b1};}
+    victim_lands: coverpoint victim_lands iff (rst_n) {bins hit = {1'b1};}
     bypass_write: coverpoint bypass iff (rst_n && w_valid != '0) {bins hit = {1'b1};}
   endgroup
 
@@ -232,5 +266,14 @@ bind aby_rfc aby_rfc_checker u_checker (
     .lsu_done        (done.valid[3] && done.rd_en[3]),
     .lsu_done_warp   (done.warp[3]),
     .bypass          (bypass),
-    .bypass_next     (ctx.rfc_bypass)
+    .bypass_next     (ctx.rfc_bypass),
+    .wr_from_entry   (wr_from_entry),
+    .wr_slot         (wr_slot),
+    .wr_entry        (wr_entry),
+    .hit_port        (hit_port),
+    .late_port       (late_port),
+    .push_valid      (push_valid),
+    .push_from_entry (push_from_entry),
+    .push_slot       (push_slot),
+    .push_entry      (push_entry)
 );

@@ -1,26 +1,29 @@
 // RFC data of every slot with its read ports. Each slot selects the entry of
-// every read port aimed at it, and the eight slot results are ORed. The
-// write-queue ports read the entry they send, so flushes, R-stage pushes and
-// victims share two read ports.
+// every read port aimed at it, and the slot results are ORed. The push stage
+// reads the entry it sends a cycle after the grant, so flushes, R-stage
+// pushes and victims share two read ports, all driven from registers.
 module aby_rfc_data
   import aby_pkg::*;
   import aby_rfc_pkg::*;
 (
     input  logic                                                         clk,
-    input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] entry_port,
+    input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] hit_port,
     input  warp_data_t      [RFC_PORTS-1:0]                              w_wide_data,
     input  mask_t           [RFC_PORTS-1:0]                              w_threads,
-    input  lane_data_t      [RFC_PORTS-1:0]                              w_data,
+    input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] late_port,
+    input  mask_t           [RFC_PORTS-1:0]                              late_threads,
+    input  lane_data_t      [RFC_PORTS-1:0]                              late_data,
     input  logic            [  ISSUE_W-1:0]                              r2_act,
     input  issue_t          [  ISSUE_W-1:0]                              r2_inst,
     input  rfc_entry_mask_t [  ISSUE_W-1:0][RFC_SOURCES-1:0]             r2_hit_entry,
-    input  logic            [RFC_WRITES-1:0]                             wr_from_entry,
-    input  rfc_slot_t       [RFC_WRITES-1:0]                             wr_slot,
-    input  rfc_entry_t      [RFC_WRITES-1:0]                             wr_entry,
-    input  beat_t           [RFC_WRITES-1:0]                             wr_beat,
-    input  logic            [RFC_WRITES-1:0][1:0]                        wr_port,
+    input  logic            [RFC_WRITES-1:0]                             push_valid,
+    input  logic            [RFC_WRITES-1:0]                             push_from_entry,
+    input  rfc_slot_t       [RFC_WRITES-1:0]                             push_slot,
+    input  rfc_entry_t      [RFC_WRITES-1:0]                             push_entry,
+    input  beat_t           [RFC_WRITES-1:0]                             push_beat,
+    input  lane_data_t      [RFC_WRITES-1:0]                             push_result,
     output warp_data_t      [  ISSUE_W-1:0][RFC_SOURCES-1:0]             r2_read,
-    output lane_data_t      [RFC_WRITES-1:0]                             wr_data
+    output lane_data_t      [RFC_WRITES-1:0]                             push_data
 );
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
@@ -32,6 +35,7 @@ module aby_rfc_data
   logic [RFC_SLOTS-1:0][READS-1:0][ENTRIES-1:0] read_select;
   warp_data_t [RFC_SLOTS-1:0][READS-1:0] slot_read;
   warp_data_t [READS-1:0] read_data;
+  warp_data_t [RFC_PORTS-1:0] late_wide_data;
 
   // R2 reads only in its first offered cycle, so the selects are quiet otherwise
   always_comb begin
@@ -45,10 +49,16 @@ module aby_rfc_data
         end
       end
       for (int q = 0; q < WRITES; q++) begin
-        if (wr_from_entry[q] && wr_slot[q] == rfc_slot_t'(s)) begin
-          read_select[s][QUEUE_READ+q][wr_entry[q]] = 1'b1;
+        if (push_valid[q] && push_from_entry[q] && push_slot[q] == rfc_slot_t'(s)) begin
+          read_select[s][QUEUE_READ+q][push_entry[q]] = 1'b1;
         end
       end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < RFC_PORTS; p++) begin
+      late_wide_data[p] = warp_data_t'(late_data[p]);
     end
   end
 
@@ -59,9 +69,12 @@ module aby_rfc_data
         .READS  (READS)
     ) u_data (
         .clk          (clk),
-        .write_port   (entry_port[s]),
+        .write_port   (hit_port[s]),
         .write_data   (w_wide_data),
         .write_threads(w_threads),
+        .late_port    (late_port[s]),
+        .late_data    (late_wide_data),
+        .late_threads (late_threads),
         .read_select  (read_select[s]),
         .read_data    (slot_read[s])
     );
@@ -80,10 +93,10 @@ module aby_rfc_data
       end
     end
     for (int q = 0; q < WRITES; q++) begin
-      if (wr_from_entry[q]) begin
-        wr_data[q] = beat_data_slice(read_data[QUEUE_READ+q], wr_beat[q]);
+      if (push_from_entry[q]) begin
+        push_data[q] = beat_data_slice(read_data[QUEUE_READ+q], push_beat[q]);
       end else begin
-        wr_data[q] = w_data[wr_port[q]];
+        push_data[q] = push_result[q];
       end
     end
   end

@@ -1,7 +1,7 @@
 // Data of one RFC slot: six warp registers in flops with per-thread writes from
-// the four write-back ports and an entry select for each read port. At most one
-// port writes an entry in a cycle, so the write is an AND-OR of the ports. A
-// read port whose select is all zero returns zero, and the unit ORs the slots.
+// the four write-back ports (hits) and from the four late allocation writes,
+// and an entry select for each read port. At most one hit and one late write
+// reach an entry in a cycle, and the hit wins on the threads it writes.
 module aby_rfc_slot_data
   import aby_pkg::*;
 #(
@@ -13,6 +13,9 @@ module aby_rfc_slot_data
     input  logic       [ENTRIES-1:0][  PORTS-1:0] write_port,
     input  warp_data_t [  PORTS-1:0]              write_data,
     input  mask_t      [  PORTS-1:0]              write_threads,
+    input  logic       [ENTRIES-1:0][  PORTS-1:0] late_port,
+    input  warp_data_t [  PORTS-1:0]              late_data,
+    input  mask_t      [  PORTS-1:0]              late_threads,
     input  logic       [  READS-1:0][ENTRIES-1:0] read_select,
     output warp_data_t [  READS-1:0]              read_data
 );
@@ -21,14 +24,21 @@ module aby_rfc_slot_data
 
   // Thread enables
   mask_t [ENTRIES-1:0][PORTS-1:0] thread_write;
+  mask_t [ENTRIES-1:0][PORTS-1:0] thread_late;
+  mask_t [ENTRIES-1:0] thread_hit;
   mask_t [ENTRIES-1:0] thread_hold;
 
   always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
-      thread_hold[k] = '1;
+      thread_hit[k] = '0;
       for (int p = 0; p < PORTS; p++) begin
         thread_write[k][p] = write_threads[p] & {THREADS{write_port[k][p]}};
-        thread_hold[k] = thread_hold[k] & ~thread_write[k][p];
+        thread_hit[k] = thread_hit[k] | thread_write[k][p];
+      end
+      thread_hold[k] = ~thread_hit[k];
+      for (int p = 0; p < PORTS; p++) begin
+        thread_late[k][p] = late_threads[p] & {THREADS{late_port[k][p]}} & ~thread_hit[k];
+        thread_hold[k] = thread_hold[k] & ~thread_late[k][p];
       end
     end
   end
@@ -40,7 +50,8 @@ module aby_rfc_slot_data
         logic [31:0] word;
         word = data[k][t] & {32{thread_hold[k][t]}};
         for (int p = 0; p < PORTS; p++) begin
-          word = word | (write_data[p][t] & {32{thread_write[k][p][t]}});
+          word = word | (write_data[p][t] & {32{thread_write[k][p][t]}}) |
+                 (late_data[p][t] & {32{thread_late[k][p][t]}});
         end
         data[k][t] <= word;
       end

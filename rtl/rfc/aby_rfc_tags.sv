@@ -1,7 +1,7 @@
 // RFC entry state (tags, masks and FIFO pointers of every slot) and the
-// victim candidates of each slot. The candidates are ranked once per slot, so
-// several write-back ports of one slot can take different victims in a cycle
-// without looking at each other's choice.
+// victim candidates of each slot. The candidates are ranked once per slot from
+// flops, so the ranking runs in parallel with the W-stage match, and several
+// write-back ports of one slot can take different victims in a cycle.
 module aby_rfc_tags
   import aby_pkg::*;
   import aby_rfc_pkg::*;
@@ -27,9 +27,9 @@ module aby_rfc_tags
     output reg_t            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      tag,
     output mask_t           [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      dead,
     output mask_t           [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      filled,
-    output rfc_entry_mask_t [RFC_SLOTS-1:0][RFC_PORTS-1:0]        rank_entry,
-    output logic            [RFC_SLOTS-1:0][RFC_PORTS-1:0]        rank_found,
-    output logic            [RFC_SLOTS-1:0][RFC_PORTS-1:0]        rank_valid
+    output rfc_entry_mask_t [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      rank_entry,
+    output logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      rank_found,
+    output logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      rank_valid
 );
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
@@ -98,13 +98,14 @@ module aby_rfc_tags
 
   // Victim candidates of each slot in the order they are taken: free entries
   // from the FIFO pointer on, then valid ones from the pointer on. The
-  // candidate of rank r sits where r candidates lie before it.
+  // candidate of rank r sits where r candidates lie before it. Every entry
+  // gets a rank, because the W stage skips the ones hit in its cycle.
   logic [RFC_SLOTS-1:0][ORDER-1:0] order;
 
   // One block per slot keeps the frontend's loop unrolling within its limit
   for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_victim
     always_comb begin
-      logic [ORDER-1:0][PORTS-1:0] at_rank;
+      logic [ORDER-1:0][ENTRIES-1:0] at_rank;
       order[s] = '0;
       for (int j = 0; j < ENTRIES; j++) begin
         for (int f = 0; f < ENTRIES; f++) begin
@@ -121,11 +122,11 @@ module aby_rfc_tags
           below[v] = v < j && order[s][v];
         end
         ahead = rfc_count_ones(below);
-        for (int r = 0; r < PORTS; r++) begin
+        for (int r = 0; r < ENTRIES; r++) begin
           at_rank[j][r] = order[s][j] && ahead == RFC_COUNT_W'(r);
         end
       end
-      for (int r = 0; r < PORTS; r++) begin
+      for (int r = 0; r < ENTRIES; r++) begin
         rank_entry[s][r] = '0;
         rank_found[s][r] = 1'b0;
         rank_valid[s][r] = 1'b0;

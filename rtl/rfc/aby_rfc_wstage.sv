@@ -20,9 +20,9 @@ module aby_rfc_wstage
     input  rfc_entry_mask_t [RFC_SLOTS-1:0]                       valid,
     input  rfc_entry_mask_t [RFC_SLOTS-1:0]                       dirty,
     input  reg_t            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      tag,
-    input  rfc_entry_mask_t [RFC_SLOTS-1:0][RFC_PORTS-1:0]        rank_entry,
-    input  logic            [RFC_SLOTS-1:0][RFC_PORTS-1:0]        rank_found,
-    input  logic            [RFC_SLOTS-1:0][RFC_PORTS-1:0]        rank_valid,
+    input  rfc_entry_mask_t [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      rank_entry,
+    input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      rank_found,
+    input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      rank_valid,
     input  logic            [RFC_PORTS-1:0]                       w_ready,
     output logic            [RFC_PORTS-1:0]                       w_valid,
     output warp_t           [RFC_PORTS-1:0]                       w_warp,
@@ -35,7 +35,6 @@ module aby_rfc_wstage
     output seq_t            [RFC_PORTS-1:0]                       w_seq,
     output logic            [RFC_PORTS-1:0]                       w_write,
     output logic            [RFC_PORTS-1:0]                       w_slot_ok,
-    output logic            [RFC_PORTS-1:0][RFC_SLOTS-1:0]        w_slot_match,
     output rfc_slot_t       [RFC_PORTS-1:0]                       w_slot,
     output rfc_entry_mask_t [RFC_PORTS-1:0]                       w_hit_entry,
     output rfc_wb_kind_e    [RFC_PORTS-1:0]                       w_kind,
@@ -52,6 +51,7 @@ module aby_rfc_wstage
   localparam int unsigned PORTS = RFC_PORTS;
 
   // Port gather
+  logic [PORTS-1:0][RFC_SLOTS-1:0] w_slot_match;
   logic [PORTS-1:0] w_wr_en;
   mask_t [PORTS-1:0] w_mask;
   lane_mask_t [PORTS-1:0] w_lanes;
@@ -114,32 +114,70 @@ module aby_rfc_wstage
     end
   end
 
-  // An allocation takes the candidate whose rank is the number of allocations
-  // in its slot on lower ports. A lower port that is refused for room still
-  // keeps its candidate, so no victim waits on another port's grant.
+  // An allocation takes the usable candidate whose place among the usable
+  // ones is the number of allocations in its slot on lower ports. A candidate
+  // is usable unless a write of this cycle hits it. A lower port that is
+  // refused for room still keeps its candidate, so no victim waits on another
+  // port's grant. Ports of one warp share its slot, so the warp compare
+  // stands in for the slot compare.
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
+      rfc_entry_mask_t [ENTRIES-1:0] candidate;
+      logic [ENTRIES-1:0] candidate_found;
+      logic [ENTRIES-1:0] candidate_valid;
+      logic [ENTRIES-1:0] usable;
+      logic [ENTRIES-1:0] take;
+      rfc_entry_mask_t slot_dirty;
+      rfc_entry_mask_t hit_now;
       logic [PORTS-1:0] lower;
       logic [RFC_COUNT_W-1:0] rank;
-      lower = '0;
-      for (int q = 0; q < p; q++) begin
-        lower[q] = w_kind[q] == WB_ALLOC && w_slot_match[q] == w_slot_match[p];
-      end
-      rank = rfc_count_ones(RFC_COUNT_BITS'(lower));
-      w_victim_entry[p] = '0;
-      w_victim_found[p] = 1'b0;
-      w_victim_valid[p] = 1'b0;
-      w_victim_dirty[p] = 1'b0;
+
+      // Candidates of the port's slot
+      candidate = '0;
+      candidate_found = '0;
+      candidate_valid = '0;
+      slot_dirty = '0;
       for (int s = 0; s < RFC_SLOTS; s++) begin
-        for (int r = 0; r < PORTS; r++) begin
-          if (w_slot_match[p][s] && rank == RFC_COUNT_W'(r)) begin
-            w_victim_entry[p] = w_victim_entry[p] | rank_entry[s][r];
-            w_victim_found[p] = w_victim_found[p] | rank_found[s][r];
-            w_victim_valid[p] = w_victim_valid[p] | rank_valid[s][r];
-            w_victim_dirty[p] = w_victim_dirty[p] | (|(rank_entry[s][r] & dirty[s]));
-          end
+        if (w_slot_match[p][s]) begin
+          candidate = candidate | rank_entry[s];
+          candidate_found = candidate_found | rank_found[s];
+          candidate_valid = candidate_valid | rank_valid[s];
+          slot_dirty = slot_dirty | dirty[s];
         end
       end
+
+      // Hits and lower allocations of the same slot
+      hit_now = '0;
+      lower = '0;
+      for (int q = 0; q < PORTS; q++) begin
+        if (w_warp[q] == w_warp[p]) begin
+          hit_now = hit_now | w_hit_entry[q];
+        end
+        if (q < p) begin
+          lower[q] = w_kind[q] == WB_ALLOC && w_warp[q] == w_warp[p];
+        end
+      end
+      rank = rfc_count_ones(RFC_COUNT_BITS'(lower));
+
+      for (int j = 0; j < ENTRIES; j++) begin
+        usable[j] = candidate_found[j] && (candidate[j] & hit_now) == '0;
+      end
+      for (int j = 0; j < ENTRIES; j++) begin
+        logic [ENTRIES-1:0] earlier;
+        for (int v = 0; v < ENTRIES; v++) begin
+          earlier[v] = v < j && usable[v];
+        end
+        take[j] = usable[j] && rfc_count_ones(RFC_COUNT_BITS'(earlier)) == rank;
+      end
+
+      w_victim_entry[p] = '0;
+      w_victim_valid[p] = 1'b0;
+      for (int j = 0; j < ENTRIES; j++) begin
+        w_victim_entry[p] = w_victim_entry[p] | (take[j] ? candidate[j] : '0);
+        w_victim_valid[p] = w_victim_valid[p] | (take[j] && candidate_valid[j]);
+      end
+      w_victim_found[p] = |take;
+      w_victim_dirty[p] = |(w_victim_entry[p] & slot_dirty);
       w_victim[p] = rfc_entry_index(w_victim_entry[p]);
     end
   end

@@ -1454,6 +1454,72 @@ module tb_regpath;
     drain();
   endtask
 
+  // Directed, push stage: eight allocations (x7 to x14) in two cycles evict
+  // dirty x1 to x4 and then entries just allocated, so the push stage reads
+  // victims in the cycle their replacements land. Reads of the evicted
+  // registers follow at once through the write queue.
+  int push_land;
+  int push_hit_land;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int q = 0; q < 2; q++) begin
+        if (u_rfc.push_valid[q] && u_rfc.push_from_entry[q] &&
+            (|u_rfc.late_port[u_rfc.push_slot[q]][u_rfc.push_entry[q]])) begin
+          push_land++;
+        end
+      end
+      for (int s = 0; s < RFC_SLOTS; s++) begin
+        for (int k = 0; k < RFC_ENTRIES; k++) begin
+          if ((|u_rfc.hit_port[s][k]) && (|u_rfc.late_port[s][k])) push_hit_land++;
+        end
+      end
+    end
+  end
+
+  task automatic directed_push_stage();
+    int w;
+    int land_before;
+    int hit_before;
+    tinst_t ti;
+    w = 6;
+    flush_all();
+    land_before = push_land;
+    hit_before = push_hit_land;
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    for (int r = 1; r <= RFC_ENTRIES; r++) prog[w].push_back(make_inst(K_ALU, r, r - 1, -1, -1, '1));
+    run_program(w);
+    drain();
+
+    for (int n = 0; n < 2; n++) begin
+      ti = make_inst(K_ALU, 7 + 4 * n, 5, -1, -1, '1);
+      ti.group = 6;
+      prog[w].push_back(ti);
+      ti = make_inst(K_FPU, 8 + 4 * n, 6, -1, -1, '1);
+      ti.group = 6;
+      prog[w].push_back(ti);
+      ti = make_inst(K_DIV, 9 + 4 * n, 5, -1, -1, '1);
+      ti.group = 6;
+      prog[w].push_back(ti);
+      ti = make_inst(K_SLD, 10 + 4 * n, 6, -1, -1, '1);
+      ti.group = 6;
+      prog[w].push_back(ti);
+    end
+    prog[w].push_back(make_inst(K_ALU, 15, 1, 7, -1, '1));
+    prog[w].push_back(make_inst(K_FPU, 1, 2, 8, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 2, 3, 4, -1, '1));
+    run_program(w);
+    drain();
+    if (push_land == land_before) fail("push stage: no victim was read in the cycle its replacement landed");
+    if (BEATS > 1 && push_hit_land == hit_before)
+      fail("push stage: no second beat hit an entry in the cycle its first beat landed");
+
+    prog[w].push_back(make_inst(K_ALU, 3, 1, 9, -1, '1));
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    run_program(w);
+    drain();
+  endtask
+
   // Directed: entries that hold part of a register. A partial result
   // allocates and is read back under its own mask, a full-mask read merges
   // it through the write queue, and a register made dead on both sides of a
@@ -1651,6 +1717,7 @@ module tb_regpath;
     directed_partial();
     directed_hit_alloc();
     directed_held_read();
+    directed_push_stage();
     flush_all();
     check_mrf();
     report_counters("directed");

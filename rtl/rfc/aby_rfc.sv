@@ -114,6 +114,8 @@ module aby_rfc
   rfc_entry_mask_t [PORTS-1:0] w_victim_entry;
   logic [PORTS-1:0] w_victim_valid;
   logic [PORTS-1:0] w_victim_dirty;
+  reg_t [PORTS-1:0] w_victim_tag;
+  mask_t [PORTS-1:0] w_victim_threads;
   logic [PORTS-1:0] w_grant;
   logic [PORTS-1:0] w_accept;
 
@@ -239,44 +241,48 @@ module aby_rfc
   );
 
   aby_rfc_wstage u_wstage (
-      .wb_alu        (wb_alu),
-      .wb_fpu        (wb_fpu),
-      .wb_div        (wb_div),
-      .wb_lsu        (wb_lsu),
-      .warp_killed   (ctx.warp_killed),
-      .owner_valid   (owner_valid),
-      .owner         (owner),
-      .flush_busy    (flush_busy),
-      .flush_slot    (flush_slot),
-      .bypass        (bypass),
-      .valid         (valid),
-      .dirty         (dirty),
-      .tag           (tag),
-      .rank_entry    (rank_entry),
-      .rank_found    (rank_found),
-      .rank_valid    (rank_valid),
-      .w_ready       (w_ready),
-      .w_valid       (w_valid),
-      .w_warp        (w_warp),
-      .w_rd          (w_rd),
-      .w_rd_en       (w_rd_en),
-      .w_fma_acc     (w_fma_acc),
-      .w_beat        (w_beat),
-      .w_last        (w_last),
-      .w_data        (w_data),
-      .w_seq         (w_seq),
-      .w_write       (w_write),
-      .w_slot_ok     (w_slot_ok),
-      .w_slot        (w_slot),
-      .w_hit_entry   (w_hit_entry),
-      .w_kind        (w_kind),
-      .w_threads     (w_threads),
-      .w_wide_data   (w_wide_data),
-      .w_victim_found(w_victim_found),
-      .w_victim      (w_victim),
-      .w_victim_entry(w_victim_entry),
-      .w_victim_valid(w_victim_valid),
-      .w_victim_dirty(w_victim_dirty)
+      .wb_alu          (wb_alu),
+      .wb_fpu          (wb_fpu),
+      .wb_div          (wb_div),
+      .wb_lsu          (wb_lsu),
+      .warp_killed     (ctx.warp_killed),
+      .owner_valid     (owner_valid),
+      .owner           (owner),
+      .flush_busy      (flush_busy),
+      .flush_slot      (flush_slot),
+      .bypass          (bypass),
+      .valid           (valid),
+      .dirty           (dirty),
+      .tag             (tag),
+      .filled          (filled),
+      .dead            (dead),
+      .rank_entry      (rank_entry),
+      .rank_found      (rank_found),
+      .rank_valid      (rank_valid),
+      .w_ready         (w_ready),
+      .w_valid         (w_valid),
+      .w_warp          (w_warp),
+      .w_rd            (w_rd),
+      .w_rd_en         (w_rd_en),
+      .w_fma_acc       (w_fma_acc),
+      .w_beat          (w_beat),
+      .w_last          (w_last),
+      .w_data          (w_data),
+      .w_seq           (w_seq),
+      .w_write         (w_write),
+      .w_slot_ok       (w_slot_ok),
+      .w_slot          (w_slot),
+      .w_hit_entry     (w_hit_entry),
+      .w_kind          (w_kind),
+      .w_threads       (w_threads),
+      .w_wide_data     (w_wide_data),
+      .w_victim_found  (w_victim_found),
+      .w_victim        (w_victim),
+      .w_victim_entry  (w_victim_entry),
+      .w_victim_valid  (w_victim_valid),
+      .w_victim_dirty  (w_victim_dirty),
+      .w_victim_tag    (w_victim_tag),
+      .w_victim_threads(w_victim_threads)
   );
 
   aby_rfc_data u_data (
@@ -384,8 +390,8 @@ module aby_rfc
       if (w_kind[p] == WB_ALLOC) begin
         writer_demand[w] = (w_victim_valid[p] && w_victim_dirty[p]) ? 2'(BEATS) : 2'd0;
         writer_from_entry[w] = 1'b1;
-        writer_rd[w] = tag[w_slot[p]][w_victim[p]];
-        writer_threads[w] = live_threads(w_slot[p], w_victim[p]);
+        writer_rd[w] = w_victim_tag[p];
+        writer_threads[w] = w_victim_threads[p];
         writer_entry[w] = w_victim[p];
         writer_cause[w] = MRFWR_EVICT;
       end else begin

@@ -20,6 +20,8 @@ module aby_rfc_wstage
     input  rfc_entry_mask_t [RFC_SLOTS-1:0]                       valid,
     input  rfc_entry_mask_t [RFC_SLOTS-1:0]                       dirty,
     input  reg_t            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      tag,
+    input  mask_t           [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      filled,
+    input  mask_t           [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      dead,
     input  rfc_entry_mask_t [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      rank_entry,
     input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      rank_found,
     input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      rank_valid,
@@ -44,7 +46,9 @@ module aby_rfc_wstage
     output rfc_entry_t      [RFC_PORTS-1:0]                       w_victim,
     output rfc_entry_mask_t [RFC_PORTS-1:0]                       w_victim_entry,
     output logic            [RFC_PORTS-1:0]                       w_victim_valid,
-    output logic            [RFC_PORTS-1:0]                       w_victim_dirty
+    output logic            [RFC_PORTS-1:0]                       w_victim_dirty,
+    output reg_t            [RFC_PORTS-1:0]                       w_victim_tag,
+    output mask_t           [RFC_PORTS-1:0]                       w_victim_threads
 );
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
@@ -128,6 +132,8 @@ module aby_rfc_wstage
       logic [ENTRIES-1:0] usable;
       logic [ENTRIES-1:0] take;
       rfc_entry_mask_t slot_dirty;
+      reg_t [ENTRIES-1:0] slot_tag;
+      mask_t [ENTRIES-1:0] slot_live;
       rfc_entry_mask_t hit_now;
       logic [PORTS-1:0] lower;
       logic [RFC_COUNT_W-1:0] rank;
@@ -137,12 +143,18 @@ module aby_rfc_wstage
       candidate_found = '0;
       candidate_valid = '0;
       slot_dirty = '0;
+      slot_tag = '0;
+      slot_live = '0;
       for (int s = 0; s < RFC_SLOTS; s++) begin
         if (w_slot_match[p][s]) begin
           candidate = candidate | rank_entry[s];
           candidate_found = candidate_found | rank_found[s];
           candidate_valid = candidate_valid | rank_valid[s];
           slot_dirty = slot_dirty | dirty[s];
+          for (int k = 0; k < ENTRIES; k++) begin
+            slot_tag[k] = slot_tag[k] | tag[s][k];
+            slot_live[k] = slot_live[k] | (filled[s][k] & ~dead[s][k]);
+          end
         end
       end
 
@@ -179,6 +191,16 @@ module aby_rfc_wstage
       w_victim_found[p] = |take;
       w_victim_dirty[p] = |(w_victim_entry[p] & slot_dirty);
       w_victim[p] = rfc_entry_index(w_victim_entry[p]);
+
+      // Victim's register and live threads by the one-hot entry
+      w_victim_tag[p] = '0;
+      w_victim_threads[p] = '0;
+      for (int k = 0; k < ENTRIES; k++) begin
+        if (w_victim_entry[p][k]) begin
+          w_victim_tag[p] = w_victim_tag[p] | slot_tag[k];
+          w_victim_threads[p] = w_victim_threads[p] | slot_live[k];
+        end
+      end
     end
   end
 

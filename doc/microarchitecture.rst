@@ -1067,10 +1067,10 @@ An entry must still hold the old value when the push stage reads it. We get
 that by writing an allocation's data one cycle late as well. The tags,
 valid, dirty, filled and dead bits of an allocation change at the end of the
 W cycle as before, and the data lands at the end of the next cycle from a
-late-write register of the port. A hit writes its data in its own cycle. If
-a hit and a late write reach one entry together, which happens when the
-second beat of a small-build register follows its first beat at once, the
-hit wins on its threads. The late write is safe for the reads of the R
+late-write register of the port. A hit writes its data in its own cycle. A
+hit and a late write reach one entry together only when the second beat of a
+small-build register follows its first beat at once, and then they write
+different threads. The late write is safe for the reads of the R
 stage, because nothing reads an entry in the cycle after its allocation. An
 R1 match in the allocation cycle is cleared by the entry change rule, an R2
 instruction that still has to read holds its entries pinned so they are
@@ -1113,7 +1113,8 @@ Every MRF write waits in the write queue (``aby_mrf_wq``) until its logical
 bank takes it. The queue is a pool of eight entries rather than a FIFO. A
 write takes the lowest free entry, up to four a cycle (one per port), and an
 age matrix records which of any two held entries came first. Each logical
-bank offers its own oldest entry to the bank arbiter, so up to ``MRF_BANKS``
+bank offers its own oldest entry to the bank arbiter (unless that entry is
+still waiting for its data, which lasts exactly one cycle), so up to ``MRF_BANKS``
 writes retire in one cycle (four in the large build, two in the small build).
 A warp register lives in exactly one logical bank, so two writes of the same
 register always retire in the order they arrived, and that is the only order
@@ -1335,10 +1336,13 @@ source read is a 6-way select inside the slot followed by an 8-way OR.
 
 The flush walker, the write-backs at R and the victims of the four write-back
 ports never need more than the two write-queue ports in one cycle, so each
-write-queue port reads the entry it sends instead of every source having a
-read port of its own. Only one port writes an entry in a cycle (a register
-has one result in flight), so an entry's write is an AND-OR of the ports
-without a priority chain, and ``aby_rfc_checker`` asserts it. The RFC takes
+write-queue port reads the entry it sends, from the push stage's registers,
+instead of every source having a read port of its own. Only one hit writes an
+entry in a cycle (a register has one result in flight), and
+``aby_rfc_tags_checker`` asserts it. A late allocation write can land on the
+same entry as a hit, but never on the same threads, so each thread still
+takes one AND-OR of the writers, and ``aby_rfc_checker`` asserts one writer
+per thread. The RFC takes
 the bypass bit from the control unit a cycle late, which is safe because the
 bit changes only while no CTA is resident, and the checker asserts that the
 RFC is empty whenever the two differ.

@@ -610,8 +610,8 @@ module aby_rfc
   end
 
   // Allocation data, one cycle late. Only a first beat allocates, so the
-  // data sits in beat 0. A hit on the same entry in the landing cycle is the
-  // younger value and wins on its threads.
+  // data sits in beat 0. A hit on the same entry in the landing cycle can only
+  // be the register's next beat, which writes other threads.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       late_port <= '0;

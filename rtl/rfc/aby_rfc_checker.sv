@@ -51,6 +51,8 @@ module aby_rfc_checker
     input rfc_entry_t      [RFC_WRITES-1:0]                      wr_entry,
     input logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] hit_port,
     input logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] late_port,
+    input mask_t           [RFC_PORTS-1:0]                       w_threads,
+    input mask_t           [RFC_PORTS-1:0]                       late_threads,
     input logic            [RFC_WRITES-1:0]                      push_valid,
     input logic            [RFC_WRITES-1:0]                      push_from_entry,
     input rfc_slot_t       [RFC_WRITES-1:0]                      push_slot,
@@ -71,6 +73,28 @@ module aby_rfc_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       wr_valid[q] && wr_from_entry[q] |-> hit_port[wr_slot[q]][wr_entry[q]] == '0)
     else $error("aby_rfc: a hit wrote the entry that write-queue port %0d sends", q);
+  end
+
+  // Hits and late allocation writes of one cycle never share a thread of an
+  // entry, because the slot data ORs them
+  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_thread
+    for (genvar k = 0; k < ENTRIES; k++) begin : g_entry
+      mask_t hit_threads;
+      mask_t late_landing;
+
+      always_comb begin
+        hit_threads = '0;
+        late_landing = '0;
+        for (int p = 0; p < PORTS; p++) begin
+          hit_threads = hit_threads | (hit_port[s][k][p] ? w_threads[p] : '0);
+          late_landing = late_landing | (late_port[s][k][p] ? late_threads[p] : '0);
+        end
+      end
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+        $onehot0(late_port[s][k]) && (hit_threads & late_landing) == '0)
+      else $error("aby_rfc: two writes reached one thread of slot %0d entry %0d", s, k);
+    end
   end
 
   // An allocation's late data never lands on an entry that R2 still has to read
@@ -272,6 +296,8 @@ bind aby_rfc aby_rfc_checker u_checker (
     .wr_entry        (wr_entry),
     .hit_port        (hit_port),
     .late_port       (late_port),
+    .w_threads       (w_threads),
+    .late_threads    (late_threads),
     .push_valid      (push_valid),
     .push_from_entry (push_from_entry),
     .push_slot       (push_slot),

@@ -1,7 +1,7 @@
 // Data of one RFC slot: six warp registers in flops with per-thread writes from
-// the four write-back ports (hits) and from the four late allocation writes,
-// and an entry select for each read port. At most one hit and one late write
-// reach an entry in a cycle, and the hit wins on the threads it writes.
+// the four write-back ports (hits) and the four late allocation writes, and an
+// entry select for each read port. At most one writer reaches a thread of an
+// entry in a cycle, so the write is an AND-OR of the writers.
 module aby_rfc_slot_data
   import aby_pkg::*;
 #(
@@ -25,20 +25,15 @@ module aby_rfc_slot_data
   // Thread enables
   mask_t [ENTRIES-1:0][PORTS-1:0] thread_write;
   mask_t [ENTRIES-1:0][PORTS-1:0] thread_late;
-  mask_t [ENTRIES-1:0] thread_hit;
   mask_t [ENTRIES-1:0] thread_hold;
 
   always_comb begin
     for (int k = 0; k < ENTRIES; k++) begin
-      thread_hit[k] = '0;
+      thread_hold[k] = '1;
       for (int p = 0; p < PORTS; p++) begin
         thread_write[k][p] = write_threads[p] & {THREADS{write_port[k][p]}};
-        thread_hit[k] = thread_hit[k] | thread_write[k][p];
-      end
-      thread_hold[k] = ~thread_hit[k];
-      for (int p = 0; p < PORTS; p++) begin
-        thread_late[k][p] = late_threads[p] & {THREADS{late_port[k][p]}} & ~thread_hit[k];
-        thread_hold[k] = thread_hold[k] & ~thread_late[k][p];
+        thread_late[k][p] = late_threads[p] & {THREADS{late_port[k][p]}};
+        thread_hold[k] = thread_hold[k] & ~thread_write[k][p] & ~thread_late[k][p];
       end
     end
   end

@@ -423,3 +423,40 @@ offered cycle (L28).
      - minor
      - Restated: an instruction pins at most three entries (FMADD, AMO or AMOCAS, three-register DEAD), so four allocations in one slot can leave one port waiting for the pins to end. ``aby_rfc_checker`` allows a port without a victim only while its slot holds pins.
      - ``dv/unit/regpath`` random streams with FMADD, DEAD of three registers and four ports (the no-victim assertion); a directed case with a waiting port was not written
+
+RFC push stage
+--------------
+
+The W stage's write-queue pushes were given a registered push stage, which
+sends each push's data a cycle after its grant and writes allocations into
+the RFC a cycle late. The review of that plan found rows W1 to W4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - W1
+     - The worst path was 87 cells (about 51 ps a cell). Moving only the data to the push stage takes off the slot's entry select, the OR of the slots and the port select, about 450 ps. The register, mask and grant of a push stay in the W cycle behind the port's slot and tag match, its rank among the allocating ports and the skip of candidates hit in the same cycle, so about -1,100 ps would remain.
+     - major
+     - Partly done. The victim candidates are ranked from flops in parallel with the match, and the victim's register and live threads come from the one-hot victim rather than its encoded index. A W stage split into a registered match (W1) and a grant and tag update (W2), or per-rank push masks computed a cycle ahead, is not built.
+     - ``make synth SYN_SMALL= SYN_LARGE=aby_rfc``; the README carries the result
+   * - W2
+     - Warp 3 evicts r9 into an empty bank 0 of the large build. In the next cycle the entry is held and still waits for its data, so a rule that a bank with a held write always offers one is broken on every push from an entry into an idle bank.
+     - minor
+     - A bank offers its oldest entry unless that entry waits for its data, which lasts exactly one cycle, and never offers the next oldest instead. ``aby_mrf_wq_checker`` asserts that the wait is one cycle and that no entry retires before its data.
+     - ``dv/unit/regpath`` directed case ``directed_push_stage`` and the random streams, both builds
+   * - W3
+     - Small build, ``ADD x5, x6, x7`` allocates at beat 0 with its data held late, and beat 1 hits the entry in the landing cycle. The hit-over-late priority is then never exercised, because the beats write different threads, and it puts a priority chain into the slot write.
+     - minor
+     - The late write is one more writer of the AND-OR, and ``aby_rfc_checker`` asserts one writer per thread of an entry.
+     - ``dv/unit/regpath`` directed case ``directed_push_stage``, which requires a second beat hitting in the landing cycle in the small build
+   * - W4
+     - The boundary text said that a write-queue push carries its payload with ``valid`` and ``ready``, which no longer holds for the data of the two RFC ports.
+     - minor
+     - The specification's text for ``aby_mrfwr_if`` states that the data of the RFC ports comes exactly one cycle after the handshake.
+     - Document only

@@ -43,7 +43,7 @@ module aby_rfc_data
     for (int s = 0; s < RFC_SLOTS; s++) begin
       for (int i = 0; i < ISSUE_W; i++) begin
         for (int j = 0; j < SOURCES; j++) begin
-          if (r2_act[i] && r2_inst[i].slot == rfc_slot_t'(s)) begin
+          if (r2_act[i] && r2_inst[i].slot == rfc_slot_t'(s) && (j != 2 || RFC_THIRD_READ[i])) begin
             read_select[s][i*SOURCES+j] = r2_hit_entry[i][j];
           end
         end

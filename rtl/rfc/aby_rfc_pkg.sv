@@ -9,6 +9,11 @@ package aby_rfc_pkg;
   localparam int unsigned RFC_COUNT_BITS = 12;
   localparam int unsigned RFC_COUNT_W = 4;
 
+  // Issue lanes with a read port for a third source. Slot 0 of the large
+  // build issues no FMA, and its one three-source instruction (AMOCAS, whose
+  // third source is its destination) writes that entry back and reads the MRF.
+  localparam logic [ISSUE_W-1:0] RFC_THIRD_READ = (ISSUE_W == 1) ? '1 : ISSUE_W'(2);
+
   typedef logic [RFC_ENTRY_W-1:0] rfc_entry_t;
   typedef logic [RFC_ENTRIES-1:0] rfc_entry_mask_t;
 

@@ -56,6 +56,7 @@ module aby_rfc_rstage
   logic [ISSUE_W-1:0] r1_slot_ok;
   rfc_entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r1_match;
   rfc_entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r1_hit_entry;
+  rfc_entry_mask_t [ISSUE_W-1:0] r1_third;
   rfc_entry_mask_t [ISSUE_W-1:0] r1_cover;
   rfc_entry_mask_t [ISSUE_W-1:0] r1_merge_entry;
   rfc_entry_mask_t [ISSUE_W-1:0] r1_load_entry;
@@ -106,19 +107,30 @@ module aby_rfc_rstage
         for (int k = 0; k < ENTRIES; k++) begin
           r1_match[i][j][k] = r1_slot_ok[i] && valid[s][k] && tag[s][k] == r1_src[i][j];
         end
-        r1_hit_entry[i][j] = (r1_src_en[i][j] ? r1_match[i][j] : '0) & r1_cover[i];
-        r1_merge_entry[i] = r1_merge_entry[i] | ((r1_src_en[i][j] ? r1_match[i][j] : '0) & ~r1_cover[i]);
       end
+      r1_third[i] = r1_src_en[i][2] ? r1_match[i][2] : '0;
 
       // A load's destination entry leaves the RFC, written back first when it
-      // holds live threads that the load does not overwrite
+      // holds live threads that the load does not overwrite, or when a lane
+      // without a third read port must read it from the MRF
       for (int k = 0; k < ENTRIES; k++) begin
         r1_load_entry[i][k] = r1_slot_ok[i] && r1_inst[i].uop.unit == UNIT_LSU &&
                               r1_inst[i].uop.rd_en && valid[s][k] && tag[s][k] == r1_inst[i].uop.rd;
       end
       e = rfc_entry_index(r1_load_entry[i]);
       r1_load_spill[i] = (|r1_load_entry[i]) &&
-                         ((filled[s][e] & ~dead[s][e] & ~r1_inst[i].mask) != '0);
+                         (((filled[s][e] & ~dead[s][e] & ~r1_inst[i].mask) != '0) ||
+                          (!RFC_THIRD_READ[i] && (r1_third[i] & r1_load_entry[i]) != '0));
+
+      for (int j = 0; j < SOURCES; j++) begin
+        if (j == 2 && !RFC_THIRD_READ[i]) begin
+          r1_hit_entry[i][j] = '0;
+          r1_merge_entry[i] = r1_merge_entry[i] | (r1_third[i] & ~r1_load_entry[i]);
+        end else begin
+          r1_hit_entry[i][j] = (r1_src_en[i][j] ? r1_match[i][j] : '0) & r1_cover[i];
+          r1_merge_entry[i] = r1_merge_entry[i] | ((r1_src_en[i][j] ? r1_match[i][j] : '0) & ~r1_cover[i]);
+        end
+      end
 
       for (int j = 0; j < SOURCES; j++) begin
         r1_dead_entry[i][j] = (r1_inst[i].uop.dead && r1_inst[i].uop.dead_en[j]) ? r1_match[i][j] : '0;

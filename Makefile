@@ -115,8 +115,8 @@ SYN_UNITS   := aby_sched aby_rfc aby_mrf aby_fetch aby_simt aby_alu aby_fpu aby_
 SYN_SMALL   ?= aby_sm
 SYN_LARGE   ?= $(SYN_UNITS)
 SYN_DIR     := $(BUILD_DIR)/synth
-SYN_REPORTS := $(foreach t,$(SYN_SMALL),$(SYN_DIR)/small/$(t)/timing.rpt) \
-               $(foreach t,$(SYN_LARGE),$(SYN_DIR)/large/$(t)/timing.rpt)
+SYN_EXPECT  := small/aby_sm $(addprefix large/,$(SYN_UNITS))
+SYN_FOUND    = $(wildcard $(SYN_DIR)/small/*/timing.rpt $(SYN_DIR)/large/*/timing.rpt)
 
 synth:
 	@failed=; \
@@ -125,10 +125,11 @@ synth:
 	$(MAKE) --no-print-directory synth-table || failed="$$failed table"; \
 	[ -z "$$failed" ] || { echo "FAIL synth:$$failed"; exit 1; }
 
+# Every timing report in the build folder, with the expected tops that have none
 synth-table:
 	@mkdir -p $(SYN_DIR)
-	@python3 syn/timing_table.py $(SYN_REPORTS) > $(SYN_DIR)/TABLE.txt; status=$$?; \
-	  cat $(SYN_DIR)/TABLE.txt; exit $$status
+	@python3 syn/timing_table.py --expect $(SYN_EXPECT) -- $(SYN_FOUND) > $(SYN_DIR)/TABLE.txt; \
+	  status=$$?; cat $(SYN_DIR)/TABLE.txt; exit $$status
 
 # Placement and routing with the stock flow (outside CI), one top at a time. The
 # default is the whole SM in its layout configuration (rtl/cfg/layout); a unit of

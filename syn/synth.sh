@@ -11,6 +11,7 @@ top=$3
 export FLOW_HOME TMPDIR=/tmp TERM=${TERM:-xterm}
 run_dir=$work/$build/$top
 mkdir -p "$run_dir"
+rm -f "$run_dir/timing.rpt"
 
 # The flow's scripts, with syn/abc_fast.script standing in for its ABC area script
 scripts=$run_dir/flow_scripts

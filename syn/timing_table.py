@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
 """Collect the sectioned timing reports of syn/sta.tcl into one table."""
 import argparse
+import datetime
+import os
 import sys
 
 CELL_LIMIT = 40000
@@ -17,6 +19,7 @@ def read_report(path):
     try:
         with open(path, encoding="utf-8") as handle:
             lines = handle.read().splitlines()
+        stamp = datetime.datetime.fromtimestamp(os.path.getmtime(path), datetime.timezone.utc)
     except OSError as error:
         raise ReportError(f"{path}: cannot be read ({error.strerror})") from error
 
@@ -25,6 +28,8 @@ def read_report(path):
     for number, line in enumerate(lines, 1):
         if line.startswith("=== "):
             current = line[4:].strip()
+            if current in sections:
+                raise ReportError(f"{path}:{number}: section '{current}' appears twice")
             sections[current] = []
         elif current is None:
             raise ReportError(f"{path}:{number}: text before the first section")
@@ -33,8 +38,11 @@ def read_report(path):
     for name in SECTIONS:
         if name not in sections:
             raise ReportError(f"{path}: section '{name}' is missing")
+    if sections["end"]:
+        number, line = sections["end"][0]
+        raise ReportError(f"{path}:{number}: text after the end of the report")
 
-    summary = {}
+    summary = {"report": path, "written": stamp.strftime("%Y-%m-%d %H:%M")}
     for number, line in sections["summary"]:
         fields = line.split()
         if len(fields) != 2 or fields[0] not in SUMMARY_KEYS:
@@ -61,9 +69,13 @@ def read_report(path):
             depth = int(fields[1])
         except ValueError as error:
             raise ReportError(f"{path}:{number}: slack or depth does not parse") from error
-        paths.append((slack, summary["build"], summary["top"], depth, fields[2], fields[3]))
+        paths.append((slack, depth, fields[2], fields[3]))
     if not paths:
         raise ReportError(f"{path}: section 'paths' lists no path")
+    worst = min(slack for slack, _, _, _ in paths)
+    if abs(worst - summary["worst_setup_slack"]) > 0.05:
+        raise ReportError(f"{path}: worst listed path ({worst:.1f}) is not the worst setup "
+                          f"slack ({summary['worst_setup_slack']:.1f})")
 
     # Unit-to-unit paths, written for the whole SM only
     crossings = []
@@ -81,19 +93,19 @@ def read_report(path):
             raise ReportError(f"{path}:{number}: slack or depth does not parse") from error
     if summary["top"] == "aby_sm" and not crossings:
         raise ReportError(f"{path}: the whole SM has no section 'boundaries'")
-    return summary, paths, crossings
+    return summary, sorted(paths), crossings
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("reports", nargs="+", help="reports written by syn/sta.tcl")
-    parser.add_argument("--worst", type=int, default=10, help="paths listed for the design")
+    parser.add_argument("reports", nargs="*", help="reports written by syn/sta.tcl")
+    parser.add_argument("--expect", nargs="*", default=[], metavar="BUILD/TOP",
+                        help="tops that should have a report; those without one are listed")
+    parser.add_argument("--worst", type=int, default=10, help="paths listed for each unit")
     args = parser.parse_args()
 
     # Every report that reads goes into the table, and any that does not fails the run
     summaries = []
-    all_paths = []
-    all_crossings = []
     errors = []
     for path in args.reports:
         try:
@@ -101,49 +113,53 @@ def main():
         except ReportError as error:
             errors.append(str(error))
             continue
+        summary["paths"] = paths
+        summary["crossings"] = crossings
         summaries.append(summary)
-        all_paths.extend(paths)
-        all_crossings.extend(crossings)
+    if not args.reports:
+        errors.append("no timing report was given")
 
-    print("| build | unit | cells | flops | macros | worst setup slack (ps) | worst hold slack (ps) |")
-    print("|---|---|---:|---:|---:|---:|---:|")
+    timed = {f"{s['build']}/{s['top']}" for s in summaries}
+    untimed = [name for name in args.expect if name not in timed]
+
+    print("| build | unit | cells | flops | macros | worst setup slack (ps) "
+          "| worst hold slack (ps) | report written (UTC) |")
+    print("|---|---|---:|---:|---:|---:|---:|---|")
     for summary in summaries:
         unit = summary["top"]
         if summary["cells"] > CELL_LIMIT:
             unit += " (over 40,000 cells)"
         print(f"| {summary['build']} | {unit} | {summary['cells']:,} | {summary['flops']:,} "
               f"| {summary['macros']} | {summary['worst_setup_slack']:.1f} "
-              f"| {summary['worst_hold_slack']:.1f} |")
-
-    large = [s for s in summaries if s["cells"] > CELL_LIMIT]
-    print()
-    if large:
-        names = ", ".join(f"{s['top']} ({s['build']})" for s in large)
-        print(f"Past {CELL_LIMIT:,} cells: {names}.")
-    else:
-        print(f"No unit is past {CELL_LIMIT:,} cells.")
-
-    print()
-    print(f"Worst {args.worst} paths of the design")
-    print()
-    print("| slack (ps) | build | unit | logic depth | startpoint | endpoint |")
-    print("|---:|---|---|---:|---|---|")
-    for slack, build, unit, depth, start, end in sorted(all_paths)[:args.worst]:
-        print(f"| {slack:.1f} | {build} | {unit} | {depth} | {start} | {end} |")
-
-    if all_crossings:
-        print()
-        print("Worst path across each unit boundary of the whole SM")
-        print()
-        print("| slack (ps) | build | units crossed | logic depth | startpoint | endpoint |")
-        print("|---:|---|---|---:|---|---|")
-        for slack, build, crossing, depth, start, end in all_crossings:
-            figure = "no path" if slack is None else f"{slack:.1f}"
-            print(f"| {figure} | {build} | {crossing} | {depth} | {start} | {end} |")
+              f"| {summary['worst_hold_slack']:.1f} | {summary['written']} |")
+    for name in untimed:
+        build, top = name.split("/", 1)
+        print(f"| {build} | {top} | no readable report | | | | | |")
 
     failing = sum(1 for s in summaries if s["worst_setup_slack"] < 0)
     print()
-    print(f"{failing} of {len(summaries)} units have negative setup slack.")
+    print(f"{failing} of {len(summaries)} timed units have negative setup slack.")
+    if untimed:
+        print(f"{len(untimed)} expected units have no readable report in this build folder.")
+
+    for summary in summaries:
+        print()
+        print(f"{summary['top']} ({summary['build']}), worst {args.worst} paths")
+        print()
+        print("| slack (ps) | logic depth | startpoint | endpoint |")
+        print("|---:|---:|---|---|")
+        for slack, depth, start, end in summary["paths"][:args.worst]:
+            print(f"| {slack:.1f} | {depth} | {start} | {end} |")
+
+        if summary["crossings"]:
+            print()
+            print(f"{summary['top']} ({summary['build']}), worst path across each unit boundary")
+            print()
+            print("| slack (ps) | units crossed | logic depth | startpoint | endpoint |")
+            print("|---:|---|---:|---|---|")
+            for slack, _, crossing, depth, start, end in summary["crossings"]:
+                figure = "no path" if slack is None else f"{slack:.1f}"
+                print(f"| {figure} | {crossing} | {depth} | {start} | {end} |")
 
     if errors:
         print()

@@ -617,6 +617,45 @@ module aby_regpath_formal
   end
 
 `ifdef ABY_REGPATH_INVARIANTS
+  // RFC internals the invariants read. The two-stage read keeps an issued
+  // instruction in R1 for its tag match and in R2 until a collector takes it.
+  // R2 acts (reads data, applies a hint, drops a load's entry) in its first
+  // offered cycle and then holds the data it read, so "at R" below means R1,
+  // or R2 before it has acted.
+  localparam int unsigned R_STAGES = 2;
+
+  logic [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][THREADS-1:0][VALUE_W-1:0] rfc_entry_data;
+  logic [R_STAGES-1:0] stage_valid;
+  issue_t [R_STAGES-1:0] stage_inst;
+  logic [R_STAGES-1:0] at_r;
+  logic r2_acted;
+  logic [SOURCES-1:0] r2_hit;
+  logic [SOURCES-1:0][RFC_ENTRIES-1:0] r2_hit_entry;
+  logic [SOURCES-1:0][THREADS-1:0][VALUE_W-1:0] r2_held;
+
+  always_comb begin
+    for (int k = 0; k < RFC_ENTRIES; k++) begin
+      for (int t = 0; t < THREADS; t++) begin
+        rfc_entry_data[0][k][t] = u_rfc.u_data.g_slot[0].u_data.data[k][t][VALUE_W-1:0];
+        rfc_entry_data[1][k][t] = u_rfc.u_data.g_slot[1].u_data.data[k][t][VALUE_W-1:0];
+      end
+    end
+    stage_valid[0] = u_rfc.r1_valid[0];
+    stage_inst[0] = u_rfc.u_rstage.r1_inst[0];
+    stage_valid[1] = u_rfc.r2_valid[0];
+    stage_inst[1] = operand.inst[0];
+    r2_acted = u_rfc.u_rstage.r2_acted[0];
+    at_r[0] = stage_valid[0];
+    at_r[1] = stage_valid[1] && !r2_acted;
+    for (int j = 0; j < SOURCES; j++) begin
+      r2_hit[j] = u_rfc.r2_hit[0][j];
+      r2_hit_entry[j] = u_rfc.r2_hit_entry[0][j];
+      for (int t = 0; t < THREADS; t++) begin
+        r2_held[j][t] = u_rfc.u_rstage.r2_data[0][j][t][VALUE_W-1:0];
+      end
+    end
+  end
+
   // Where the tracked thread's latest value sits. We read the state that the
   // specification names: RFC owners, tags, filled and dead masks and data,
   // the flush walker, write-queue entries, age matrix and written bits, the
@@ -643,13 +682,13 @@ module aby_regpath_formal
         rfc_has = 1'b1;
         rfc_filled = u_rfc.filled[0][k][track_thread];
         rfc_dead = u_rfc.dead[0][k][track_thread];
-        rfc_value = u_rfc.g_slot[0].u_data.data[k][track_thread][VALUE_W-1:0];
+        rfc_value = rfc_entry_data[0][k][track_thread];
       end
       if (entry_match[1][k]) begin
         rfc_has = 1'b1;
         rfc_filled = u_rfc.filled[1][k][track_thread];
         rfc_dead = u_rfc.dead[1][k][track_thread];
-        rfc_value = u_rfc.g_slot[1].u_data.data[k][track_thread][VALUE_W-1:0];
+        rfc_value = rfc_entry_data[1][k][track_thread];
       end
     end
   end
@@ -697,15 +736,21 @@ module aby_regpath_formal
     mrf_value = queue_has ? queue_value : (track_written ? bank_cell[track_bank][track_lane] : '0);
   end
 
-  // A load removes the register's entry at R and its data for the thread's
-  // beat may come later, so the MRF view is stale until then
-  logic r_valid;
-  issue_t r_inst;
+  // A load removes the register's entry when R2 acts and its data for the
+  // thread's beat may come later, so the MRF view is stale until then
+  logic [R_STAGES-1:0] stage_writer;
+  logic [R_STAGES-1:0] stage_reader;
   logic r_writer;
 
-  assign r_valid = u_rfc.r_valid[0];
-  assign r_inst = operand.inst[0];
-  assign r_writer = r_valid && r_inst.warp == track_warp && writes_reg(r_inst, track_reg);
+  always_comb begin
+    for (int q = 0; q < R_STAGES; q++) begin
+      stage_writer[q] = stage_valid[q] && stage_inst[q].warp == track_warp
+                      && writes_reg(stage_inst[q], track_reg);
+      stage_reader[q] = stage_valid[q] && stage_inst[q].warp == track_warp
+                      && (reads_reg(stage_inst[q], track_reg) || kills_reg(stage_inst[q], track_reg));
+    end
+    r_writer = |(stage_writer & at_r);
+  end
 
   wire load_gap = writer_busy && writer_unit == UNIT_LSU && writer_mask[track_thread]
                 && 32'(writer_written) <= 32'(track_beat) && !r_writer;
@@ -746,7 +791,7 @@ module aby_regpath_formal
     entries_sane = 32'(u_rfc.flush_index) < RFC_ENTRIES;
     walked_clear = 1'b1;
     for (int s = 0; s < RFC_SLOTS; s++) begin
-      entries_sane &= 32'(u_rfc.fifo[s]) < RFC_ENTRIES;
+      entries_sane &= 32'(u_rfc.u_tags.fifo[s]) < RFC_ENTRIES;
       for (int k = 0; k < RFC_ENTRIES; k++) begin
         entries_sane &= !u_rfc.valid[s][k]
                       || (u_rfc.owner_valid[s] && u_rfc.dirty[s][k] && 32'(u_rfc.tag[s][k]) < REGS_USED);
@@ -765,7 +810,6 @@ module aby_regpath_formal
       `ABY_LEMMA(rfc_slots_agree, slots_agree)
       `ABY_LEMMA(rfc_entries_sane, entries_sane)
       `ABY_LEMMA(rfc_walked_clear, walked_clear)
-      `ABY_LEMMA(rfc_one_lane, !u_rfc.r_behind[0])
       `ABY_LEMMA(rfc_bypass_follows, u_rfc.bypass == bypass || held == '0)
     end
   end
@@ -852,7 +896,6 @@ module aby_regpath_formal
   logic [HOLDERS-1:0][SOURCES-1:0] hold_reads;
   logic [HOLDERS-1:0] hold_reader;
   logic [HOLDERS-1:0] hold_writer;
-  logic r_reader;
 
   always_comb begin
     for (int h = 0; h < HOLDERS; h++) begin
@@ -867,8 +910,6 @@ module aby_regpath_formal
       end
       hold_reader[h] = |hold_reads[h];
     end
-    r_reader = r_valid && r_inst.warp == track_warp
-             && (reads_reg(r_inst, track_reg) || kills_reg(r_inst, track_reg));
   end
 
   // The writer sits at R, then in one holder, then in its unit, and every
@@ -877,15 +918,18 @@ module aby_regpath_formal
 
   always_comb begin
     logic [3:0] copies;
-    copies = 4'(r_writer);
+    copies = 4'(stage_writer[0]) + 4'(stage_writer[1]);
     for (int h = 0; h < HOLDERS; h++) begin
       copies = copies + 4'(hold_writer[h]);
     end
     writer_placed = copies == 4'(writer_busy && 32'(writer_sent) < BEATS);
-    writer_placed &= !r_writer || (r_inst.uop.unit == writer_unit && r_inst.mask == writer_mask
-                                   && r_inst.uop.fma_acc == writer_fma
-                                   && r_inst.uop.is_global_wr == writer_global);
-    writer_placed &= !(writer_busy && writer_sent != '0) || !r_writer;
+    for (int q = 0; q < R_STAGES; q++) begin
+      writer_placed &= !stage_writer[q] || (stage_inst[q].uop.unit == writer_unit
+                                            && stage_inst[q].mask == writer_mask
+                                            && stage_inst[q].uop.fma_acc == writer_fma
+                                            && stage_inst[q].uop.is_global_wr == writer_global);
+    end
+    writer_placed &= !(writer_busy && writer_sent != '0) || stage_writer == '0;
     writer_placed &= 32'(writer_sent) <= BEATS && writer_written <= writer_sent;
     writer_placed &= !(writer_busy && writer_global) || writer_unit == UNIT_LSU;
     writer_placed &= !(writer_busy && writer_fma) || writer_unit == UNIT_FPU;
@@ -898,22 +942,57 @@ module aby_regpath_formal
       end
       writer_placed &= !(hold_reader[h] && !hold_writer[h] && writer_busy && writer_sent != '0);
     end
-    writer_placed &= !r_reader || !writer_busy || r_writer;
+    // A reader in R2 may have the writer behind it in R1
+    writer_placed &= !stage_reader[0] || !writer_busy || stage_writer[0];
+    writer_placed &= !stage_reader[1] || !writer_busy || stage_writer[1] || stage_writer[0];
   end
 
   always_comb begin
     if (rst_n) begin
       `ABY_LEMMA(writer_in_order, writer_placed)
-      `ABY_LEMMA(r_live_at_issue, !(r_valid && r_inst.warp == track_warp && reads_reg(r_inst, track_reg))
-                               || r_inst.uop.pc[0] == shadow_live)
-      `ABY_LEMMA(r_dead_after_hint, !(r_valid && r_inst.warp == track_warp && kills_reg(r_inst, track_reg)
-                                   && r_inst.mask[track_thread]) || !shadow_live)
-      `ABY_LEMMA(r_shape, !r_valid || shape_ok(r_inst))
       `ABY_LEMMA(load_removed_entry, !(writer_busy && writer_unit == UNIT_LSU && !r_writer
                                     && (writer_global || writer_written == '0)) || !rfc_has)
-      `ABY_LEMMA(r_slot_stale, !((r_reader || r_writer)
-                              && !(r_inst.has_slot && u_rfc.owner_valid[r_inst.slot]
-                                   && u_rfc.owner[r_inst.slot] == track_warp)) || !rfc_has)
+    end
+  end
+
+  for (genvar q = 0; q < R_STAGES; q++) begin : g_stage
+    always_comb begin
+      if (rst_n) begin
+        `ABY_LEMMA(r_live_at_issue, !(stage_valid[q] && stage_inst[q].warp == track_warp
+                                      && reads_reg(stage_inst[q], track_reg))
+                                 || stage_inst[q].uop.pc[0] == shadow_live)
+        `ABY_LEMMA(r_dead_after_hint, !(at_r[q] && stage_inst[q].warp == track_warp
+                                        && kills_reg(stage_inst[q], track_reg)
+                                        && stage_inst[q].mask[track_thread]) || !shadow_live)
+        `ABY_LEMMA(r_shape, !stage_valid[q] || shape_ok(stage_inst[q]))
+        `ABY_LEMMA(r_slot_stale, !(at_r[q] && (stage_reader[q] || stage_writer[q])
+                                  && !(stage_inst[q].has_slot && u_rfc.owner_valid[stage_inst[q].slot]
+                                       && u_rfc.owner[stage_inst[q].slot] == track_warp)) || !rfc_has)
+      end
+    end
+  end
+
+  // An R2 source hit names the tracked register's own entry, pinned from R1
+  // until R2 acts, and once R2 has acted its held data is the shadow
+  logic [SOURCES-1:0] r2_reads;
+
+  always_comb begin
+    r2_reads[0] = stage_inst[1].uop.rs1_en && stage_inst[1].uop.rs1 == track_reg;
+    r2_reads[1] = stage_inst[1].uop.rs2_en && stage_inst[1].uop.rs2 == track_reg;
+    r2_reads[2] = stage_inst[1].uop.rs3_en && stage_inst[1].uop.rs3 == track_reg;
+    for (int j = 0; j < SOURCES; j++) begin
+      r2_reads[j] &= stage_valid[1] && stage_inst[1].warp == track_warp && stage_inst[1].uop.pc[0]
+                   && stage_inst[1].mask[track_thread];
+    end
+  end
+
+  for (genvar j = 0; j < SOURCES; j++) begin : g_r2_source
+    always_comb begin
+      if (rst_n) begin
+        `ABY_LEMMA(r2_hit_is_entry, !(r2_reads[j] && !r2_acted && r2_hit[j])
+                                 || (r2_hit_entry[j] == entry_match[stage_inst[1].slot] && rfc_filled))
+        `ABY_VALUE(r2_held_value, !(r2_reads[j] && r2_acted && r2_hit[j]) || r2_held[j][track_thread] == shadow)
+      end
     end
   end
 

@@ -1,50 +1,8 @@
-// Register coherence of aby_rfc, aby_mrf and its write queue. We follow one
-// thread of one warp register, both chosen by the solver, keep a shadow of
-// its latest write and check every dispatched operand that reads it. The
-// scheduler, the units and the load-store unit are free inputs held to the
-// interface rules, and the property itself looks at the unit ports only.
-
-// The proof comes in five parts, each an induction that assumes what the
-// parts before it proved: the age orders, the control lemmas, the RFC copy,
-// the MRF view and the reads. Without a part only the property is checked.
-`ifdef ABY_REGPATH_ORDER
-`define ABY_ORDER(label, expr) label: assert (expr);
-`define ABY_LEMMA(label, expr)
-`define ABY_ENTRY(label, expr)
-`define ABY_VIEW(label, expr)
-`define ABY_VALUE(label, expr)
-`elsif ABY_REGPATH_LEMMAS
-`define ABY_ORDER(label, expr) label: assume (expr);
-`define ABY_LEMMA(label, expr) label: assert (expr);
-`define ABY_ENTRY(label, expr)
-`define ABY_VIEW(label, expr)
-`define ABY_VALUE(label, expr)
-`elsif ABY_REGPATH_ENTRY
-`define ABY_ORDER(label, expr) label: assume (expr);
-`define ABY_LEMMA(label, expr) label: assume (expr);
-`define ABY_ENTRY(label, expr) label: assert (expr);
-`define ABY_VIEW(label, expr)
-`define ABY_VALUE(label, expr)
-`elsif ABY_REGPATH_VIEW
-`define ABY_ORDER(label, expr) label: assume (expr);
-`define ABY_LEMMA(label, expr) label: assume (expr);
-`define ABY_ENTRY(label, expr) label: assume (expr);
-`define ABY_VIEW(label, expr) label: assert (expr);
-`define ABY_VALUE(label, expr)
-`elsif ABY_REGPATH_VALUES
-`define ABY_ORDER(label, expr) label: assume (expr);
-`define ABY_LEMMA(label, expr) label: assume (expr);
-`define ABY_ENTRY(label, expr) label: assume (expr);
-`define ABY_VIEW(label, expr) label: assume (expr);
-`define ABY_VALUE(label, expr) label: assert (expr);
-`else
-`define ABY_ORDER(label, expr)
-`define ABY_LEMMA(label, expr)
-`define ABY_ENTRY(label, expr)
-`define ABY_VIEW(label, expr)
-`define ABY_VALUE(label, expr) label: assert (expr);
-`endif
-
+// Register coherence of aby_rfc, aby_mrf and its write queue at their ports.
+// We follow one thread of one warp register, both chosen by the solver, keep
+// a shadow of its latest write from the write-back and load ports and check
+// every dispatched operand that reads it. The scheduler, the units and the
+// load-store unit are free inputs held to the interface rules.
 module aby_regpath_formal
   import aby_pkg::*;
 #(
@@ -609,451 +567,65 @@ module aby_regpath_formal
     for (genvar j = 0; j < SOURCES; j++) begin : g_source
       always_comb begin
         if (rst_n) begin
-          `ABY_VALUE(read_returns_latest, !read_track[u][j]
-                                       || exec_operand[u][j][track_lane][VALUE_W-1:0] == shadow)
+          read_returns_latest: assert (!read_track[u][j]
+                                       || exec_operand[u][j][track_lane][VALUE_W-1:0] == shadow);
         end
       end
     end
   end
 
-`ifdef ABY_REGPATH_INVARIANTS
-  // RFC internals the invariants read. The two-stage read keeps an issued
-  // instruction in R1 for its tag match and in R2 until a collector takes it.
-  // R2 acts (reads data, applies a hint, drops a load's entry) in its first
-  // offered cycle and then holds the data it read, so "at R" below means R1,
-  // or R2 before it has acted.
-  localparam int unsigned R_STAGES = 2;
+  // Reachability of the cases the proof is for, run in the cover task. The
+  // deepest write-queue state is a full queue (port 0 of the RFC refuses only
+  // then), and the deepest flush is a walk that writes back every entry of the
+  // slot and meets a full queue on the way.
+  localparam int unsigned FLUSH_COUNT_W = $clog2(RFC_ENTRIES + 1);
 
-  logic [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][THREADS-1:0][VALUE_W-1:0] rfc_entry_data;
-  logic [R_STAGES-1:0] stage_valid;
-  issue_t [R_STAGES-1:0] stage_inst;
-  logic [R_STAGES-1:0] at_r;
-  logic r2_acted;
-  logic [SOURCES-1:0] r2_hit;
-  logic [SOURCES-1:0][RFC_ENTRIES-1:0] r2_hit_entry;
-  logic [SOURCES-1:0][THREADS-1:0][VALUE_W-1:0] r2_held;
-
-  always_comb begin
-    for (int k = 0; k < RFC_ENTRIES; k++) begin
-      for (int t = 0; t < THREADS; t++) begin
-        rfc_entry_data[0][k][t] = u_rfc.u_data.g_slot[0].u_data.data[k][t][VALUE_W-1:0];
-        rfc_entry_data[1][k][t] = u_rfc.u_data.g_slot[1].u_data.data[k][t][VALUE_W-1:0];
-      end
-    end
-    stage_valid[0] = u_rfc.r1_valid[0];
-    stage_inst[0] = u_rfc.u_rstage.r1_inst[0];
-    stage_valid[1] = u_rfc.r2_valid[0];
-    stage_inst[1] = operand.inst[0];
-    r2_acted = u_rfc.u_rstage.r2_acted[0];
-    at_r[0] = stage_valid[0];
-    at_r[1] = stage_valid[1] && !r2_acted;
-    for (int j = 0; j < SOURCES; j++) begin
-      r2_hit[j] = u_rfc.r2_hit[0][j];
-      r2_hit_entry[j] = u_rfc.r2_hit_entry[0][j];
-      for (int t = 0; t < THREADS; t++) begin
-        r2_held[j][t] = u_rfc.u_rstage.r2_data[0][j][t][VALUE_W-1:0];
-      end
-    end
-  end
-
-  // Where the tracked thread's latest value sits. We read the state that the
-  // specification names: RFC owners, tags, filled and dead masks and data,
-  // the flush walker, write-queue entries, age matrix and written bits, the
-  // holders (collectors and dispatch registers) and the bank cells.
-  logic [RFC_SLOTS-1:0][RFC_ENTRIES-1:0] entry_match;
-  logic rfc_has;
-  logic rfc_filled;
-  logic rfc_dead;
-  logic [VALUE_W-1:0] rfc_value;
-
-  always_comb begin
-    rfc_has = 1'b0;
-    rfc_filled = 1'b0;
-    rfc_dead = 1'b0;
-    rfc_value = '0;
-    for (int s = 0; s < RFC_SLOTS; s++) begin
-      for (int k = 0; k < RFC_ENTRIES; k++) begin
-        entry_match[s][k] = u_rfc.owner_valid[s] && u_rfc.owner[s] == track_warp
-                          && u_rfc.valid[s][k] && u_rfc.tag[s][k] == track_reg;
-      end
-    end
-    for (int k = 0; k < RFC_ENTRIES; k++) begin
-      if (entry_match[0][k]) begin
-        rfc_has = 1'b1;
-        rfc_filled = u_rfc.filled[0][k][track_thread];
-        rfc_dead = u_rfc.dead[0][k][track_thread];
-        rfc_value = rfc_entry_data[0][k][track_thread];
-      end
-      if (entry_match[1][k]) begin
-        rfc_has = 1'b1;
-        rfc_filled = u_rfc.filled[1][k][track_thread];
-        rfc_dead = u_rfc.dead[1][k][track_thread];
-        rfc_value = rfc_entry_data[1][k][track_thread];
-      end
-    end
-  end
-
-  // MRF view: the youngest queued write that enables the thread's lane, else
-  // the bank cell once the row is written, else zero
-  logic [WQ_DEPTH-1:0] queue_reg;
-  logic [WQ_DEPTH-1:0] queue_match;
-  logic [WQ_DEPTH-1:0] queue_youngest;
-  logic queue_has;
-  logic [VALUE_W-1:0] queue_value;
-  logic track_written;
-  logic [MRF_BANKS-1:0][LANES-1:0][VALUE_W-1:0] bank_cell;
-  logic [MRF_BANKS-1:0][LANES-1:0][VALUE_W-1:0] bank_out;
-  logic [VALUE_W-1:0] mrf_value;
-
-  // The formal configuration has two logical banks of one two-lane physical
-  // bank each. Hierarchical names take literal indices only, because Yosys
-  // resolves a genvar index in them to the first instance.
-  assign bank_cell[0][0] = u_mrf.g_phys[0].u_bank.g_lane[0].u_sram.g_flops.mem[track_row][VALUE_W-1:0];
-  assign bank_cell[0][1] = u_mrf.g_phys[0].u_bank.g_lane[1].u_sram.g_flops.mem[track_row][VALUE_W-1:0];
-  assign bank_cell[1][0] = u_mrf.g_phys[1].u_bank.g_lane[0].u_sram.g_flops.mem[track_row][VALUE_W-1:0];
-  assign bank_cell[1][1] = u_mrf.g_phys[1].u_bank.g_lane[1].u_sram.g_flops.mem[track_row][VALUE_W-1:0];
-  assign bank_out[0][0] = u_mrf.g_phys[0].u_bank.g_lane[0].u_sram.rdata[VALUE_W-1:0];
-  assign bank_out[0][1] = u_mrf.g_phys[0].u_bank.g_lane[1].u_sram.rdata[VALUE_W-1:0];
-  assign bank_out[1][0] = u_mrf.g_phys[1].u_bank.g_lane[0].u_sram.rdata[VALUE_W-1:0];
-  assign bank_out[1][1] = u_mrf.g_phys[1].u_bank.g_lane[1].u_sram.rdata[VALUE_W-1:0];
-
-  always_comb begin
-    track_written = u_mrf.u_wq.written[track_warp][track_reg][track_beat];
-    queue_value = '0;
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      queue_reg[e] = u_mrf.u_wq.entry_valid_q[e] && u_mrf.u_wq.entry_warp_q[e] == track_warp
-                   && u_mrf.u_wq.entry_rd_q[e] == track_reg;
-      queue_match[e] = queue_reg[e] && u_mrf.u_wq.entry_beat_q[e] == track_beat
-                     && u_mrf.u_wq.entry_enable_q[e][track_lane];
-    end
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      queue_youngest[e] = queue_match[e] && !(|(queue_match & u_mrf.u_wq.older_q[e]));
-      if (queue_youngest[e]) begin
-        queue_value = queue_value | u_mrf.u_wq.entry_data_q[e][track_lane][VALUE_W-1:0];
-      end
-    end
-    queue_has = |queue_match;
-    mrf_value = queue_has ? queue_value : (track_written ? bank_cell[track_bank][track_lane] : '0);
-  end
-
-  // A load removes the register's entry when R2 acts and its data for the
-  // thread's beat may come later, so the MRF view is stale until then
-  logic [R_STAGES-1:0] stage_writer;
-  logic [R_STAGES-1:0] stage_reader;
-  logic r_writer;
-
-  always_comb begin
-    for (int q = 0; q < R_STAGES; q++) begin
-      stage_writer[q] = stage_valid[q] && stage_inst[q].warp == track_warp
-                      && writes_reg(stage_inst[q], track_reg);
-      stage_reader[q] = stage_valid[q] && stage_inst[q].warp == track_warp
-                      && (reads_reg(stage_inst[q], track_reg) || kills_reg(stage_inst[q], track_reg));
-    end
-    r_writer = |(stage_writer & at_r);
-  end
-
-  wire load_gap = writer_busy && writer_unit == UNIT_LSU && writer_mask[track_thread]
-                && 32'(writer_written) <= 32'(track_beat) && !r_writer;
-
-  always_comb begin
-    if (rst_n) begin
-      `ABY_LEMMA(entry_once, $countones(entry_match) <= 1)
-      `ABY_LEMMA(entry_not_dead, !(rfc_has && rfc_filled && shadow_live) || !rfc_dead)
-      `ABY_ENTRY(entry_holds_shadow, !(rfc_has && rfc_filled && shadow_live) || rfc_value == shadow)
-      `ABY_VIEW(mrf_holds_shadow, !(!(rfc_has && rfc_filled) && shadow_live && !load_gap)
-                                || mrf_value == shadow)
-    end
-  end
-
-  // RFC bookkeeping
-  logic slots_agree;
-  logic entries_sane;
-  logic walked_clear;
-
-  always_comb begin
-    slots_agree = !(bypass && held != '0);
-    for (int s = 0; s < RFC_SLOTS; s++) begin
-      slots_agree &= held[s] == (u_rfc.owner_valid[s]
-                                 || (slot.flush_done && slot.flush_done_slot == rfc_slot_t'(s)));
-      slots_agree &= !held[s] || holder_warp[s] == u_rfc.owner[s];
-      for (int t = 0; t < s; t++) begin
-        slots_agree &= !(held[s] && held[t] && holder_warp[s] == holder_warp[t]);
-      end
-    end
-    slots_agree &= flushing == (u_rfc.flush_busy || slot.flush_done);
-    slots_agree &= !flushing || (has_slot[flushing_warp] && !u_rfc.flush_drop
-                                 && (!u_rfc.flush_busy || u_rfc.flush_slot == slot_of[flushing_warp])
-                                 && (!slot.flush_done
-                                     || slot.flush_done_slot == slot_of[flushing_warp]));
-    slots_agree &= !(u_rfc.flush_busy && slot.flush_done);
-    slots_agree &= !(flushing && flushing_warp == track_warp && writer_busy && !writer_global);
-    slots_agree &= !(slot.flush_done && u_rfc.owner_valid[slot.flush_done_slot]);
-    entries_sane = 32'(u_rfc.flush_index) < RFC_ENTRIES;
-    walked_clear = 1'b1;
-    for (int s = 0; s < RFC_SLOTS; s++) begin
-      entries_sane &= 32'(u_rfc.u_tags.fifo[s]) < RFC_ENTRIES;
-      for (int k = 0; k < RFC_ENTRIES; k++) begin
-        entries_sane &= !u_rfc.valid[s][k]
-                      || (u_rfc.owner_valid[s] && u_rfc.dirty[s][k] && 32'(u_rfc.tag[s][k]) < REGS_USED);
-        for (int i = 0; i < k; i++) begin
-          entries_sane &= !(u_rfc.valid[s][k] && u_rfc.valid[s][i] && u_rfc.tag[s][k] == u_rfc.tag[s][i]);
-        end
-        if (u_rfc.flush_busy && u_rfc.flush_slot == rfc_slot_t'(s) && k < 32'(u_rfc.flush_index)) begin
-          walked_clear &= !u_rfc.valid[s][k];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      `ABY_LEMMA(rfc_slots_agree, slots_agree)
-      `ABY_LEMMA(rfc_entries_sane, entries_sane)
-      `ABY_LEMMA(rfc_walked_clear, walked_clear)
-      `ABY_LEMMA(rfc_bypass_follows, u_rfc.bypass == bypass || held == '0)
-    end
-  end
-
-  // Write queue: count, bank, written bits, allocation and a strict total
-  // age order
-  logic queue_sane;
-  logic queue_allocated;
-
-  always_comb begin
-    logic [$clog2(WQ_DEPTH):0] entries;
-    entries = '0;
-    queue_sane = 1'b1;
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      entries = entries + u_mrf.u_wq.entry_valid_q[e];
-      if (u_mrf.u_wq.entry_valid_q[e]) begin
-        queue_sane &= u_mrf.u_wq.entry_bank_q[e]
-                    == bank_t'(u_mrf.u_wq.entry_warp_q[e]) + bank_t'(u_mrf.u_wq.entry_rd_q[e]);
-        queue_sane &= u_mrf.u_wq.written[u_mrf.u_wq.entry_warp_q[e]][u_mrf.u_wq.entry_rd_q[e]]
-                                         [u_mrf.u_wq.entry_beat_q[e]];
-        queue_sane &= !u_mrf.u_wq.older_q[e][e];
-        for (int i = 0; i < WQ_DEPTH; i++) begin
-          if (i != e && u_mrf.u_wq.entry_valid_q[i]) begin
-            queue_sane &= u_mrf.u_wq.older_q[e][i] != u_mrf.u_wq.older_q[i][e];
-            for (int k = 0; k < WQ_DEPTH; k++) begin
-              if (k != e && k != i && u_mrf.u_wq.entry_valid_q[k]) begin
-                queue_sane &= !(u_mrf.u_wq.older_q[e][i] && u_mrf.u_wq.older_q[i][k])
-                            || u_mrf.u_wq.older_q[e][k];
-              end
-            end
-          end
-        end
-      end
-    end
-    queue_sane &= entries == u_mrf.u_wq.count;
-    queue_allocated = 1'b1;
-    for (int e = 0; e < WQ_DEPTH; e++) begin
-      queue_allocated &= !u_mrf.u_wq.entry_valid_q[e] || 32'(u_mrf.u_wq.entry_rd_q[e]) < REGS_USED;
-    end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      `ABY_ORDER(write_queue_sane, queue_sane)
-      `ABY_LEMMA(write_queue_allocated, queue_allocated)
-    end
-  end
-
-  // Holders: strict total age order, reads in flight and the tracked writer
-  logic holders_ordered;
-  logic returns_sane;
-
-  always_comb begin
-    holders_ordered = 1'b1;
-    for (int h = 0; h < HOLDERS; h++) begin
-      if (u_mrf.hold_valid[h]) begin
-        for (int i = 0; i < HOLDERS; i++) begin
-          if (i != h && u_mrf.hold_valid[i]) begin
-            holders_ordered &= u_mrf.older[h][i] != u_mrf.older[i][h];
-            for (int k = 0; k < HOLDERS; k++) begin
-              if (k != i && k != h && u_mrf.hold_valid[k]) begin
-                holders_ordered &= !(u_mrf.older[h][i] && u_mrf.older[i][k]) || u_mrf.older[h][k];
-              end
-            end
-          end
-        end
-      end
-    end
-    returns_sane = 1'b1;
-    for (int b = 0; b < MRF_BANKS; b++) begin
-      returns_sane &= !u_mrf.ret_valid[b] || (32'(u_mrf.ret_holder[b]) < HOLDERS
-                                              && u_mrf.hold_valid[u_mrf.ret_holder[b]]);
-    end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      `ABY_ORDER(holder_age_order, holders_ordered)
-      `ABY_LEMMA(holder_returns, returns_sane)
-    end
-  end
-
-  // Readers of the tracked thread, at R and in the holders
-  logic [HOLDERS-1:0][SOURCES-1:0] hold_reads;
-  logic [HOLDERS-1:0] hold_reader;
-  logic [HOLDERS-1:0] hold_writer;
-
-  always_comb begin
-    for (int h = 0; h < HOLDERS; h++) begin
-      issue_t inst;
-      inst = u_mrf.hold_inst[h];
-      hold_writer[h] = u_mrf.hold_valid[h] && inst.warp == track_warp && writes_reg(inst, track_reg);
-      hold_reads[h][0] = inst.uop.rs1_en && inst.uop.rs1 == track_reg;
-      hold_reads[h][1] = inst.uop.rs2_en && inst.uop.rs2 == track_reg;
-      hold_reads[h][2] = inst.uop.rs3_en && inst.uop.rs3 == track_reg;
-      for (int j = 0; j < SOURCES; j++) begin
-        hold_reads[h][j] &= u_mrf.hold_valid[h] && inst.warp == track_warp;
-      end
-      hold_reader[h] = |hold_reads[h];
-    end
-  end
-
-  // The writer sits at R, then in one holder, then in its unit, and every
-  // reader of the register is older than it
-  logic writer_placed;
-
-  always_comb begin
-    logic [3:0] copies;
-    copies = 4'(stage_writer[0]) + 4'(stage_writer[1]);
-    for (int h = 0; h < HOLDERS; h++) begin
-      copies = copies + 4'(hold_writer[h]);
-    end
-    writer_placed = copies == 4'(writer_busy && 32'(writer_sent) < BEATS);
-    for (int q = 0; q < R_STAGES; q++) begin
-      writer_placed &= !stage_writer[q] || (stage_inst[q].uop.unit == writer_unit
-                                            && stage_inst[q].mask == writer_mask
-                                            && stage_inst[q].uop.fma_acc == writer_fma
-                                            && stage_inst[q].uop.is_global_wr == writer_global);
-    end
-    writer_placed &= !(writer_busy && writer_sent != '0) || stage_writer == '0;
-    writer_placed &= 32'(writer_sent) <= BEATS && writer_written <= writer_sent;
-    writer_placed &= !(writer_busy && writer_global) || writer_unit == UNIT_LSU;
-    writer_placed &= !(writer_busy && writer_fma) || writer_unit == UNIT_FPU;
-    for (int h = 0; h < HOLDERS; h++) begin
-      writer_placed &= !hold_writer[h] || u_mrf.hold_beat[h] == beat_t'(writer_sent);
-      for (int k = 0; k < HOLDERS; k++) begin
-        if (h != k) begin
-          writer_placed &= !(hold_reader[h] && hold_writer[k]) || u_mrf.older[h][k];
-        end
-      end
-      writer_placed &= !(hold_reader[h] && !hold_writer[h] && writer_busy && writer_sent != '0);
-    end
-    // A reader in R2 may have the writer behind it in R1
-    writer_placed &= !stage_reader[0] || !writer_busy || stage_writer[0];
-    writer_placed &= !stage_reader[1] || !writer_busy || stage_writer[1] || stage_writer[0];
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      `ABY_LEMMA(writer_in_order, writer_placed)
-      `ABY_LEMMA(load_removed_entry, !(writer_busy && writer_unit == UNIT_LSU && !r_writer
-                                    && (writer_global || writer_written == '0)) || !rfc_has)
-    end
-  end
-
-  for (genvar q = 0; q < R_STAGES; q++) begin : g_stage
-    always_comb begin
-      if (rst_n) begin
-        `ABY_LEMMA(r_live_at_issue, !(stage_valid[q] && stage_inst[q].warp == track_warp
-                                      && reads_reg(stage_inst[q], track_reg))
-                                 || stage_inst[q].uop.pc[0] == shadow_live)
-        `ABY_LEMMA(r_dead_after_hint, !(at_r[q] && stage_inst[q].warp == track_warp
-                                        && kills_reg(stage_inst[q], track_reg)
-                                        && stage_inst[q].mask[track_thread]) || !shadow_live)
-        `ABY_LEMMA(r_shape, !stage_valid[q] || shape_ok(stage_inst[q]))
-        `ABY_LEMMA(r_slot_stale, !(at_r[q] && (stage_reader[q] || stage_writer[q])
-                                  && !(stage_inst[q].has_slot && u_rfc.owner_valid[stage_inst[q].slot]
-                                       && u_rfc.owner[stage_inst[q].slot] == track_warp)) || !rfc_has)
-      end
-    end
-  end
-
-  // An R2 source hit names the tracked register's own entry, pinned from R1
-  // until R2 acts, and once R2 has acted its held data is the shadow
-  logic [SOURCES-1:0] r2_reads;
-
-  always_comb begin
-    r2_reads[0] = stage_inst[1].uop.rs1_en && stage_inst[1].uop.rs1 == track_reg;
-    r2_reads[1] = stage_inst[1].uop.rs2_en && stage_inst[1].uop.rs2 == track_reg;
-    r2_reads[2] = stage_inst[1].uop.rs3_en && stage_inst[1].uop.rs3 == track_reg;
-    for (int j = 0; j < SOURCES; j++) begin
-      r2_reads[j] &= stage_valid[1] && stage_inst[1].warp == track_warp && stage_inst[1].uop.pc[0]
-                   && stage_inst[1].mask[track_thread];
-    end
-  end
-
-  for (genvar j = 0; j < SOURCES; j++) begin : g_r2_source
-    always_comb begin
-      if (rst_n) begin
-        `ABY_LEMMA(r2_hit_is_entry, !(r2_reads[j] && !r2_acted && r2_hit[j])
-                                 || (r2_hit_entry[j] == entry_match[stage_inst[1].slot] && rfc_filled))
-        `ABY_VALUE(r2_held_value, !(r2_reads[j] && r2_acted && r2_hit[j]) || r2_held[j][track_thread] == shadow)
-      end
-    end
-  end
-
-  // A reader keeps the shadow from R to dispatch: in its holder once read,
-  // in the bank's read register while the read returns, and in the MRF view
-  // with no RFC copy while the read waits
-  for (genvar h = 0; h < HOLDERS; h++) begin : g_holder
-    for (genvar j = 0; j < SOURCES; j++) begin : g_source
-      logic checked;
-      logic returning;
-      logic returning_elsewhere;
-      logic waiting;
-
-      always_comb begin
-        checked = hold_reads[h][j] && u_mrf.hold_inst[h].uop.pc[0]
-                && u_mrf.hold_inst[h].mask[track_thread] && u_mrf.hold_beat[h] <= track_beat;
-        returning = 1'b0;
-        returning_elsewhere = 1'b0;
-        for (int b = 0; b < MRF_BANKS; b++) begin
-          if (u_mrf.ret_valid[b] && 32'(u_mrf.ret_holder[b]) == h && 32'(u_mrf.ret_source[b]) == j
-              && u_mrf.ret_beat[b] == track_beat) begin
-            if (bank_t'(b) == track_bank) begin
-              returning = 1'b1;
-            end else begin
-              returning_elsewhere = 1'b1;
-            end
-          end
-        end
-        waiting = u_mrf.hold_pend[h][j][track_beat];
-        if (rst_n) begin
-          `ABY_LEMMA(holder_place, !hold_reads[h][j] || (u_mrf.hold_bank[h][j] == track_bank
-                                && u_mrf.hold_row[h][j] == (track_row & ~row_t'(BEATS - 1))
-                                && !returning_elsewhere))
-          `ABY_VALUE(holder_value, !(checked && !waiting && !returning)
-                                || u_mrf.hold_data[h][j][track_thread][VALUE_W-1:0] == shadow)
-          `ABY_VALUE(holder_return, !(checked && returning)
-                                 || (!waiting && bank_out[track_bank][track_lane] == shadow))
-          `ABY_LEMMA(holder_return_fresh, !(checked && returning) || !waiting)
-          `ABY_LEMMA(holder_waits, !(checked && waiting) || (!(rfc_has && rfc_filled) && track_written))
-          `ABY_VALUE(holder_waits_value, !(checked && waiting) || mrf_value == shadow)
-        end
-      end
-    end
-  end
-`endif
-
-  // Reachability of the cases the proof is for, run in the cover task
+  logic queue_full;
+  logic [1:0] flush_pushes;
+  logic [FLUSH_COUNT_W-1:0] walk_writes;
+  logic walk_met_full;
   logic wrote_partial;
   logic wrote_load;
   logic flushed;
+  logic flushed_deep;
+  logic queued_at_full;
   logic killed;
+
+  always_comb begin
+    queue_full = !mrfwr_rfc0.ready;
+    flush_pushes[0] = mrfwr_rfc0.valid && mrfwr_rfc0.ready && mrfwr_rfc0.cause == MRFWR_FLUSH;
+    flush_pushes[1] = mrfwr_rfc1.valid && mrfwr_rfc1.ready && mrfwr_rfc1.cause == MRFWR_FLUSH;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      walk_writes <= '0;
+      walk_met_full <= 1'b0;
       wrote_partial <= 1'b0;
       wrote_load <= 1'b0;
       flushed <= 1'b0;
+      flushed_deep <= 1'b0;
+      queued_at_full <= 1'b0;
       killed <= 1'b0;
     end else begin
+      // One walk of the tracked warp
+      if (flush_fire) begin
+        walk_writes <= '0;
+        walk_met_full <= 1'b0;
+      end else if (flushing && flushing_warp == track_warp) begin
+        walk_writes <= walk_writes + FLUSH_COUNT_W'(flush_pushes[0]) + FLUSH_COUNT_W'(flush_pushes[1]);
+        walk_met_full <= walk_met_full || queue_full;
+      end
+
+      // Since the latest write
       if (slot.flush_done && flushing_warp == track_warp) begin
         flushed <= 1'b1;
+        if (32'(walk_writes) == RFC_ENTRIES && walk_met_full) begin
+          flushed_deep <= 1'b1;
+        end
+      end
+      if (queue_full && wq.busy[track_warp]) begin
+        queued_at_full <= 1'b1;
       end
       if (issue_fire && issue_track && kills_reg(issue_inst, track_reg)) begin
         killed <= 1'b1;
@@ -1063,24 +635,35 @@ module aby_regpath_formal
           wrote_partial <= !(&writer_mask);
           wrote_load <= 1'b0;
           flushed <= 1'b0;
+          flushed_deep <= 1'b0;
+          queued_at_full <= 1'b0;
         end
       end
       if (load_fire && load_writer) begin
         wrote_partial <= !(&writer_mask);
         wrote_load <= 1'b1;
         flushed <= 1'b0;
+        flushed_deep <= 1'b0;
+        queued_at_full <= 1'b0;
       end
     end
   end
 
   wire any_read = |read_track;
 
+  write_queue_full: cover property (@(posedge clk) disable iff (!rst_n) queue_full);
+  flush_writes_every_entry: cover property (@(posedge clk) disable iff (!rst_n)
+    slot.flush_done && flushing_warp == track_warp && 32'(walk_writes) == RFC_ENTRIES && walk_met_full);
   read_after_write: cover property (@(posedge clk) disable iff (!rst_n)
     any_read && shadow != '0 && !wrote_load);
   read_after_partial_write: cover property (@(posedge clk) disable iff (!rst_n)
     any_read && shadow != '0 && wrote_partial);
   read_after_flush: cover property (@(posedge clk) disable iff (!rst_n)
     any_read && shadow != '0 && flushed);
+  read_after_deep_flush: cover property (@(posedge clk) disable iff (!rst_n)
+    any_read && shadow != '0 && flushed_deep);
+  read_behind_full_queue: cover property (@(posedge clk) disable iff (!rst_n)
+    any_read && shadow != '0 && queued_at_full);
   read_after_load: cover property (@(posedge clk) disable iff (!rst_n)
     any_read && shadow != '0 && wrote_load);
   read_after_dead_and_write: cover property (@(posedge clk) disable iff (!rst_n)

@@ -76,7 +76,7 @@ README's known-issues list carries it.
      - Four collectors held three cycles each carry at most 1.33 instructions a cycle, below what dual issue at 85% FMA needs.
      - critical
      - Instructions whose sources are all RFC hits, x0, immediates or unwritten registers go to dispatch without a collector when no older instruction of their warp holds one.
-     - target 3 run of ``make measure`` (missed, see the known issues); collector occupancy is not reported
+     - target 3 run of ``make measure`` (missed, see the known issues), whose collector probe prints each collector's hold phases and the collector offers R2 made and had refused
    * - B3
      - The L1 array takes a cycle for every R beat, so fills and replays cap the fill rate at 25.6 bytes a cycle, below the 32 the MSHRs are sized for.
      - major

@@ -28,7 +28,8 @@ MEASURE_LINE = re.compile(
     r"cycles (\d+) issue_used (\d+) issue_idle (\d+) fma (\d+)$")
 
 
-PROBE_LINE = re.compile(r"^probe: (issue slot \d+|fp slot|control|barrier|mrf writes|mrf reads)\s*(.*)$")
+PROBE_LINE = re.compile(
+    r"^probe: (issue slot \d+|fp slot|control|barrier|mrf writes|mrf reads|collectors|offers)\s*(.*)$")
 
 # Idle reasons of an issue slot, as the probe names them, grouped for the tables
 BUSY = ("fp_busy", "lsu_busy", "div_busy", "collect")
@@ -194,6 +195,26 @@ def print_probe_tables(builds, cases, results, probes):
         mean = control["sum"] / count if count else 0.0
         print(f"{case:<16}{build:<7}{count:>9.0f}{mean:>7.1f}{control['max']:>6.0f}"
               + "".join(f"{100.0 * control.get(b, 0) / count if count else 0:>6.1f}%" for b in edges))
+
+    print()
+    print("Collectors, default active pool: allocations a cycle, held cycles per allocation by phase, "
+          "R2 offers refused (lane cycles)")
+    phases = ("read", "lost_read", "lost_write", "queued", "fill", "order", "unit", "dispatch")
+    print(f"{'kernel':<16}{'build':<7}{'alloc/cyc':>10}{'held':>7}" + "".join(f"{p:>11}" for p in phases)
+          + f"{'refused':>10}{'releasing':>10}{'rule 6':>8}")
+    for case, build, variant in rows:
+        found = probes[(case, build, variant)]
+        if variant != "base" or "collectors" not in found or "offers" not in found:
+            continue
+        coll = found["collectors"]
+        offers = found["offers"]
+        cycles = results[(case, build, variant)][4]
+        allocs = coll["allocations"]
+        held = sum(coll.get(p, 0) for p in phases)
+        per = (lambda v: v / allocs) if allocs else (lambda v: 0.0)
+        print(f"{case:<16}{build:<7}{allocs / cycles:>10.2f}{per(held):>7.2f}"
+              + "".join(f"{per(coll.get(p, 0)):>11.2f}" for p in phases)
+              + f"{offers['refused']:>10.0f}{offers['refused_releasing']:>10.0f}{offers['ordered']:>8.0f}")
     return errors
 
 

@@ -1119,13 +1119,6 @@ refuses the offer sees the same value from the register in the next cycle.
 asserts that every operand of an offered beat has arrived or arrives in that
 cycle, and that a refused offer keeps its operands.
 
-When both issue lanes wait for a collector and only one is free, the lanes
-take turns. A flop names the lane that goes first and flips after every such
-cycle. With lane 0 always first, as before, the FP lane waited behind every
-integer and memory instruction that needed a collector. The two lanes never
-hold instructions of the same warp in R2, so the turn changes no order within
-a warp.
-
 A collector is free to R2 only from the cycle after its release, so the free
 count comes from flops. Counting a releasing collector as free would save
 another cycle, but it would put the units' ``ready`` on the path through R2's

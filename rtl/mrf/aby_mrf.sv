@@ -478,31 +478,12 @@ module aby_mrf
     end
   end
 
-  // Lane priority for the last free collector. The lanes take turns when both
-  // wait for one, because lane 0 first would keep the FP lane waiting behind
-  // every integer and memory instruction.
-  logic lane_first;
-  logic lane_contest;
-
-  assign lane_contest = (&(operand.valid & accept_collector)) &&
-                        free_count < COLLECTOR_CNT_W'(ISSUE_W) && free_count != '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      lane_first <= 1'b0;
-    end else if (ISSUE_W > 1 && lane_contest) begin
-      lane_first <= !lane_first;
-    end
-  end
-
   // An instruction that needs no collector goes on when its dispatch register
   // is free, even with every collector busy.
   always_comb begin
     logic [COLLECTOR_CNT_W-1:0] taken;
     taken = '0;
-    for (int n = 0; n < ISSUE_W; n++) begin
-      int i;
-      i = lane_first ? ISSUE_W - 1 - n : n;
+    for (int i = 0; i < ISSUE_W; i++) begin
       direct_avail[i] = !hold_valid[COLLECTORS+i] || hold_release[COLLECTORS+i];
       if (accept_collector[i]) begin
         operand.ready[i] = free_count > taken;

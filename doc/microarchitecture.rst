@@ -916,13 +916,19 @@ in the MRF or the write queue.
      - the entry's filled and live threads, which the source's MRF read then waits for
    * - global load or atomic at R
      - its destination entry removed
-     - the entry's live threads first, if some of them lie outside the load's mask
+     - the entry's live threads first, if some of them lie outside the load's mask, or always for an AMOCAS in issue slot 0 of the large build
    * - DEAD at R that leaves no filled thread live
      - removed, counted as an elided write
      - nothing
    * - demotion or halt flush
      - every entry removed
      - each entry's filled and live threads
+
+Issue slot 0 of the large build takes no FMA, so its lane has no read port
+for a third source. The only three-source instruction it takes is AMOCAS,
+whose third source is its own destination. When that register is cached, R1
+writes the entry back as it would a load's partly live destination, and the
+source reads the MRF behind the write.
 
 Divergent code is the reason for the filled mask. In a reduction level the
 threads below the stride compute ``x7`` and ``x10`` under a partial mask,
@@ -1289,6 +1295,14 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - registered merge and spill entries of R2, lowest entry, grant count over the flush walker, R2 lanes and W-stage ports, port entry select, slot read of 1,024 bits
      - about 20
      - The single-cycle R stage ran the source match into this path (105 cells in ``make synth``). R2's registered masks take it out, and the victim choice no longer takes R-stage hold-backs. Each push takes one cycle in R2 before the first offered cycle.
+   * - W-stage result into a write-queue port
+     - port warp against the slot owners and destination against the slot's tags, hit and kind, count of lower allocating ports, skip of candidates hit in the cycle (candidates ranked from flops alongside), victim and its live threads and register by the one-hot entry, grant count over the flush walker, R2 lanes and W-stage ports, port select of register, mask and cause, and ``wb.ready``
+     - about 40, ports on both ends
+     - The push stage takes the victim's data read and the queue's data entry write out of the path. The rest still fails by the review's estimate (row W1), and the split of the W stage into a registered match and a grant stage is not built.
+   * - Push stage into a write-queue port's data
+     - registered slot, entry and beat, 6-way select inside the slot, OR of the slots, beat select, port data
+     - about 9
+     - Built. Every push's data comes one cycle after its grant, and allocations land their data in the RFC one cycle late.
    * - MRF write row
      - oldest entry of the bank, 8-entry select, warp times rows per warp, row add, bank row mux, address pins of 32 macros
      - about 23, plus macro setup
@@ -1328,8 +1342,9 @@ expected to fail.
 
 The RFC data of each slot (six registers of 1,024 bits) sits in its own
 module, ``aby_rfc_slot_data``, which holds the flops, the per-thread writes
-of the four write-back ports and an entry select for each of the eight read
-ports (six sources and the two write-queue ports). A read port of a slot
+of the four write-back ports and an entry select for each read port. The
+large build has seven read ports (five sources and the two write-queue ports)
+and the small build five (three sources and the two write-queue ports). A read port of a slot
 that is not selected returns zero, so ``aby_rfc`` combines the eight slots
 with an OR. Synthesis keeps the module, so it maps one slot once, and a
 source read is a 6-way select inside the slot followed by an 8-way OR.

@@ -136,10 +136,12 @@ module aby_rfc_rstage
         r1_dead_entry[i][j] = (r1_inst[i].uop.dead && r1_inst[i].uop.dead_en[j]) ? r1_match[i][j] : '0;
       end
 
-      // A source that hits a load's spilled destination reads the MRF after
-      // the push, as it would have if the entry had left before R1
+      // A source that hits a load's spilled destination, or an entry written
+      // back for a third source the lane cannot read, reads the MRF after the
+      // push, as it would have if the entry had left before R1
       r1_change[i] = entry_change[s];
-      r1_hit_keep[i] = ~r1_change[i] & ~(r1_load_spill[i] ? r1_load_entry[i] : '0);
+      r1_hit_keep[i] = ~r1_change[i] & ~(r1_load_spill[i] ? r1_load_entry[i] : '0) &
+                       ~(RFC_THIRD_READ[i] ? '0 : r1_third[i]);
     end
   end
 

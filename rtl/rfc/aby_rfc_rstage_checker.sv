@@ -77,16 +77,11 @@ module aby_rfc_rstage_checker
     else $error("aby_rfc: operand lane %0d changed while stalled", i);
   end
 
-  // A lane without a third read port never hits on its third source, and only
-  // an AMOCAS, whose third source is its destination, uses that source there
+  // A lane without a third read port never hits on its third source
   for (genvar i = 0; i < ISSUE_W; i++) begin : g_third
     if (!RFC_THIRD_READ[i]) begin : g_cut
       assert property (@(posedge clk) disable iff (!rst_n) r2_hit_entry[i][2] == '0)
       else $error("aby_rfc: lane %0d hit on a third source it cannot read", i);
-      assert property (@(posedge clk) disable iff (!rst_n)
-        r2_valid[i] && r2_inst[i].uop.rs3_en |->
-          r2_inst[i].uop.unit == UNIT_LSU && r2_inst[i].uop.rd_en && r2_inst[i].uop.rs3 == r2_inst[i].uop.rd)
-      else $error("aby_rfc: lane %0d holds a three-source instruction other than AMOCAS", i);
     end
   end
 

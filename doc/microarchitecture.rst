@@ -1339,7 +1339,15 @@ arbiter's enable rather than every warp's eligibility. This took the large
 SYN_LARGE=aby_fetch``). Its worst path then ran from a warp's ``warp_valid`` through
 the pick, the tag compare and the hit into that warp's ``inflight`` count,
 45 cells deep. The static guess put the refill priority in front of the
-pick and the guess bookkeeping after the hit, and the same run now gives
--570.5 ps on a 68-cell path from ``warp_valid`` into ``guess_fetched``. The
-refill priority and the guess state must come from flops of the previous
-cycle to close it.
+pick and the guess bookkeeping after the hit, and the same run then gave
+-570.5 ps on a 68-cell path from ``warp_valid`` into ``guess_fetched``.
+
+We took both back out of the cycle's path without moving a latency. Each
+arbiter finds the round-robin winner among the refills and among all
+requests side by side, from the one pointer, and picks between the two after
+the carry trees, so the OR over the refill requests no longer feeds the add.
+The in-flight count and ``guess_fetched`` of every warp are worked out from
+flops and the D stage alone, and the cycle's hit enters each of them only at
+a final select (``picked``). The grant order is the one the single arbiter
+gave, and ``aby_fetch_checker`` still asserts that a refill goes first. This
+version has not yet been through ``make synth``.

@@ -59,7 +59,7 @@ module aby_fetch
     && (occupancy[redirect.warp] == 2'd1) && (held_pc == redirect.pc);
 
   // Launch and any other redirect restart a warp
-  logic [WARPS-1:0] flush;
+  logic  [WARPS-1:0] flush;
   word_t [WARPS-1:0] flush_pc;
 
   always_comb begin
@@ -104,18 +104,17 @@ module aby_fetch
     end
   end
 
-  // Refills after a wrong guess go first
-  logic [BANKS-1:0][WARPS-1:0] urgent;
-  logic [BANKS-1:0][WARPS-1:0] arbiter_request;
+  // Two instructions when aligned and both entries are free, never for a guess
+  logic [WARPS-1:0] pair_ready;
 
   always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      urgent[b] = request[b] & refill;
-      arbiter_request[b] = (urgent[b] != '0) ? urgent[b] : request[b];
+    for (int w = 0; w < WARPS; w++) begin
+      pair_ready[w] = !fetch_pc[w][PAIR_BIT] && (occupancy[w] == '0) && (inflight[w] == '0)
+        && !ctrl_pending[w];
     end
   end
 
-  // F1 pick and lookup
+  // F1 pick and lookup, refills after a wrong guess first
   logic lookup_ready;
   logic [BANKS-1:0] grant_valid;
   logic [BANKS-1:0][WARPS-1:0] grant;
@@ -138,7 +137,8 @@ module aby_fetch
     ) u_arbiter (
         .clk        (clk),
         .rst_n      (rst_n),
-        .request    (arbiter_request[b]),
+        .request    (request[b]),
+        .urgent     (refill),
         .enable     (lookup_ready && !ctx.halt_req),
         .grant_valid(grant_valid[b]),
         .grant      (grant[b]),
@@ -147,8 +147,6 @@ module aby_fetch
 
     // Picked warp's PC through an AND-OR select on the one-hot grant, which
     // is shallower than a mux tree on the encoded index
-    logic [WARPS-1:0] empty;
-
     always_comb begin
       for (int bit_index = 0; bit_index < 32; bit_index++) begin
         logic [WARPS-1:0] column;
@@ -157,13 +155,9 @@ module aby_fetch
         end
         pick_pc[b][bit_index] = |(grant[b] & column);
       end
-      for (int w = 0; w < WARPS; w++) begin
-        empty[w] = (occupancy[w] == '0) && (inflight[w] == '0) && !ctrl_pending[w];
-      end
     end
 
-    // Two instructions when aligned and both entries are free, never for a guess
-    assign pick_pair[b] = !pick_pc[b][PAIR_BIT] && |(grant[b] & empty);
+    assign pick_pair[b] = |(grant[b] & pair_ready);
   end
 
   aby_fetch_icache #(
@@ -261,16 +255,16 @@ module aby_fetch
   // its guess. Otherwise a control instruction in slot 0 or slot 1 starts a
   // wait. A taken guess behind slot 0 drops slot 1 and everything younger in
   // flight, and steers the fetch PC to the target.
-  logic [BANKS-1:0] write_guess;
-  logic [BANKS-1:0] start_first;
-  logic [BANKS-1:0] start_second;
-  logic [BANKS-1:0] drop_second;
-  logic [BANKS-1:0] squash_young;
-  logic [BANKS-1:0] steer;
+  logic  [BANKS-1:0] write_guess;
+  logic  [BANKS-1:0] start_first;
+  logic  [BANKS-1:0] start_second;
+  logic  [BANKS-1:0] drop_second;
+  logic  [BANKS-1:0] squash_young;
+  logic  [BANKS-1:0] steer;
   word_t [BANKS-1:0] steer_pc;
-  logic [BANKS-1:0] hold_write;
-  logic [BANKS-1:0] guess_is_ctrl;
-  logic [BANKS-1:0] write_pair;
+  logic  [BANKS-1:0] hold_write;
+  logic  [BANKS-1:0] guess_is_ctrl;
+  logic  [BANKS-1:0] write_pair;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
@@ -338,6 +332,64 @@ module aby_fetch
       .occupancy  (occupancy)
   );
 
+  // Guess bookkeeping. We work out guess_fetched both without and with a hit
+  // of this cycle's pick and let the hit in only at a final AND-OR, because
+  // the pick, the tag compare and the hit already fill most of the cycle.
+  logic   [WARPS-1:0] picked;
+  slots_t [WARPS-1:0] settled;
+  logic   [WARPS-1:0] fetched_without_hit;
+  logic   [WARPS-1:0] hit_fetches_guess;
+
+  always_comb begin
+    for (int w = 0; w < WARPS; w++) begin
+      logic first;
+      logic second;
+      logic paired;
+      logic squashed;
+
+      picked[w] = 1'b0;
+      first = 1'b0;
+      second = 1'b0;
+      paired = 1'b0;
+      squashed = 1'b0;
+      settled[w] = inflight[w];
+      for (int b = 0; b < BANKS; b++) begin
+        if (lookup_hit[b] && grant[b][w]) begin
+          picked[w] = 1'b1;
+        end
+        if (d_valid[b] && (d_warp[b] == warp_t'(w))) begin
+          settled[w] = settled[w] - pair_count(d_pair[b]);
+        end
+        if ((d_warp[b] == warp_t'(w)) && start_first[b]) begin
+          first = 1'b1;
+          paired = d_pair[b];
+          squashed = squash_young[b];
+        end
+        if ((d_warp[b] == warp_t'(w)) && start_second[b]) begin
+          second = 1'b1;
+        end
+      end
+
+      fetched_without_hit[w] = guess_fetched[w];
+      hit_fetches_guess[w]   = ctrl_pending[w];
+      if (release_guess[w] && guess_ctrl[w]) begin
+        fetched_without_hit[w] = 1'b0;
+        hit_fetches_guess[w]   = 1'b0;
+      end
+
+      // Without a second slot the guess is the warp's next fetch in flight,
+      // if there is one, and this cycle's hit counts
+      if (first) begin
+        fetched_without_hit[w] = !squashed && (paired || (settled[w] != '0));
+        hit_fetches_guess[w]   = !squashed && !paired;
+      end
+      if (second) begin
+        fetched_without_hit[w] = 1'b0;
+        hit_fetches_guess[w]   = 1'b0;
+      end
+    end
+  end
+
   // Per-warp state update
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -347,26 +399,12 @@ module aby_fetch
       inflight <= '0;
     end else begin
       for (int w = 0; w < WARPS; w++) begin
-        slots_t added;
-        slots_t removed;
-
-        added   = '0;
-        removed = '0;
-        for (int b = 0; b < BANKS; b++) begin
-          if (lookup_hit[b] && grant[b][w]) begin
-            added = pair_count(pick_pair[b]);
-          end
-          if (d_valid[b] && (d_warp[b] == warp_t'(w))) begin
-            removed = pair_count(d_pair[b]);
-          end
-        end
-
         if (drop[w]) begin
           inflight[w] <= '0;
           waiting[w] <= 1'b0;
           waiting_any[w] <= 1'b0;
         end else begin
-          inflight[w] <= inflight[w] + added - removed;
+          inflight[w] <= picked[w] ? settled[w] + pair_count(pair_ready[w]) : settled[w];
           for (int b = 0; b < BANKS; b++) begin
             if (grant[b][w] && lookup_wait[b]) begin
               waiting[w] <= 1'b1;
@@ -400,21 +438,6 @@ module aby_fetch
       refill <= '0;
     end else begin
       for (int w = 0; w < WARPS; w++) begin
-        logic picked;
-        slots_t next_inflight;
-
-        picked = 1'b0;
-        next_inflight = inflight[w];
-        for (int b = 0; b < BANKS; b++) begin
-          if (lookup_hit[b] && grant[b][w]) begin
-            picked = 1'b1;
-            next_inflight = next_inflight + pair_count(pick_pair[b]);
-          end
-          if (d_valid[b] && (d_warp[b] == warp_t'(w))) begin
-            next_inflight = next_inflight - pair_count(d_pair[b]);
-          end
-        end
-
         if (flush[w]) begin
           ctrl_pending[w] <= 1'b0;
           guess_fetched[w] <= 1'b0;
@@ -422,20 +445,16 @@ module aby_fetch
           guess_ctrl[w] <= 1'b0;
           refill[w] <= !(launch.valid && (launch.warp == warp_t'(w)));
         end else begin
-          if (picked) begin
+          guess_fetched[w] <= fetched_without_hit[w] || (picked[w] && hit_fetches_guess[w]);
+          if (picked[w]) begin
             refill[w] <= 1'b0;
-            if (ctrl_pending[w]) begin
-              guess_fetched[w] <= 1'b1;
-            end
           end
 
           // A kept guess that is itself a control instruction starts the next wait
           if (release_guess[w]) begin
             guess_held[w] <= 1'b0;
             guess_ctrl[w] <= 1'b0;
-            if (guess_ctrl[w]) begin
-              guess_fetched[w] <= 1'b0;
-            end else begin
+            if (!guess_ctrl[w]) begin
               ctrl_pending[w] <= 1'b0;
             end
           end
@@ -444,13 +463,6 @@ module aby_fetch
             if (d_warp[b] == warp_t'(w)) begin
               if (start_first[b] || start_second[b]) begin
                 ctrl_pending[w] <= 1'b1;
-              end
-              if (start_first[b]) begin
-                guess_fetched[w] <= d_pair[b] ? !squash_young[b]
-                  : (!squash_young[b] && (next_inflight != '0));
-              end
-              if (start_second[b]) begin
-                guess_fetched[w] <= 1'b0;
               end
               if (hold_write[b]) begin
                 guess_held[w] <= 1'b1;

@@ -1,8 +1,9 @@
-/* Every warp runs a loop in which an FADD that reads an evicted register waits for a
-   collector while a DEAD of three RFC entries is right behind it. Slotless warps keep the
-   collectors busy. One thread of CTA 0 makes a misaligned load in one trip, and the freed
-   RFC slots go to warps of other CTAs, which use the same registers. Argument words:
-   output, input, faulting thread, trip of the fault. */
+/* Every warp runs a loop in which an FADD that reads a register from the MRF waits for a
+   collector while a DEAD of three RFC entries is right behind it. Divides of slotless warps
+   hold the collectors while they wait for the divider. One thread of every CTA makes a
+   misaligned load in a trip that depends on the CTA, and the freed RFC slots go to warps of
+   other CTAs, which use the same registers. Argument words: output, input, faulting thread,
+   counter value of the fault in CTA 0, the amount it falls per CTA. */
 #include "simt.inc"
   .section .text.start
   .globl _start
@@ -22,17 +23,20 @@ _start:
   # two bytes of offset for the faulting thread
   lw x12, 8(x5)
   xor x12, x12, x6
-  or x12, x12, x7
   seqz x12, x12
   slli x12, x12, 1
   lw x14, 12(x5)
+  lw x11, 16(x5)
+  andi x15, x7, 3
+  mul x11, x11, x15
+  sub x14, x14, x11
 
   fcvt.s.w f2, x6
   li x11, 0x3fc00000
   fmv.w.x f3, x11
   fmv.w.x f7, x0
   li x1, 0
-  li x8, 40
+  li x8, 16
 loop:
   xor x11, x8, x14
   seqz x11, x11
@@ -42,20 +46,22 @@ loop:
 fault_site:
   lw x2, 0(x11)
   fadd.s f1, f2, f3
-  fmul.s f4, f1, f2
   addi x3, x8, 5
   slli x4, x8, 2
-  xor x7, x8, x6
-  fadd.s f5, f4, f1
+  div x7, x9, x4
+  .rept 3
+  fmul.s f4, f1, f2
   add x15, x3, x4
-  fsub.s f8, f5, f3
+  fadd.s f5, f4, f1
   add x1, x1, x15
-  fadd.s f6, f1, f5
+  fsub.s f8, f5, f3
+  fadd.s f6, f2, f5
   dead f4, f5, x15, 3
   fadd.s f7, f7, f6
+  fadd.s f7, f7, f8
+  .endr
   add x1, x1, x7
   add x1, x1, x2
-  fadd.s f7, f7, f8
   addi x8, x8, -1
   bnez x8, loop
 

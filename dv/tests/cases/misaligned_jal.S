@@ -1,8 +1,58 @@
-/* Lanes 4 to 31 of warp 0 of CTA 0 take a JAL to a misaligned target while every other
-   warp streams FP and divide results, so the JAL's partial link write waits at write-back.
-   Later CTAs reuse the killed warps' slots and first check that their registers and fcsr
-   read zero. Argument words: output, trips of the faulting warp's delay loop. */
+/* In every CTA, lanes 4 to 31 of warp 0 take a JAL to a misaligned target while warps 1 to 3
+   stream FP, integer and divide results. Every CTA after the first runs on the slots of a killed one
+   and first checks that its registers and fcsr read zero. Argument words: output, delay
+   trips of warp 0, added trips per CTA. */
 #include "simt.inc"
+
+/* Warp register r of warp slot w is in logical bank (r + w) mod MRF_BANKS, and FP register
+   fj is number 16 + j here. Each burst warp writes only registers of its own bank 1 and
+   reads only those of bank 0 (with four-warp CTAs on aligned slots, in both builds), so
+   the write queue fills with bank 1 writes and the JAL's link write (x1 of warp 0, also
+   bank 1) waits at write-back. */
+.macro burst n, p, q, a, b, c, fs, ft, fa, fb, fc, fd
+  getid \p, ID_TID_X
+  addi \p, \p, 1
+  fcvt.s.w \fs, \p
+  li \q, 0x3f000000
+  fmv.w.x \ft, \q
+  fdiv.s \fd, \fs, \ft
+  div \c, \q, \p
+  li \n, 24
+1:
+  fmadd.s \fa, \fs, \fs, \ft
+  mul \a, \p, \p
+  fmul.s \fb, \fs, \ft
+  add \b, \p, \q
+  fadd.s \fc, \fs, \ft
+  xor \c, \p, \q
+  fsub.s \fd, \fs, \ft
+  sub \a, \q, \p
+  fmadd.s \fa, \ft, \fs, \fs
+  or \b, \p, \q
+  fmul.s \fc, \ft, \ft
+  and \a, \p, \q
+  addi \n, \n, -1
+  bnez \n, 1b
+
+  fadd.s \fa, \fa, \fb
+  fadd.s \fa, \fa, \fc
+  fadd.s \fa, \fa, \fd
+  fmv.x.w \q, \fa
+  add \q, \q, \a
+  add \q, \q, \b
+  add \q, \q, \c
+  getid \p, ID_CTA_X
+  slli \p, \p, 7
+  getid \n, ID_TID_X
+  add \p, \p, \n
+  slli \p, \p, 3
+  getid \n, ID_ARG
+  lw \n, 0(\n)
+  add \p, \p, \n
+  sw \q, 4(\p)
+  exit
+.endm
+
   .section .text.start
   .globl _start
 _start:
@@ -28,17 +78,20 @@ _start:
   slli x11, x9, 3
   add x10, x10, x11
   sw x1, 0(x10)
-  addi x11, x6, 1
-  fcvt.s.w f1, x11
-  li x12, 0x3f000000
-  fmv.w.x f6, x12
 
-  # warp 0 of CTA 0 goes to the jump, every other warp to the burst
+  # warp 0 goes to the jump after a delay that differs between CTAs
   getid x12, ID_WARP
-  or x12, x12, x7
-  bnez x12, burst_start
+  li x13, 1
+  beq x12, x13, burst1
+  li x13, 2
+  beq x12, x13, burst2
+  bnez x12, burst3
 
   lw x8, 4(x5)
+  lw x12, 8(x5)
+  andi x13, x7, 3
+  mul x12, x12, x13
+  add x8, x8, x12
 delay:
   addi x8, x8, -1
   xor x2, x2, x8
@@ -54,37 +107,14 @@ bad_jal:
 low_lanes:
   sync
 join:
-  j done
-
-burst_start:
-  li x8, 10
-burst:
-  fmadd.s f2, f1, f1, f1
-  fmul.s f3, f1, f6
-  fadd.s f4, f1, f1
-  fdiv.s f5, f1, f6
-  fmadd.s f7, f1, f6, f1
-  div x2, x9, x11
-  fsub.s f8, f1, f6
-  mul x3, x9, x11
-  fmul.s f9, f6, f6
-  fmadd.s f10, f9, f1, f6
-  addi x8, x8, -1
-  bnez x8, burst
-
-  fadd.s f2, f2, f3
-  fadd.s f2, f2, f4
-  fadd.s f2, f2, f5
-  fadd.s f2, f2, f7
-  fadd.s f2, f2, f8
-  fadd.s f2, f2, f9
-  fadd.s f2, f2, f10
-  fmv.x.w x4, f2
-  add x4, x4, x2
-  add x4, x4, x3
-  sw x4, 4(x10)
-done:
   exit
+
+burst1:
+  burst x3, x7, x11, x4, x8, x12, f3, f7, f0, f4, f8, f12
+burst2:
+  burst x2, x6, x10, x3, x7, x11, f2, f6, f3, f7, f11, f15
+burst3:
+  burst x1, x5, x9, x2, x6, x10, f1, f5, f2, f6, f10, f14
 
   # a JAL target two bytes past a word boundary
   .p2align 2

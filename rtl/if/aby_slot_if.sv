@@ -1,4 +1,4 @@
-// RFC slot ownership, demotion flush and kill drop between the scheduler and the RFC
+// RFC slot ownership, demotion flush, kill drop and discarded results between the scheduler and the RFC
 interface aby_slot_if;
   import aby_pkg::*;
 
@@ -11,6 +11,7 @@ interface aby_slot_if;
   logic flush_drop;
   logic flush_done;
   rfc_slot_t flush_done_slot;
+  logic [WARPS-1:0] discard;
 
   modport sched (
     output assign_valid,
@@ -21,7 +22,8 @@ interface aby_slot_if;
     output flush_drop,
     input flush_ready,
     input flush_done,
-    input flush_done_slot
+    input flush_done_slot,
+    output discard
   );
 
   modport rfc (
@@ -33,6 +35,7 @@ interface aby_slot_if;
     input flush_drop,
     output flush_ready,
     output flush_done,
-    output flush_done_slot
+    output flush_done_slot,
+    input discard
   );
 endinterface

@@ -229,7 +229,7 @@ module aby_rfc
       .wb_fpu        (wb_fpu),
       .wb_div        (wb_div),
       .wb_lsu        (wb_lsu),
-      .warp_killed   (ctx.warp_killed),
+      .warp_killed   (ctx.warp_killed | slot.discard),
       .owner_valid   (owner_valid),
       .owner         (owner),
       .flush_busy    (flush_busy),

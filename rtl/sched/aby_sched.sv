@@ -29,9 +29,12 @@ module aby_sched
   localparam int unsigned WAIT_W = 7;
   localparam int unsigned STARVE_CYCLES = 64;
   localparam int unsigned DONE_SUM_W = 3;
+  localparam int unsigned BEHIND_LIMIT = 2;
+  localparam int unsigned BEHIND_W = $clog2(BEHIND_LIMIT + 1);
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [WAIT_W-1:0] wait_t;
+  typedef logic [BEHIND_W-1:0] behind_t;
   typedef logic [$clog2(WARPS+1)-1:0] warp_count_t;
 
   typedef enum logic [1:0] {
@@ -60,6 +63,7 @@ module aby_sched
   logic      [  WARPS-1:0] flush_busy;
   logic      [  WARPS-1:0] ctrl_pending;
   logic      [  WARPS-1:0] check_pending;
+  behind_t   [  WARPS-1:0] behind;
   logic      [  WARPS-1:0] csr_pending;
   logic      [  WARPS-1:0] fence_pending;
   logic      [  WARPS-1:0] stopped;
@@ -108,6 +112,7 @@ module aby_sched
   logic [WARPS-1:0] promotable;
   logic [WARPS-1:0] demote_want;
   logic [WARPS-1:0] issue_open;
+  logic [WARPS-1:0] check_blocks;
   logic [WARPS-1:0] can_issue;
   logic [WARPS-1:0] check_hit;
   logic [WARPS-1:0] illegal_head;
@@ -137,7 +142,14 @@ module aby_sched
                     && !ibuf.head[w].illegal && !csr_pending[w] && !fence_pending[w]
                     && !ctx.warp_killed[w] && !stopped[w] && !halting
                     && (!ibuf.head[w].is_csr || inflight[w] == '0);
-      can_issue[w] = issue_open[w] && !check_pending[w] && !hazard[w];
+      // Behind an unchecked memory instruction only a few integer, FP and
+      // divide instructions issue. The load-store unit can refuse M for
+      // hundreds of cycles, and M's younger instructions wait in holders
+      // until it is dispatched, so without the limit one warp could take
+      // every collector.
+      check_blocks[w] = check_pending[w] && (ibuf.head[w].unit == UNIT_LSU || ibuf.head[w].is_ctrl
+                                             || 32'(behind[w]) >= BEHIND_LIMIT);
+      can_issue[w] = issue_open[w] && !check_blocks[w] && !hazard[w];
     end
   end
 
@@ -488,6 +500,11 @@ module aby_sched
     end
   end
 
+  // A result that issued behind a faulting address check can reach W in the
+  // cycle after the check, one cycle before warp_killed at the earliest. The
+  // RFC drops results of a stopped warp, so none of them is written.
+  assign slot.discard = stopped;
+
   assign slot.flush_valid = flush_valid_q;
   assign slot.flush_slot  = flush_slot_q;
   assign slot.flush_drop  = flush_drop_q;
@@ -673,6 +690,7 @@ module aby_sched
         csr_pending[w] <= 1'b0;
         fence_pending[w] <= 1'b0;
         stopped[w] <= 1'b0;
+        behind[w] <= '0;
         seq[w] <= '0;
       end else begin
         if (issue_ctrl[w]) begin
@@ -685,6 +703,12 @@ module aby_sched
           check_pending[w] <= 1'b1;
         end else if (check_hit[w]) begin
           check_pending[w] <= 1'b0;
+        end
+
+        if (check_hit[w]) begin
+          behind[w] <= '0;
+        end else if (picked[w] && check_pending[w]) begin
+          behind[w] <= behind[w] + 1'b1;
         end
 
         if (issue_csr[w]) begin

@@ -3,6 +3,7 @@ module aby_sched_checker
   import aby_pkg::*;
 #(
     parameter int unsigned COUNT_W = 7,
+    parameter int unsigned BEHIND_LIMIT = 2,
     parameter int unsigned STARVE_CYCLES = 64
 ) (
     input logic                                        clk,
@@ -29,6 +30,9 @@ module aby_sched_checker
     input logic                                        check_valid,
     input warp_t                                       check_warp,
     input logic                                        check_long,
+    input logic                                        check_fault,
+    input uop_t      [         WARPS-1:0]              head,
+    input logic      [         WARPS-1:0]              discard,
     input logic                                        done_long,
     input logic      [         WARPS-1:0]              demoting,
     input logic      [         WARPS-1:0]              short_idle,
@@ -399,6 +403,61 @@ module aby_sched_checker
     else $error("sched: slot %0d used %0d with %0d owners", s, slot_used[s], owners);
   end
 
+  // Issue behind an unchecked memory instruction, counted from the picks and
+  // checks alone. Only integer, FP and divide work may issue there, and the
+  // RFC must drop the warp's results from the cycle after a faulting check.
+  // The properties use module-level vectors only, because Verilator 5.052
+  // evaluated a |=> property of one generate instance on the nets of another.
+  logic [WARPS-1:0]              check_hit;
+  logic [WARPS-1:0]              launch_hit;
+  logic [WARPS-1:0]              check_stop;
+  logic [WARPS-1:0][COUNT_W-1:0] unchecked;
+  logic [WARPS-1:0][COUNT_W-1:0] behind;
+
+  always_comb begin
+    for (int w = 0; w < WARPS; w++) begin
+      check_hit[w]  = check_valid && check_warp == warp_t'(w);
+      launch_hit[w] = launch_valid && launch_warp == warp_t'(w);
+      check_stop[w] = check_hit[w] && check_fault;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unchecked <= '0;
+      behind <= '0;
+    end else begin
+      for (int w = 0; w < WARPS; w++) begin
+        unchecked[w] <= unchecked[w] + COUNT_W'(picked[w] && head[w].unit == UNIT_LSU)
+                      - COUNT_W'(check_hit[w]);
+        if (check_hit[w] || launch_hit[w]) begin
+          behind[w] <= '0;
+        end else if (picked[w] && unchecked[w] != '0) begin
+          behind[w] <= behind[w] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar w = 0; w < WARPS; w++) begin : g_unchecked
+    assert property (@(posedge clk) disable iff (!rst_n) unchecked[w] <= 1)
+    else $error("sched: warp %0d has %0d unchecked memory instructions", w, unchecked[w]);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      picked[w] && unchecked[w] != '0 |-> head[w].unit != UNIT_LSU && !head[w].is_ctrl
+                                          && !head[w].is_csr)
+    else $error("sched: warp %0d issued a memory, control or CSR instruction past an unchecked access", w);
+
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(behind[w]) <= BEHIND_LIMIT)
+    else $error("sched: warp %0d issued %0d instructions past an unchecked access", w, behind[w]);
+
+    assert property (@(posedge clk) disable iff (!rst_n) check_stop[w] |=> discard[w])
+    else $error("sched: warp %0d results are not discarded after its faulting check", w);
+
+    assert property (@(posedge clk) disable iff (!rst_n) discard[w] && !launch_hit[w] |=> discard[w])
+    else $error("sched: warp %0d stopped discarding before its slot was launched again", w);
+  end
+
   // Launch into a free slot, end only when drained
   assert property (@(posedge clk) disable iff (!rst_n) launch_valid |-> pool[launch_warp] == FREE)
   else $error("sched: launch of warp %0d that is not free", launch_warp);
@@ -454,6 +513,7 @@ endmodule
 `ifndef SYNTHESIS
 bind aby_sched aby_sched_checker #(
     .COUNT_W      (COUNT_W),
+    .BEHIND_LIMIT (BEHIND_LIMIT),
     .STARVE_CYCLES(STARVE_CYCLES)
 ) u_checker (
     .clk            (clk),
@@ -480,6 +540,9 @@ bind aby_sched aby_sched_checker #(
     .check_valid    (lsu.check_valid),
     .check_warp     (lsu.check_warp),
     .check_long     (lsu.check_long),
+    .check_fault    (lsu.check_fault),
+    .head           (ibuf.head),
+    .discard        (slot.discard),
     .done_long      (lsu.done_long),
     .demoting       (demoting),
     .short_idle     (short_idle),

@@ -9,6 +9,7 @@ module tb_sched;
   localparam int unsigned PHASE_TIMEOUT = 150000;
   localparam int unsigned SPIN_WARPS = aby_cfg_pkg::ACTIVE_DEFAULT + 1;
   localparam int unsigned SPIN_RELEASE = 20;
+  localparam int unsigned BEHIND_LIMIT = 2;
 
   typedef enum logic [2:0] {
     T_FREE,
@@ -113,6 +114,8 @@ module tb_sched;
   logic        [REGS-1:0] busy                [    WARPS];
   logic                   ctrl_wait           [    WARPS];
   logic                   check_wait          [    WARPS];
+  logic                   stopped             [    WARPS];
+  int                     behind              [    WARPS];
   int                     fence_open          [    WARPS];
   int                     csr_open            [    WARPS];
   int                     wq_hold             [    WARPS];
@@ -131,6 +134,7 @@ module tb_sched;
   int                     launch_queue        [        $];
   int                     launch_queue_cta    [        $];
   int                     kill_request;
+  int                     fault_kills         [        $];
   int                     kill_driven;
   logic                   illegal_on;
   int                     illegal_warp;
@@ -155,6 +159,8 @@ module tb_sched;
   int                     stat_flushes;
   int                     stat_kills;
   int                     stat_faults;
+  int                     stat_check_faults;
+  int                     stat_behind;
   int                     stat_halts;
   int                     stat_dual;
   int                     stat_ends;
@@ -201,6 +207,11 @@ module tb_sched;
     return reg_bit(uop.rs1, uop.rs1_en || (uop.dead && uop.dead_en[0])) |
         reg_bit(uop.rs2, uop.rs2_en || (uop.dead && uop.dead_en[1])) |
         reg_bit(uop.rs3, uop.rs3_en || (uop.dead && uop.dead_en[2])) | reg_bit(uop.rd, uop.rd_en);
+  endfunction
+
+  // Integer, FP and divide work may issue behind an unchecked access
+  function automatic logic behind_ok(uop_t uop);
+    return uop.unit != UNIT_LSU && !uop.is_ctrl && !uop.is_csr;
   endfunction
 
   function automatic reg_t random_reg();
@@ -399,6 +410,8 @@ module tb_sched;
     busy[w] = '0;
     ctrl_wait[w] = 1'b0;
     check_wait[w] = 1'b0;
+    stopped[w] = 1'b0;
+    behind[w] = 0;
     fence_open[w] = 0;
     csr_open[w] = 0;
     bar_waiting[w] = 1'b0;
@@ -481,6 +494,11 @@ module tb_sched;
       lsu.check_warp  = warp_t'(outstanding[check_index].warp);
       lsu.check_long  = outstanding[check_index].global_access || !outstanding[check_index].load;
       lsu.check_fault = 1'b0;
+      if (illegal_on && tstate[outstanding[check_index].warp] == T_RUN
+          && !outstanding[check_index].fence && $urandom_range(0, 149) == 0) begin
+        lsu.check_fault = 1'b1;
+        lsu.check_long  = 1'b1;
+      end
     end
     if (mark_index >= 0) begin
       lsu.mark_valid = 1'b1;
@@ -548,15 +566,22 @@ module tb_sched;
 
     if (trace_warp >= 0) begin
       trace(trace_warp, $sformatf(
-            "pool %0d inflight %0d long %0d out %b ready %b warp %0d pick %b",
+            "pool %0d inflight %0d long %0d check %0d discard %0d out %b ready %b warp %0d pick %b",
             dut.pool[trace_warp],
             dut.inflight[trace_warp],
             dut.long_inflight[trace_warp],
+            dut.check_pending[trace_warp],
+            slot.discard[trace_warp],
             issue.valid,
             issue.ready,
             issue.inst[0].warp,
             ibuf.pop_valid
             ));
+    end
+
+    // The RFC drops the results of a stopped warp from the cycle after its fault
+    for (int w = 0; w < n_warps; w++) begin
+      if (stopped[w] && !slot.discard[w]) fail($sformatf("warp %0d stopped but not discarded", w));
     end
 
     // An issue slot that can take an instruction stays idle only when no warp
@@ -580,7 +605,9 @@ module tb_sched;
           if (tstate[w] == T_RUN && ibuf.active[w] && !dut.demoting[w] && head_present[w]
               && !head_uop[w].illegal && (uses_of(
                   head_uop[w]
-              ) & busy[w]) == '0 && !ctrl_wait[w] && !check_wait[w] && serial_quiet[w] >= 3 &&
+              ) & busy[w]) == '0 && !ctrl_wait[w]
+              && (!check_wait[w] || (behind_ok(head_uop[w]) && behind[w] < BEHIND_LIMIT))
+              && !stopped[w] && serial_quiet[w] >= 3 &&
                   !ctx.warp_killed[w] && !held && !(head_uop[w].is_csr && outstanding_of(
                   w
               ) != 0) && (ISSUE_W == 1 || (head_uop[w].unit == UNIT_FPU) == (s == 1))) begin
@@ -608,7 +635,21 @@ module tb_sched;
           fail($sformatf("warp %0d issued %h with a busy register", w, uop.imm));
         end
         if (ctrl_wait[w]) fail($sformatf("warp %0d issued past an unresolved branch", w));
-        if (check_wait[w]) fail($sformatf("warp %0d issued past an unchecked access", w));
+        if (check_wait[w] && !behind_ok(uop)) begin
+          fail($sformatf("warp %0d issued a unit %0d instruction past an unchecked access", w,
+                         uop.unit));
+        end
+        if (check_wait[w]) begin
+          stat_behind++;
+          behind[w]++;
+          if (behind[w] > BEHIND_LIMIT) begin
+            fail($sformatf("warp %0d issued %0d instructions past an unchecked access", w,
+                           behind[w]));
+          end
+        end
+        if (stopped[w] || slot.discard[w]) begin
+          fail($sformatf("warp %0d issued after its fault", w));
+        end
         if (fence_open[w] != 0) fail($sformatf("warp %0d issued past an open fence", w));
         if (csr_open[w] != 0) fail($sformatf("warp %0d issued past a CSR access", w));
         if (uop.is_csr && outstanding_of(w) != 0) begin
@@ -771,7 +812,13 @@ module tb_sched;
         end
       end
       check_wait[w] = 1'b0;
-      trace(w, $sformatf("check long %0d", lsu.check_long));
+      behind[w] = 0;
+      if (lsu.check_fault) begin
+        stopped[w] = 1'b1;
+        stat_check_faults++;
+        fault_kills.push_back(cta_of_warp[w]);
+      end
+      trace(w, $sformatf("check long %0d fault %0d", lsu.check_long, lsu.check_fault));
     end
     if (mark_index >= 0) begin
       foreach (outstanding[i]) begin
@@ -946,8 +993,11 @@ module tb_sched;
           || fault.pc != head_uop[w].pc) begin
         fail($sformatf("unexpected fault of warp %0d", w));
       end
-      if (kill_request < 0 && tstate[w] == T_RUN) kill_request = cta_of_warp[w];
+      stopped[w] = 1'b1;
+      if (tstate[w] == T_RUN) fault_kills.push_back(cta_of_warp[w]);
     end
+    if (kill_request < 0 && fault_kills.size() != 0) kill_request = fault_kills.pop_front();
+
 
     // Halt
     if (dbg.halted && halt_on && !halt_seen) begin
@@ -1086,6 +1136,7 @@ module tb_sched;
     end
     halt_on   = 1'b0;
     halt_seen = 1'b0;
+    fault_kills.delete();
     $display("phase %s done at cycle %0d: issued %0d, demotions %0d, slot assigns %0d, flushes %0d",
              name, now, stat_issued, stat_demotions, stat_promotions, stat_flushes);
   endtask
@@ -1231,6 +1282,7 @@ module tb_sched;
     now = 0;
     errors = 0;
     kill_request = -1;
+    fault_kills.delete();
     kill_driven = -1;
     halt_on = 1'b0;
     halt_seen = 1'b0;
@@ -1248,6 +1300,8 @@ module tb_sched;
     stat_flushes = 0;
     stat_kills = 0;
     stat_faults = 0;
+    stat_check_faults = 0;
+    stat_behind = 0;
     stat_halts = 0;
     stat_dual = 0;
     stat_ends = 0;
@@ -1263,6 +1317,8 @@ module tb_sched;
       slow_once[w] = 1'b0;
       idle_demoting[w] = 0;
       busy[w] = '0;
+      stopped[w] = 1'b0;
+      behind[w] = 0;
       wq_hold[w] = 0;
       warp_slot[w] = -1;
       issued_total[w] = 0;
@@ -1394,10 +1450,14 @@ module tb_sched;
              stat_dual, stat_demotions, stat_promotions, stat_flushes);
     $display("kills %0d, illegal faults %0d, halts %0d, warp ends %0d, barrier demotions %0d",
              stat_kills, stat_faults, stat_halts, stat_ends, stat_bar_demotions);
+    $display("issued behind an unchecked access %0d, faulting checks %0d", stat_behind,
+             stat_check_faults);
     if (stat_demotions == 0) fail("no demotion was seen");
     if (stat_flushes == 0) fail("no slot flush was seen");
     if (stat_halts == 0) fail("the halt never completed");
     if (ISSUE_W > 1 && stat_dual == 0) fail("no dual issue was seen");
+    if (stat_behind == 0) fail("nothing issued behind an unchecked access");
+    if (stat_check_faults == 0) fail("no faulting address check was seen");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_sched");
     $finish;

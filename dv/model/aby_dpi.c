@@ -447,10 +447,15 @@ void tb_issue(int warp, int seq, int pc, int mask) {
     return;
   }
   if (warp_faulted[warp]) {
-    if (!may_issue_behind_fault(aby_mem_read32(model_mem, (uint32_t)pc)))
+    uint32_t insn = aby_mem_read32(model_mem, (uint32_t)pc);
+    if (!may_issue_behind_fault(insn)) {
       error("warp %d seq %d issued pc 0x%08x after its own fault", warp, seq, pc);
-    else
+    } else {
       behind_fault++;
+      /* A discarded FMA still counts as issued, as in the SM's counter */
+      uint32_t opcode = insn & 0x7F;
+      if (opcode == 0x43 || opcode == 0x47 || opcode == 0x4B || opcode == 0x4F) fma_issued++;
+    }
     e->killed = 1;
     return;
   }

@@ -1,7 +1,8 @@
 // Issue-slot, FP-slot and control-latency probes, bound into aby_sm. The
 // testbench keeps its own view of every resident warp from the unit
 // interfaces (scoreboard from issue and completion, long-latency marks from
-// the load-store unit, unresolved control and address checks), and each idle
+// the load-store unit, unresolved control and address checks that hold a
+// memory or control head), and each idle
 // slot is charged to the state of the warp that was nearest to issuing.
 module aby_tb_probe
   import aby_pkg::*;
@@ -130,7 +131,8 @@ module aby_tb_probe
         reason = IDLE_BARRIER;
       end else if (ctrl_wait[w]) begin
         reason = IDLE_CONTROL;
-      end else if (checks_out[w] > 0) begin
+      end else if (checks_out[w] > 0 && ibuf.head_valid[w]
+                   && (ibuf.head[w].unit == UNIT_LSU || ibuf.head[w].is_ctrl)) begin
         reason = IDLE_CHECK;
       end else if (!ibuf.head_valid[w]) begin
         reason = IDLE_EMPTY;

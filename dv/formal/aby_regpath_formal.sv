@@ -343,6 +343,7 @@ module aby_regpath_formal
     slot.flush_valid = flush_fire;
     slot.flush_slot = slot_of[flush_warp];
     slot.flush_drop = 1'b0;
+    slot.discard = '0;
   end
 
   always_ff @(posedge clk) begin

@@ -82,6 +82,9 @@ module tb_regpath;
   aby_count_if count ();
   aby_debug_if dbg ();
 
+  // Kills reach the RFC through ctx.warp_killed here, so no result is discarded early
+  assign slot.discard = '0;
+
   aby_rfc u_rfc (
     .clk    (clk),
     .rst_n  (rst_n),

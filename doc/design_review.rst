@@ -423,3 +423,30 @@ offered cycle (L28).
      - minor
      - Restated: an instruction pins at most three entries (FMADD, AMO or AMOCAS, three-register DEAD), so four allocations in one slot can leave one port waiting for the pins to end. ``aby_rfc_checker`` allows a port without a victim only while its slot holds pins.
      - ``dv/unit/regpath`` random streams with FMADD, DEAD of three registers and four ports (the no-victim assertion); a directed case with a waiting port was not written
+
+Issue behind an address check
+-----------------------------
+
+The plan that lets a warp issue integer, FP and divide instructions behind
+its own unchecked memory instruction was reviewed before it was built. Rows
+E1 and E2 are the faults shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - E1
+     - Warps 0 to 3 fill the global queue with atomics, so the load-store unit refuses warp 4's shared ``FLW f10, 0(x12)`` for about 200 cycles. Warp 4 issues five FMAs behind it whose accumulators miss the RFC. Four of them take the four collectors and cannot dispatch before the FLW, and the fifth holds lane 1's R2, so no warp issues an FP instruction until the FLW is taken.
+     - major
+     - A warp issues at most ``BEHIND_LIMIT`` (2) instructions behind an unchecked memory instruction, so one refused instruction leaves at least two collectors to the other warps. ``aby_sched_checker`` asserts the limit. Two warps behind refused instructions can still take all four collectors.
+     - ``dv/unit/sched`` (the limit and the kinds allowed, with faulting checks); the top-level case with atomics holding the global queue while FMAs issue behind a refused FLW is not written
+   * - E2
+     - The plan said the reference model would count the discarded instructions to agree with the counters, but how many issue before a faulting check depends on timing (a source read from a collector that loses its bank delays the check), so the same program can count five or six FMAs.
+     - minor
+     - The interface document gives counters 2, 3, 6 and 13 of a faulting warp as a range of up to two instructions past each faulting memory instruction. The testbench keeps comparing the counters exactly with its own counts at the same ports.
+     - End-of-test counter cross-check in every top-level test; no check of the range against the model is written

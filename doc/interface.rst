@@ -597,6 +597,15 @@ is counted even when its CTA is killed before it completes. At most one FP instr
 a cycle, so counter 13 is also the number of cycles in which an FMA issued,
 and counter 13 divided by counter 11 over a kernel gives its FMA issue rate.
 
+A warp may issue up to two integer, FP or divide instructions behind a memory
+instruction whose address check has not returned. When that check faults,
+those instructions are discarded and never write a register, but they have
+already been counted, and how many issued depends on timing. So for each
+faulting memory instruction, counters 6 and 13 may include up to two
+instructions of its warp past the fault, and counters 2 and 3 their source
+operands (at most six). For example, a faulting LW followed by six
+independent FMADD.S adds zero, one or two to counter 13.
+
 Launching a kernel
 ------------------
 

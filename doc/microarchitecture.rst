@@ -275,8 +275,10 @@ are scanned for issue. Each issue slot has a greedy-then-oldest picker: it
 keeps taking the warp it issued last while that warp is ready, and otherwise
 takes the oldest ready warp by launch order. A warp is ready when its buffer
 head is valid, its sources and destination are free in the scoreboard, it has
-no unresolved control instruction or unchecked memory instruction, and it is
-not behind a CSR access or a FENCE.
+no unresolved control instruction, and it is not behind a CSR access or a
+FENCE. Behind a memory instruction whose address check has not returned, the
+head must also be an integer, FP or divide instruction (see Issue behind an
+address check).
 
 Issue timing
 ~~~~~~~~~~~~
@@ -289,7 +291,10 @@ path from the buffer heads to the scoreboard is kept short by its structure
 rather than by a pipeline stage:
 
 * Each warp's ready bit is the scoreboard check of its own head (a decoded
-  register ANDed with the busy row and OR-reduced), ANDed with flops.
+  register ANDed with the busy row and OR-reduced), ANDed with flops. The
+  check block (the head's unit and ``is_ctrl`` against ``check_pending`` and
+  the count behind it) is formed beside the scoreboard check and joins it
+  at that AND.
 * The oldest and overdue pickers are age-matrix reductions, and the greedy
   warp is held as a one-hot, so its check is an AND-OR as well.
 * A slot's grant is a one-hot vector. The scoreboard sets a warp's
@@ -307,6 +312,99 @@ through the register decode, the age reduction and the grant into ``busy``.
 The pickers take the other slot's output register as it stands, which keeps
 ``issue.ready`` out of their request vectors. Only the greedy check and the
 final enable of each slot see ``issue.ready``.
+
+Issue behind an address check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A memory instruction other than FENCE (which stops the warp until it
+completes) sets its warp's ``check_pending`` when it is picked, and
+the bit clears in the cycle after its ``check_valid``. While it is set the
+warp can issue up to ``BEHIND_LIMIT`` (2) further instructions, and none of
+them may be for the load-store unit (loads, stores, atomics, FENCE) or a
+control instruction. A CSR access waits anyway, because it needs the warp to
+have nothing in flight. An illegal head also waits for the check, so that a
+memory fault is reported ahead of a younger illegal instruction. At most one
+memory instruction of a warp is unchecked at a time.
+
+The limit is there because the load-store unit can refuse M for hundreds of
+cycles (a full global queue behind histogram atomics, for example), and the
+MRF dispatches a warp in issue order. Every younger instruction of the warp
+then waits in a holder, and an FMA that reads an accumulator from the MRF
+holds a collector all that time. Without a limit one warp could take all
+four collectors and stop the FP slot of every other warp. With it a warp
+takes at most two holders besides M's, so one refused memory instruction
+leaves at least two collectors to the other warps. Two warps behind refused
+memory instructions can still take all four.
+
+If the check faults, the instructions issued behind it are discarded with
+the rest of the killed CTA's work. The kill reaches the units through
+``warp_killed``, which rises two cycles after the fault at the earliest and
+one cycle later for each lower-numbered CTA whose kill is pending at the
+same time. That is too late for the fastest younger result. Taking cycle c
+as the check cycle, the worst case runs as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - memory instruction M
+     - younger integer instruction Y of the same warp
+   * - c - 2
+     - last beat taken by the load-store unit
+     - waits in its holder, because the MRF dispatches a warp in issue order
+   * - c - 1
+     - K stage
+     - first beat taken by the integer lanes at the earliest
+   * - c
+     - ``check_valid`` with ``check_fault``, fault port driven
+     - stage 1. A younger instruction can still be picked in this cycle.
+   * - c + 1
+     - ``stopped`` and ``discard`` set, nothing more issues
+     - stage 2, on write-back, while ``warp_killed`` is still low
+   * - c + 2
+     - ``warp_killed`` high at the earliest
+     -
+
+FP lane results come at c + 3 at the earliest, and SFU and divider results
+later. So the scheduler drives ``slot.discard``, which is its ``stopped``
+vector. It is set in the cycle after a faulting check (or after an illegal
+instruction is reported) and stays set until the warp slot is launched
+again. The RFC's W stage treats a warp as killed when either
+``warp_killed`` or ``discard`` is set, and from c + 1 on no result of the
+warp is written to the RFC, allocates an entry, pushes a victim or goes to
+the MRF write queue. The completion still reaches the scheduler, so the
+warp drains and its CTA is freed as before. ``aby_sched_discard_checker``
+asserts both halves: no result issued behind a memory instruction reaches
+write-back up to that instruction's check, and every result behind a
+faulted one meets ``discard`` or ``warp_killed``.
+
+A discarded instruction still leaves the traces below. None of them is
+visible as a register or memory value, and the testbench counts the same
+events at the same ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - effect of a discarded instruction
+   * - issue-slot and FMA-issue counters
+     - counted when it leaves the issue port, like any issued instruction
+   * - RFC hit and miss, MRF read and bank-conflict counters
+     - counted at R and in the banks as usual
+   * - RFC and MRF contents
+     - no write of its result. Its R-stage actions (DEAD bits, a partial entry pushed to the write queue) act on the killed warp's slot, which is dropped, and a push carries an older value.
+   * - elided-write counter
+     - a DEAD hint it carries can let a later eviction count as elided, within the bound of one per register named by an issued DEAD
+   * - ``fflags``
+     - an FP result arriving after c + 2 may OR its flags into its threads' ``fflags``, as any result of a killed warp does. No instruction of the warp runs again and the next launch clears them.
+   * - SIMT state
+     - none, because control instructions do not issue behind the check
+
+The reference model steps no instruction behind its warp's fault, so the
+monitor does not compare these instructions. How many of them issued
+depends on timing, which is why the interface document gives the counters
+of a faulted kernel as a range. The testbench's own counts come from the
+same ports as the counters and stay exact.
 
 Demotion and promotion
 ~~~~~~~~~~~~~~~~~~~~~~

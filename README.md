@@ -60,7 +60,9 @@ programs on both builds against the reference model, both in `make test`.
   issue with a 64-cycle starvation bound (overdue warps least recently issued
   first), two issue slots in the large build, demotion and promotion with RFC
   flushes, an exact short-latency count from the load-store unit's address
-  check, pickers on the same-cycle ready bits (a warp issues in the cycle
+  check, up to two integer, FP or divide instructions issued behind a warp's
+  own unchecked memory instruction and discarded at the RFC if its check
+  faults, pickers on the same-cycle ready bits (a warp issues in the cycle
   its head arrives or the cycle after its control instruction resolves),
   lazy barrier demotion (a barrier waiter keeps its place and RFC slot until
   a pending warp that could be promoted finds the pool full), forced demotions of warps active for 64 cycles while ready pending warps
@@ -432,6 +434,17 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   histogram whose bins fit in two lines has at most two sequences in flight.
 - The divider holds one warp instruction at a time (radix 2, about 142 cycles
   a full warp in the large build).
+- Two warps whose memory instructions the load-store unit refuses can each
+  hold two younger instructions behind them, and those can take all four
+  collectors, so the FP slot of other warps waits until one memory
+  instruction is taken (design-review row E1). The limit of two per warp
+  only bounds it, and no top-level case with atomics holding the global
+  queue while FMAs issue behind a refused load is written.
+- For a kernel with a faulting memory instruction, counters 2, 3, 6 and 13
+  include up to two discarded instructions per fault, a number that depends
+  on timing (design-review row E2). The testbench compares the counters
+  exactly with its own port counts, but no check of the stated range against
+  the reference model is written.
 - The counter cross-check at the end of every top-level test compares cycles,
   issue slots, RFC hits and misses, L1 hits and misses, FMA issues,
   shared-memory replays and bank conflicts exactly, MRF reads and writes

@@ -15,7 +15,7 @@ class ReportError(Exception):
     pass
 
 
-def read_report(path):
+def read_report(path, wanted):
     try:
         with open(path, encoding="utf-8") as handle:
             lines = handle.read().splitlines()
@@ -70,8 +70,9 @@ def read_report(path):
         except ValueError as error:
             raise ReportError(f"{path}:{number}: slack or depth does not parse") from error
         paths.append((slack, depth, fields[2], fields[3]))
-    if not paths:
-        raise ReportError(f"{path}: section 'paths' lists no path")
+    if len(paths) < wanted:
+        raise ReportError(f"{path}: section 'paths' lists {len(paths)} paths, "
+                          f"fewer than {wanted}")
     worst = min(slack for slack, _, _, _ in paths)
     if abs(worst - summary["worst_setup_slack"]) > 0.05:
         raise ReportError(f"{path}: worst listed path ({worst:.1f}) is not the worst setup "
@@ -109,7 +110,7 @@ def main():
     errors = []
     for path in args.reports:
         try:
-            summary, paths, crossings = read_report(path)
+            summary, paths, crossings = read_report(path, args.worst)
         except ReportError as error:
             errors.append(str(error))
             continue

@@ -1564,5 +1564,9 @@ the carry trees, so the OR over the refill requests no longer feeds the add.
 The in-flight count and ``guess_fetched`` of every warp are worked out from
 flops and the D stage alone, and the cycle's hit enters each of them only at
 a final select (``picked``). The grant order is the one the single arbiter
-gave, and ``aby_fetch_checker`` still asserts that a refill goes first. This
-version has not yet been through ``make synth``.
+gave, and ``aby_fetch_checker`` still asserts that a refill goes first.
+``make synth SYN_SMALL= SYN_LARGE=aby_fetch`` now gives +115.0 ps (172,113
+cells, 18,152 flops, 16 macros). The worst path again runs from a warp's
+``warp_valid`` through the pick and the tag compare, and then through the
+miss and the fill-table match into that warp's ``wait_fill``, 49 cells deep.
+The guess bookkeeping is not among its ten worst endpoints.

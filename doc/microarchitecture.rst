@@ -1540,7 +1540,11 @@ free MSHR) starts from ``req_line`` and ends at ``req_ready``, and the
 load-store unit drives ``req_line`` and ``req_mask`` through its lead-lane
 select and 32 line compares. The whole path from the coalescer's pending mask
 through the L1 and back into the coalescer is therefore timed only by a
-synthesis of the whole SM.
+synthesis of the whole SM. On its own, the L1 with eight fill buffers gives
++185.4 ps in ``make synth SYN_SMALL= SYN_LARGE=aby_l1d`` (685,793 cells,
+46,108 flops, 39 macros). Its worst path is that accept decision, from
+``req_line`` through the MSHR line compares and the allocating miss into
+``ifill.req_ready``, 38 cells deep and ending at a port with 500 ps set aside.
 
 The fetch pick in F1 is written for depth. The synthesis flow maps without
 restructuring, so a priority loop over 48 warps stays a ripple of about 20

@@ -16,6 +16,7 @@ package aby_cfg_pkg;
   localparam int unsigned SMEM_BANKS = 2;
   localparam int unsigned L1_BYTES = 2048;
   localparam int unsigned L1_MSHRS = 4;
+  localparam int unsigned L1_FILL_BUFFERS = 4;
   localparam int unsigned L1_READ_BYTES = 32;
   localparam int unsigned CTAS = 2;
   localparam int unsigned SFU_LANES = 1;

@@ -21,6 +21,7 @@ module aby_sram_1p #(
     localparam int unsigned COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
     localparam int unsigned ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
 
     logic [COLS*TILE_WIDTH-1:0] wide_wdata;
     logic [ROWS-1:0][COLS*TILE_WIDTH-1:0] tile_rdata;
@@ -49,7 +50,7 @@ module aby_sram_1p #(
           .clk     (clk),
           .ce_in   (en && (row_sel == ROW_W'(row))),
           .we_in   (we),
-          .addr_in (addr[$clog2(TILE_DEPTH)-1:0]),
+          .addr_in (TILE_ADDR_W'(addr)),
           .wd_in   (wide_wdata[col*TILE_WIDTH +: TILE_WIDTH]),
           .rd_out  (tile_rdata[row][col*TILE_WIDTH +: TILE_WIDTH])
         );

@@ -14,7 +14,8 @@ export PLATFORM        = asap7
 export DESIGN_NAME     = $(SYN_TOP)
 export DESIGN_NICKNAME = $(BUILD)_$(SYN_TOP)
 
-export VERILOG_FILES   = $(addprefix $(REPO_DIR)/,$(RTL_FILES))
+# A synthesis-only top (aby_lsu_l1d) sits in syn/ under its own name
+export VERILOG_FILES   = $(addprefix $(REPO_DIR)/,$(RTL_FILES)) $(wildcard $(SYN_DIR)/$(SYN_TOP).sv)
 export VERILOG_DEFINES = -D ABY_ASAP7
 export SDC_FILE        = $(SYN_DIR)/constraints.sdc
 

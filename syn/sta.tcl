@@ -79,11 +79,21 @@ foreach path $paths {
   set end [get_full_name [get_property $path endpoint]]
   puts $fh [format "%.1f %d %s %s" [get_property $path slack] [logic_depth $path] $start $end]
 }
-# Paths that leave one unit of the whole SM for another. The netlist is read
+# Paths that leave one unit for another. The netlist is read
 # flat, so a unit is the set of cells whose names start with its instance name.
 # The load-store unit's line request through the L1's accept and back is the
-# only crossing of three units.
-if {$top == "aby_sm"} {
+# only crossing of three units. aby_lsu_l1d holds just those two units.
+set crossings {
+  {u_lsu u_l1d} {u_l1d u_lsu} {u_lsu u_l1d u_lsu}
+  {u_mrf u_alu} {u_mrf u_fpu} {u_mrf u_div} {u_mrf u_lsu}
+  {u_alu u_rfc} {u_fpu u_rfc} {u_div u_rfc} {u_lsu u_rfc}
+  {u_rfc u_mrf} {u_mrf u_rfc} {u_sched u_rfc} {u_fetch u_sched} {u_simt u_sched}
+  {u_lsu u_sched} {u_ctrl u_sched}
+}
+if {$top == "aby_lsu_l1d"} {
+  set crossings [lrange $crossings 0 2]
+}
+if {$top == "aby_sm" || $top == "aby_lsu_l1d"} {
   puts $fh "=== boundaries"
   set registers [dict create]
   set cells [dict create]
@@ -95,13 +105,6 @@ if {$top == "aby_sm"} {
   foreach inst [all_registers -cells] {
     set unit [lindex [split [get_full_name $inst] /] 0]
     dict lappend registers $unit $inst
-  }
-  set crossings {
-    {u_lsu u_l1d} {u_l1d u_lsu} {u_lsu u_l1d u_lsu}
-    {u_mrf u_alu} {u_mrf u_fpu} {u_mrf u_div} {u_mrf u_lsu}
-    {u_alu u_rfc} {u_fpu u_rfc} {u_div u_rfc} {u_lsu u_rfc}
-    {u_rfc u_mrf} {u_mrf u_rfc} {u_sched u_rfc} {u_fetch u_sched} {u_simt u_sched}
-    {u_lsu u_sched} {u_ctrl u_sched}
   }
   foreach crossing $crossings {
     set first [lindex $crossing 0]

@@ -79,8 +79,8 @@ def read_report(path):
                               fields[3], fields[4]))
         except ValueError as error:
             raise ReportError(f"{path}:{number}: slack or depth does not parse") from error
-    if summary["top"] == "aby_sm" and not crossings:
-        raise ReportError(f"{path}: the whole SM has no section 'boundaries'")
+    if summary["top"] in ("aby_sm", "aby_lsu_l1d") and not crossings:
+        raise ReportError(f"{path}: {summary['top']} has no section 'boundaries'")
     return summary, paths, crossings
 
 
@@ -133,7 +133,7 @@ def main():
 
     if all_crossings:
         print()
-        print("Worst path across each unit boundary of the whole SM")
+        print("Worst path across each unit boundary")
         print()
         print("| slack (ps) | build | units crossed | logic depth | startpoint | endpoint |")
         print("|---:|---|---|---:|---|---|")

@@ -28,6 +28,10 @@ make -C "$run_dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" 
 
 results=$run_dir/results/asap7/${build}_$top/base
 python3 "$root/syn/check_memories.py" "$results/mem.json"
+cp "$run_dir/reports/asap7/${build}_$top/base/synth_stat.txt" "$run_dir/synth_stat.txt"
+
+# A netlist wanted only for gate-level simulation skips the timing run
+[ "${SYN_TIMING:-1}" != 0 ] || exit 0
 
 # Slow-corner libraries as the flow lists them
 platform=$FLOW_HOME/platforms/asap7
@@ -35,7 +39,6 @@ libs=$(make -s -C "$run_dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/c
   BUILD="$build" SYN_TOP="$top" WORK_HOME="$run_dir" SCRIPTS_DIR="$scripts" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: *//')
 [ -n "$libs" ] || { echo "FAIL synth $top ($build): no slow-corner libraries"; exit 1; }
 
-cp "$run_dir/reports/asap7/${build}_$top/base/synth_stat.txt" "$run_dir/synth_stat.txt"
 (cd "$run_dir" && NETLIST=$results/1_2_yosys.v SDC=$root/syn/constraints.sdc BUILD=$build \
   SYN_TOP=$top WC_LIBS="$libs" REPORT=$run_dir/timing.rpt \
   openroad -exit -no_init "$root/syn/sta.tcl" >"$run_dir/sta.log" 2>&1) ||

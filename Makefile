@@ -145,18 +145,17 @@ pnr-table:
 	python3 syn/pnr_table.py $(PNR_DIR)/$(PNR_BUILD)/$(PNR_TOP)/reports/asap7/$(PNR_BUILD)_$(PNR_TOP)/base \
 	  $(PNR_DIR)/$(PNR_BUILD)/$(PNR_TOP)/logs/asap7/$(PNR_BUILD)_$(PNR_TOP)/base
 
-# Gate-level runs of the synthesized small build (after make synth): one top-level
-# case against the model's final memory in Verilator, and reset from unknown state
-# in Icarus. The platform's sequential cell models do not simulate in either tool,
-# so dv/gate/aby_gate_cells.v stands in for them.
-GATE_DIR     := $(BUILD_DIR)/gate
+# Gate-level runs of a synthesized aby_sm (after make synth): one top-level case
+# against the model's final memory in Verilator, and reset from unknown state in
+# Icarus. GATE_NETLIST picks the netlist, by default the small build's. Both
+# tools take the netlist with every cell replaced by its logic, and flops,
+# latches and clock gates from dv/gate/aby_gate_cells.v, because the platform's
+# sequential models do not simulate in either tool.
+GATE_DIR     ?= $(BUILD_DIR)/gate
 GATE_NETLIST ?= $(SYN_DIR)/small/aby_sm/results/asap7/small_aby_sm/base/1_2_yosys.v
 GATE_CASE    ?= saxpy
 GATE_TOP_DIR := $(BUILD_DIR)/small/top
-ASAP7_CELLS  := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_LIBRARY := $(addprefix $(ASAP7_CELLS)/asap7sc7p5t_,AO_RVT_TT_201020.v OA_RVT_TT_201020.v \
-                  SIMPLE_RVT_TT_201020.v INVBUF_RVT_TT_201020.v) \
-                dv/gate/aby_gate_cells.v dv/gate/fakeram7_256x32.v
+GATE_LIBRARY := dv/gate/aby_gate_cells.v dv/gate/fakeram7_256x32.v
 # A netlist of 170,000 cells gives about 38 MB of C++, which is compiled unoptimized.
 # Yosys writes a wide port connection as one concatenation on one line, which can
 # pass the preprocessor's default limit of 40,000 tokens.
@@ -171,14 +170,13 @@ gate-check-inputs:
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
 	@for f in $(GATE_LIBRARY); do test -f $$f || { echo "FAIL gate: no cell models $$f"; exit 1; }; done
 
-# Verilator gets the netlist with its cells expanded into logic, Icarus the cell models
 $(GATE_DIR)/aby_sm_expanded.v: $(GATE_NETLIST) dv/gate/aby_gate_expand.tcl dv/gate/aby_gate_cells.v
 	@mkdir -p $(GATE_DIR)
 	@start=$$(date +%s); \
 	NETLIST=$(GATE_NETLIST) TOP=aby_sm OUTPUT=$@.tmp TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/expand.log \
 	  -c dv/gate/aby_gate_expand.tcl > /dev/null 2>&1 || \
-	  { grep -E "ERROR" $(GATE_DIR)/expand.log; echo "FAIL gate-saxpy: netlist not expanded"; exit 1; }; \
-	echo "gate-saxpy: cells expanded in $$(( $$(date +%s) - start )) s"
+	  { grep -E "ERROR" $(GATE_DIR)/expand.log; echo "FAIL gate: netlist not expanded"; exit 1; }; \
+	echo "gate: cells expanded in $$(( $$(date +%s) - start )) s"
 	@mv $@.tmp $@
 
 gate-saxpy: gate-check-inputs $(GATE_DIR)/aby_sm_expanded.v
@@ -201,11 +199,14 @@ gate-saxpy: gate-check-inputs $(GATE_DIR)/aby_sm_expanded.v
 	echo "gate-saxpy: $(GATE_CASE) ran in $$(( $$(date +%s) - start )) s"; \
 	[ $$status -eq 0 ] && grep "^PASS" sim.log || { tail -n 20 sim.log; echo "FAIL gate-saxpy"; exit 1; }
 
-gate-reset: gate-check-inputs
+# Icarus compiles the platform's cell models at about 10 KB a cell and the
+# expanded netlist at about 6 KB (aby_div in rtl/cfg/layout, 11,303 cells), so
+# the expanded netlist is the one that fits a reduced whole SM.
+gate-reset: gate-check-inputs $(GATE_DIR)/aby_sm_expanded.v
 	@mkdir -p $(GATE_DIR)/reset
 	@start=$$(date +%s); \
-	iverilog -g2012 -o $(GATE_DIR)/reset/sim -s tb_aby_gate_reset $(GATE_NETLIST) $(GATE_LIBRARY) \
-	  dv/gate/tb_aby_gate_reset.v > $(GATE_DIR)/reset/build.log 2>&1 || \
+	iverilog -g2012 -o $(GATE_DIR)/reset/sim -s tb_aby_gate_reset $(GATE_DIR)/aby_sm_expanded.v \
+	  dv/gate/fakeram7_256x32.v dv/gate/tb_aby_gate_reset.v > $(GATE_DIR)/reset/build.log 2>&1 || \
 	  { grep -iE "error" $(GATE_DIR)/reset/build.log | head -n 20; echo "FAIL gate-reset: does not build"; exit 1; }; \
 	echo "gate-reset: simulator built in $$(( $$(date +%s) - start )) s"
 	@cd $(GATE_DIR)/reset && start=$$(date +%s); \

@@ -110,6 +110,8 @@ lane-timing:
 
 # Synthesis with the stock flow and slow-corner timing (outside CI). The small
 # build is synthesized whole, the large build unit by unit, one run at a time.
+# Either list can name units instead, and aby_lsu_l1d (syn/aby_lsu_l1d.sv) times
+# the load-store unit and the L1 together.
 SYN_UNITS   := aby_sched aby_rfc aby_mrf aby_fetch aby_simt aby_alu aby_fpu aby_div aby_lsu \
                aby_l1d aby_ctrl
 SYN_SMALL   ?= aby_sm

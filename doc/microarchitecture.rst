@@ -179,7 +179,9 @@ MRF write queue (``aby_mrfwr_if``)
   queued write wait for it. Port k is ready when at least k + 1 entries are
   free, so ``ready`` does not depend on ``valid``. A producer enqueues every
   beat of a register write, beat 0 included, and writes from the control
-  unit always fill the whole row.
+  unit always fill the whole row. On the two RFC ports ``data`` comes one
+  cycle after the handshake that carries the rest of the write, and the queue
+  does not retire the entry before its data is in.
 
 Slots (``aby_slot_if``)
   The scheduler gives RFC slot s to warp w with ``assign_valid``. A flush of
@@ -275,8 +277,10 @@ are scanned for issue. Each issue slot has a greedy-then-oldest picker: it
 keeps taking the warp it issued last while that warp is ready, and otherwise
 takes the oldest ready warp by launch order. A warp is ready when its buffer
 head is valid, its sources and destination are free in the scoreboard, it has
-no unresolved control instruction or unchecked memory instruction, and it is
-not behind a CSR access or a FENCE.
+no unresolved control instruction, and it is not behind a CSR access or a
+FENCE. Behind a memory instruction whose address check has not returned, the
+head must also be an integer, FP or divide instruction (see Issue behind an
+address check).
 
 Issue timing
 ~~~~~~~~~~~~
@@ -289,7 +293,10 @@ path from the buffer heads to the scoreboard is kept short by its structure
 rather than by a pipeline stage:
 
 * Each warp's ready bit is the scoreboard check of its own head (a decoded
-  register ANDed with the busy row and OR-reduced), ANDed with flops.
+  register ANDed with the busy row and OR-reduced), ANDed with flops. The
+  check block (the head's unit and ``is_ctrl`` against ``check_pending`` and
+  the count behind it) is formed beside the scoreboard check and joins it
+  at that AND.
 * The oldest and overdue pickers are age-matrix reductions, and the greedy
   warp is held as a one-hot, so its check is an AND-OR as well.
 * A slot's grant is a one-hot vector. The scoreboard sets a warp's
@@ -307,6 +314,99 @@ through the register decode, the age reduction and the grant into ``busy``.
 The pickers take the other slot's output register as it stands, which keeps
 ``issue.ready`` out of their request vectors. Only the greedy check and the
 final enable of each slot see ``issue.ready``.
+
+Issue behind an address check
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A memory instruction other than FENCE (which stops the warp until it
+completes) sets its warp's ``check_pending`` when it is picked, and
+the bit clears in the cycle after its ``check_valid``. While it is set the
+warp can issue up to ``BEHIND_LIMIT`` (2) further instructions, and none of
+them may be for the load-store unit (loads, stores, atomics, FENCE) or a
+control instruction. A CSR access waits anyway, because it needs the warp to
+have nothing in flight. An illegal head also waits for the check, so that a
+memory fault is reported ahead of a younger illegal instruction. At most one
+memory instruction of a warp is unchecked at a time.
+
+The limit is there because the load-store unit can refuse M for hundreds of
+cycles (a full global queue behind histogram atomics, for example), and the
+MRF dispatches a warp in issue order. Every younger instruction of the warp
+then waits in a holder, and an FMA that reads an accumulator from the MRF
+holds a collector all that time. Without a limit one warp could take all
+four collectors and stop the FP slot of every other warp. With it a warp
+takes at most two holders besides M's, so one refused memory instruction
+leaves at least two collectors to the other warps. Two warps behind refused
+memory instructions can still take all four.
+
+If the check faults, the instructions issued behind it are discarded with
+the rest of the killed CTA's work. The kill reaches the units through
+``warp_killed``, which rises two cycles after the fault at the earliest and
+one cycle later for each lower-numbered CTA whose kill is pending at the
+same time. That is too late for the fastest younger result. Taking cycle c
+as the check cycle, the worst case runs as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - memory instruction M
+     - younger integer instruction Y of the same warp
+   * - c - 2
+     - last beat taken by the load-store unit
+     - waits in its holder, because the MRF dispatches a warp in issue order
+   * - c - 1
+     - K stage
+     - first beat taken by the integer lanes at the earliest
+   * - c
+     - ``check_valid`` with ``check_fault``, fault port driven
+     - stage 1. A younger instruction can still be picked in this cycle.
+   * - c + 1
+     - ``stopped`` and ``discard`` set, nothing more issues
+     - stage 2, on write-back, while ``warp_killed`` is still low
+   * - c + 2
+     - ``warp_killed`` high at the earliest
+     -
+
+FP lane results come at c + 3 at the earliest, and SFU and divider results
+later. So the scheduler drives ``slot.discard``, which is its ``stopped``
+vector. It is set in the cycle after a faulting check (or after an illegal
+instruction is reported) and stays set until the warp slot is launched
+again. The RFC's W stage treats a warp as killed when either
+``warp_killed`` or ``discard`` is set, and from c + 1 on no result of the
+warp is written to the RFC, allocates an entry, pushes a victim or goes to
+the MRF write queue. The completion still reaches the scheduler, so the
+warp drains and its CTA is freed as before. ``aby_sched_discard_checker``
+asserts both halves: no result issued behind a memory instruction reaches
+write-back up to that instruction's check, and every result behind a
+faulted one meets ``discard`` or ``warp_killed``.
+
+A discarded instruction still leaves the traces below. None of them is
+visible as a register or memory value, and the testbench counts the same
+events at the same ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - effect of a discarded instruction
+   * - issue-slot and FMA-issue counters
+     - counted when it leaves the issue port, like any issued instruction
+   * - RFC hit and miss, MRF read and bank-conflict counters
+     - counted at R and in the banks as usual
+   * - RFC and MRF contents
+     - no write of its result. Its R-stage actions (DEAD bits, a partial entry pushed to the write queue) act on the killed warp's slot, which is dropped, and a push carries an older value.
+   * - elided-write counter
+     - a DEAD hint it carries can let a later eviction count as elided, within the bound of one per register named by an issued DEAD
+   * - ``fflags``
+     - an FP result arriving after c + 2 may OR its flags into its threads' ``fflags``, as any result of a killed warp does. No instruction of the warp runs again and the next launch clears them.
+   * - SIMT state
+     - none, because control instructions do not issue behind the check
+
+The reference model steps no instruction behind its warp's fault, so the
+monitor does not compare these instructions. How many of them issued
+depends on timing, which is why the interface document gives the counters
+of a faulted kernel as a range. The testbench's own counts come from the
+same ports as the counters and stay exact.
 
 Demotion and promotion
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -914,13 +1014,19 @@ in the MRF or the write queue.
      - the entry's filled and live threads, which the source's MRF read then waits for
    * - global load or atomic at R
      - its destination entry removed
-     - the entry's live threads first, if some of them lie outside the load's mask
+     - the entry's live threads first, if some of them lie outside the load's mask, or always for an AMOCAS in issue slot 0 of the large build
    * - DEAD at R that leaves no filled thread live
      - removed, counted as an elided write
      - nothing
    * - demotion or halt flush
      - every entry removed
      - each entry's filled and live threads
+
+Issue slot 0 of the large build takes no FMA, so its lane has no read port
+for a third source. The only three-source instruction it takes is AMOCAS,
+whose third source is its own destination. When that register is cached, R1
+writes the entry back as it would a load's partly live destination, and the
+source reads the MRF behind the write.
 
 Divergent code is the reason for the filled mask. In a reduction level the
 threads below the stride compute ``x7`` and ``x10`` under a partial mask,
@@ -953,7 +1059,7 @@ own bound checker where it carries invariants.
    * - ``aby_rfc_flush``
      - slot ownership and the flush walker
    * - ``aby_rfc_data``
-     - slot data (``aby_rfc_slot_data``, one per slot) with its read selects and the write-queue port data
+     - slot data (``aby_rfc_slot_data``, one per slot) with its read selects and the push stage's read of the entries it sends
 
 Two-stage read
 ~~~~~~~~~~~~~~
@@ -977,8 +1083,8 @@ allocation, a flush step, a slot drop or an R2 removal can change an entry in
 that same cycle, so every registered entry is cleared if its entry is
 allocated or cleared in that cycle. A source whose entry was taken this way
 becomes a miss and reads the MRF, where the victim's write-back or the
-flushed value is already queued, since a victim is pushed in the cycle it is
-taken. A W-stage write that hits a matched entry cannot occur, because the
+flushed value is already queued, since a victim's write is queued in the
+cycle it is taken (its data follows a cycle later, see Push stage). A W-stage write that hits a matched entry cannot occur, because the
 scoreboard holds every source and destination of an issued instruction free
 of results in flight.
 
@@ -1045,6 +1151,58 @@ the scheduler's issue and promotion bounds are unchanged. The added cycle
 lengthens a warp's short-latency work in flight by one cycle and so adds one
 cycle to D_short.
 
+Push stage
+~~~~~~~~~~
+
+The W stage grants write-queue places in its own cycle, but the data of a
+push follows a cycle later from a registered push stage. In the grant cycle
+the queue takes the warp, register, beat, lane mask, sequence number and
+cause of each push, so its search, its written bits, its age order and the
+warps' busy bits are exactly what they were before. The push stage holds,
+for each of the two RFC ports, whether the push comes from an entry, the
+slot, entry and beat it reads, and the result itself for a direct write. In
+the next cycle it reads the entry through the port's read select and drives
+``data``. The queue writes that data into the entry it allocated and keeps
+the entry off its bank's head for that one cycle. When a bank's oldest entry
+is still waiting for its data, the bank writes nothing that cycle, because
+taking the next oldest could reorder two writes of one register.
+
+An entry must still hold the old value when the push stage reads it. We get
+that by writing an allocation's data one cycle late as well. The tags,
+valid, dirty, filled and dead bits of an allocation change at the end of the
+W cycle as before, and the data lands at the end of the next cycle from a
+late-write register of the port. A hit writes its data in its own cycle. A
+hit and a late write reach one entry together only when the second beat of a
+small-build register follows its first beat at once, and then they write
+different threads. The late write is safe for the reads of the R
+stage, because nothing reads an entry in the cycle after its allocation. An
+R1 match in the allocation cycle is cleared by the entry change rule, an R2
+instruction that still has to read holds its entries pinned so they are
+never victims, and an R1 match one cycle later reads at R2 after the data
+has landed.
+
+For example, warp 3 finishes ``FADD.S f5`` on the FP port in cycle t and
+misses in its slot. The FIFO victim is entry 0 with a dirty f9. In cycle t
+the entry's tag becomes f5 and the queue takes the write of f9 with its mask.
+In t+1 the push stage reads entry 0, which still holds f9, and sends it on
+port 1, and at the end of t+1 the value of f5 lands in entry 0. A read of f9
+issued at t+1 misses in the RFC and waits on the queued write, and a read of
+f5 matched at t+1 reads entry 0 at R2 in t+2.
+
+The same holds for the other entries the push stage reads. A flushed entry
+or one pushed at R2 is freed in the grant cycle. An allocation that takes it
+in the next cycle lands one cycle after that, when the push stage has read
+it. An entry allocated in cycle t-1 can be a victim again in t, and its
+value from t-1 has landed by the time the push stage reads it in t+1.
+
+Victim candidates are ranked per slot from flops (FIFO pointer, valid and
+pending bits and the pins of R2), so the ranking runs alongside the W-stage
+match. Every entry gets a rank. The W stage then skips candidates that a
+write of its own cycle hits and takes the usable candidate whose place among
+the usable ones equals the number of allocating ports of its slot below it.
+Skipping keeps the order of the remaining candidates, so the choice is the
+one the earlier ranking after the hits would have made.
+
 The cause of each write-queue push does not change. A dirty victim is
 ``MRFWR_EVICT``, the flush walker ``MRFWR_FLUSH``, an R2 push of a load's
 destination or a merging entry ``MRFWR_SPILL``, a direct result under a
@@ -1059,7 +1217,8 @@ Every MRF write waits in the write queue (``aby_mrf_wq``) until its logical
 bank takes it. The queue is a pool of eight entries rather than a FIFO. A
 write takes the lowest free entry, up to four a cycle (one per port), and an
 age matrix records which of any two held entries came first. Each logical
-bank offers its own oldest entry to the bank arbiter, so up to ``MRF_BANKS``
+bank offers its own oldest entry to the bank arbiter (unless that entry is
+still waiting for its data, which lasts exactly one cycle), so up to ``MRF_BANKS``
 writes retire in one cycle (four in the large build, two in the small build).
 A warp register lives in exactly one logical bank, so two writes of the same
 register always retire in the order they arrived, and that is the only order
@@ -1081,9 +1240,49 @@ free, whatever the other ports do.
 The checker ``aby_mrf_wq_checker`` stamps every write as it arrives, apart
 from the age matrix, and asserts that two writes of one register retire in
 stamp order, that every pair of held entries is ordered one way only, that a
-bank with a held write always offers one, and that a write retires only
-through its own bank. ``aby_mrf_checker`` asserts that no read or debug read
+bank with a held write always offers one, that a write retires only
+through its own bank, and that no entry retires before its data is in. ``aby_mrf_checker`` asserts that no read or debug read
 is granted while a write of its register is queued.
+
+Collectors
+~~~~~~~~~~
+
+A collector holds an instruction that reads the MRF from the cycle R2 hands
+it over until its unit takes its last beat. With one MRF source and no
+conflict the large build goes through these cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - collector
+   * - A
+     - R2 hands the instruction over, the RFC data of its hits is captured and a pending bit is set for every source row to read
+   * - A + 1
+     - the read wins its bank and the SRAM is read
+   * - A + 2
+     - the data returns and the instruction is offered to its unit with that data taken straight from the bank, and released if the unit takes it
+   * - A + 3
+     - the collector is free to R2 again
+
+A collector therefore turns over every three cycles, and the four of them can
+take 1.33 instructions a cycle. Each lost arbitration or wait on a queued
+write adds a cycle. In the small build every source is read as two rows of
+one bank, so the second row returns a cycle after the first.
+
+For every source whose read returns in the offered cycle, from whichever
+bank, the unit gets the bank output, and every other operand comes from the
+collector register. The register is written in the same cycle, so a unit that
+refuses the offer sees the same value from the register in the next cycle.
+``aby_mrf_checker`` keeps its own arrival bit per holder, source and beat and
+asserts that every operand of an offered beat has arrived or arrives in that
+cycle, and that a refused offer keeps its operands.
+
+A collector is free to R2 only from the cycle after its release, so the free
+count comes from flops. Counting a releasing collector as free would save
+another cycle, but it would put the units' ``ready`` on the path through R2's
+accept and the R1 move to the scheduler's issue enable (design review row
+L18), which crosses four separately synthesized units.
 
 Bank arbiter
 ~~~~~~~~~~~~
@@ -1234,6 +1433,14 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - registered merge and spill entries of R2, lowest entry, grant count over the flush walker, R2 lanes and W-stage ports, port entry select, slot read of 1,024 bits
      - about 20
      - The single-cycle R stage ran the source match into this path (105 cells in ``make synth``). R2's registered masks take it out, and the victim choice no longer takes R-stage hold-backs. Each push takes one cycle in R2 before the first offered cycle.
+   * - W-stage result into a write-queue port
+     - port warp against the slot owners and destination against the slot's tags, hit and kind, count of lower allocating ports, skip of candidates hit in the cycle (candidates ranked from flops alongside), victim and its live threads and register by the one-hot entry, grant count over the flush walker, R2 lanes and W-stage ports, port select of register, mask and cause, and ``wb.ready``
+     - about 40, ports on both ends
+     - The push stage takes the victim's data read and the queue's data entry write out of the path. The rest still fails by the review's estimate (row W1), and the split of the W stage into a registered match and a grant stage is not built.
+   * - Push stage into a write-queue port's data
+     - registered slot, entry and beat, 6-way select inside the slot, OR of the slots, beat select, port data
+     - about 9
+     - Built. Every push's data comes one cycle after its grant, and allocations land their data in the RFC one cycle late.
    * - MRF write row
      - oldest entry of the bank, 8-entry select, warp times rows per warp, row add, bank row mux, address pins of 32 macros
      - about 23, plus macro setup
@@ -1243,6 +1450,10 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - about 27
      - Done without a new stage. The bank winner's holder and source are an OR of the one-hot grants, and the counter events are registered and summed by an adder tree in the next cycle. ``make synth`` (large build) then gives ``aby_mrf`` a worst setup slack of +591 ps, on the path from ``operand.inst`` to ``operand.ready``, where it was -1,402 ps with the same-cycle counter sum.
 
+   * - MRF read data to a unit operand
+     - macro read data, match of the four bank returns against the offered holder, source and beat, 4-way OR, 2:1 select against the collector register, then the unit's first stage
+     - about 5 in ``aby_mrf``, with the match from flops and the dispatch pick in parallel with the macro read
+     - Done without a new stage, so a collector dispatches in the cycle its last read returns. Unit-by-unit synthesis times the ``aby_mrf`` side up to the port.
    * - redirect against the held guess
      - 48-way select of the head PC by ``redirect.warp``, 32-bit compare, held and occupancy check, then the warp's flush into the F1 and F2 kill selects and the fetch PC
      - about 18
@@ -1273,18 +1484,22 @@ expected to fail.
 
 The RFC data of each slot (six registers of 1,024 bits) sits in its own
 module, ``aby_rfc_slot_data``, which holds the flops, the per-thread writes
-of the four write-back ports and an entry select for each of the eight read
-ports (six sources and the two write-queue ports). A read port of a slot
+of the four write-back ports and an entry select for each read port. The
+large build has seven read ports (five sources and the two write-queue ports)
+and the small build five (three sources and the two write-queue ports). A read port of a slot
 that is not selected returns zero, so ``aby_rfc`` combines the eight slots
 with an OR. Synthesis keeps the module, so it maps one slot once, and a
 source read is a 6-way select inside the slot followed by an 8-way OR.
 
 The flush walker, the write-backs at R and the victims of the four write-back
 ports never need more than the two write-queue ports in one cycle, so each
-write-queue port reads the entry it sends instead of every source having a
-read port of its own. Only one port writes an entry in a cycle (a register
-has one result in flight), so an entry's write is an AND-OR of the ports
-without a priority chain, and ``aby_rfc_checker`` asserts it. The RFC takes
+write-queue port reads the entry it sends, from the push stage's registers,
+instead of every source having a read port of its own. Only one hit writes an
+entry in a cycle (a register has one result in flight), and
+``aby_rfc_tags_checker`` asserts it. A late allocation write can land on the
+same entry as a hit, but never on the same threads, so each thread still
+takes one AND-OR of the writers, and ``aby_rfc_checker`` asserts one writer
+per thread. The RFC takes
 the bypass bit from the control unit a cycle late, which is safe because the
 bit changes only while no CTA is resident, and the checker asserts that the
 RFC is empty whenever the two differ.
@@ -1339,7 +1554,15 @@ arbiter's enable rather than every warp's eligibility. This took the large
 SYN_LARGE=aby_fetch``). Its worst path then ran from a warp's ``warp_valid`` through
 the pick, the tag compare and the hit into that warp's ``inflight`` count,
 45 cells deep. The static guess put the refill priority in front of the
-pick and the guess bookkeeping after the hit, and the same run now gives
--570.5 ps on a 68-cell path from ``warp_valid`` into ``guess_fetched``. The
-refill priority and the guess state must come from flops of the previous
-cycle to close it.
+pick and the guess bookkeeping after the hit, and the same run then gave
+-570.5 ps on a 68-cell path from ``warp_valid`` into ``guess_fetched``.
+
+We took both back out of the cycle's path without moving a latency. Each
+arbiter finds the round-robin winner among the refills and among all
+requests side by side, from the one pointer, and picks between the two after
+the carry trees, so the OR over the refill requests no longer feeds the add.
+The in-flight count and ``guess_fetched`` of every warp are worked out from
+flops and the D stage alone, and the cycle's hit enters each of them only at
+a final select (``picked``). The grant order is the one the single arbiter
+gave, and ``aby_fetch_checker`` still asserts that a refill goes first. This
+version has not yet been through ``make synth``.

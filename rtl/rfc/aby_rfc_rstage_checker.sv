@@ -77,6 +77,14 @@ module aby_rfc_rstage_checker
     else $error("aby_rfc: operand lane %0d changed while stalled", i);
   end
 
+  // A lane without a third read port never hits on its third source
+  for (genvar i = 0; i < ISSUE_W; i++) begin : g_third
+    if (!RFC_THIRD_READ[i]) begin : g_cut
+      assert property (@(posedge clk) disable iff (!rst_n) r2_hit_entry[i][2] == '0)
+      else $error("aby_rfc: lane %0d hit on a third source it cannot read", i);
+    end
+  end
+
 endmodule
 
 bind aby_rfc_rstage aby_rfc_rstage_checker u_checker (

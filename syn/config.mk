@@ -62,13 +62,21 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
-# Floorplan and placement
-export CORE_UTILIZATION ?= 40
+# Floorplan and placement. At 40% utilization and the platform's placement
+# density of 0.60, aby_div took 1,105 s in global routing and over an hour in
+# detailed routing for 11,300 cells, which points at local congestion. We
+# give the cells more room and spread them nearly evenly over it.
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY    ?= 0.45
 export TNS_END_PERCENT  = 100
 
 # Repair holds at the fast corner with 20 ps to spare, and setups at the slow one
 export HOLD_SLACK_MARGIN  ?= 20
 export SETUP_SLACK_MARGIN ?= 0
+
+# Detailed routing stops after 24 passes instead of the flow's 64, so a run
+# that does not converge still ends and reports its violations
+export DETAILED_ROUTE_END_ITERATION ?= 24
 
 # Slow-corner setup and fast-corner hold figures for syn/pnr_table.py
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_corners.tcl

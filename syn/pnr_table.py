@@ -64,12 +64,11 @@ def main():
         ("DRC violations after routing", f"{metric('detailedroute__route__drc_errors')}"),
     ]
     power = sorted(key for key in metrics if key.startswith("finish__power__total"))
-    if power:
-        for key in power:
-            label = key.replace("finish__power__total", "power").replace("__corner:", " at ")
-            rows.append((f"{label} (W)", f"{metrics[key]:.4g}"))
-    else:
-        rows.append(("power", "not reported by the flow"))
+    if not power:
+        raise SystemExit("FAIL pnr table: the flow reported no finish__power__total")
+    for key in power:
+        label = key.replace("finish__power__total", "power").replace("__corner:", " at ")
+        rows.append((f"{label} (W)", f"{metrics[key]:.4g}"))
 
     width = max(len(name) for name, _ in rows)
     print(f"| {'result':<{width}} | figure |")

@@ -34,6 +34,38 @@ def load_corners(report_dir):
     return corners
 
 
+def load_power(report_dir):
+    """Total power of each corner from the finish report's report_power section.
+
+    The flow's metrics hold finish__power__total once for each corner under
+    the same key, so the JSON keeps only the last corner and names none.
+    """
+    path = os.path.join(report_dir, "6_finish.rpt")
+    if not os.path.exists(path):
+        raise SystemExit(f"FAIL pnr table: no finish report {path}")
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().splitlines()
+    try:
+        start = lines.index("finish report_power")
+    except ValueError:
+        raise SystemExit(f"FAIL pnr table: no report_power section in {path}") from None
+    power = {}
+    corner = None
+    for line in lines[start + 1:]:
+        if line.startswith("=" * 10):
+            break
+        fields = line.split()
+        if line.startswith("Corner:") and len(fields) == 2:
+            corner = fields[1]
+        elif fields and fields[0] == "Total" and corner is not None:
+            try:
+                power[corner] = float(fields[4])
+            except (IndexError, ValueError):
+                raise SystemExit(f"FAIL pnr table: unparsed power line in {path}: {line}") from None
+            corner = None
+    return power
+
+
 def main():
     if len(sys.argv) != 3:
         print("usage: pnr_table.py REPORT_DIR LOG_DIR", file=sys.stderr)
@@ -63,12 +95,11 @@ def main():
         ("hold TNS at BC (ps)", f"{corner('hold_tns', 'BC'):.1f}"),
         ("DRC violations after routing", f"{metric('detailedroute__route__drc_errors')}"),
     ]
-    power = sorted(key for key in metrics if key.startswith("finish__power__total"))
-    if not power:
-        raise SystemExit("FAIL pnr table: the flow reported no finish__power__total")
-    for key in power:
-        label = key.replace("finish__power__total", "power").replace("__corner:", " at ")
-        rows.append((f"{label} (W)", f"{metrics[key]:.4g}"))
+    power = load_power(report_dir)
+    for scene in ("WC", "BC"):
+        if scene not in power:
+            raise SystemExit(f"FAIL pnr table: no total power at {scene} in 6_finish.rpt")
+        rows.append((f"power at {scene} (mW)", f"{1000 * power[scene]:.2f}"))
 
     width = max(len(name) for name, _ in rows)
     print(f"| {'result':<{width}} | figure |")

@@ -9,6 +9,7 @@ CELL_LIMIT = 40000
 SUMMARY_KEYS = ("build", "top", "cells", "flops", "macros", "worst_setup_slack",
                 "worst_hold_slack")
 SECTIONS = ("summary", "paths", "end")
+BOUNDARY_TOPS = ("aby_sm", "aby_lsu_l1d")
 
 
 class ReportError(Exception):
@@ -78,7 +79,7 @@ def read_report(path, wanted):
         raise ReportError(f"{path}: worst listed path ({worst:.1f}) is not the worst setup "
                           f"slack ({summary['worst_setup_slack']:.1f})")
 
-    # Unit-to-unit paths, written for the whole SM only
+    # Unit-to-unit paths, written for the tops that join units
     crossings = []
     for number, line in sections.get("boundaries", []):
         fields = line.split()
@@ -92,8 +93,8 @@ def read_report(path, wanted):
                               fields[3], fields[4]))
         except ValueError as error:
             raise ReportError(f"{path}:{number}: slack or depth does not parse") from error
-    if summary["top"] == "aby_sm" and not crossings:
-        raise ReportError(f"{path}: the whole SM has no section 'boundaries'")
+    if summary["top"] in BOUNDARY_TOPS and not crossings:
+        raise ReportError(f"{path}: {summary['top']} has no section 'boundaries'")
     return summary, sorted(paths), crossings
 
 

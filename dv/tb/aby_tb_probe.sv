@@ -78,6 +78,9 @@ module aby_tb_probe
   longint slot_idle[ISSUE_W][REASONS];
   longint fp_used;
   longint fp_idle[REASONS];
+  longint fp_stall;
+  longint fp_stall_longest;
+  int fp_stall_limit;
 
   logic [WARPS-1:0] ctrl_open;
   longint ctrl_cycle[WARPS];
@@ -150,6 +153,25 @@ module aby_tb_probe
     return best;
   endfunction
 
+  // FP work that could issue now. A warp with an address check out is left
+  // out, because its FP head may be waiting for that check by design.
+  function automatic bit fp_wanted();
+    if (issue.valid[ISSUE_W-1] && !issue.ready[ISSUE_W-1] && is_fp(issue.inst[ISSUE_W-1].uop)
+        && checks_out[issue.inst[ISSUE_W-1].warp] == 0)
+      return 1'b1;
+    for (int w = 0; w < WARPS; w++) begin
+      if (!ctx.warp_valid[w] || ctx.warp_killed[w] || !ibuf.active[w]) continue;
+      if (simt.bar_wait[w] || ctrl_wait[w] || checks_out[w] > 0 || !ibuf.head_valid[w]) continue;
+      if (is_fp(ibuf.head[w]) && head_wait(w, ibuf.head[w]) == 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Bound on the longest FP stall, from +fp_stall_max=N (none by default)
+  initial begin
+    if (!$value$plusargs("fp_stall_max=%d", fp_stall_limit)) fp_stall_limit = 0;
+  end
+
   // A slot that holds an instruction which is not taken is charged to the unit that stalls
   function automatic idle_e held_reason();
     if (exec_fpu.valid && !exec_fpu.ready) return IDLE_FPU_BUSY;
@@ -171,6 +193,8 @@ module aby_tb_probe
       end
       fp_used <= 0;
       for (int r = 0; r < REASONS; r++) fp_idle[r] <= 0;
+      fp_stall <= 0;
+      fp_stall_longest <= 0;
       cycle <= 0;
       latency_count <= 0;
       latency_sum <= 0;
@@ -225,6 +249,14 @@ module aby_tb_probe
         fp_idle[IDLE_OTHER_ISSUED] <= fp_idle[IDLE_OTHER_ISSUED] + 1;
       end else begin
         fp_idle[warp_reason(CLASS_FP)] <= fp_idle[warp_reason(CLASS_FP)] + 1;
+      end
+
+      // consecutive cycles without an FP issue while FP work is ready
+      if (!fp_issued && fp_wanted()) begin
+        fp_stall <= fp_stall + 1;
+        if (fp_stall + 1 > fp_stall_longest) fp_stall_longest <= fp_stall + 1;
+      end else begin
+        fp_stall <= 0;
       end
 
       // completions and long-latency marks
@@ -313,6 +345,10 @@ module aby_tb_probe
     line = {line, $sformatf(" gt%0d=%0d", LATENCY_EDGE[LATENCY_BINS-1], latency_hist[LATENCY_BINS])};
     $display("%s", line);
     $display("probe: barrier count=%0d warp_cycles=%0d", barrier_count, barrier_sum);
+    $display("probe: fp stall longest=%0d limit=%0d", fp_stall_longest, fp_stall_limit);
+    if (fp_stall_limit > 0 && fp_stall_longest > longint'(fp_stall_limit))
+      tb_error($sformatf("FP issue stopped for %0d cycles with FP work ready, more than %0d",
+                         fp_stall_longest, fp_stall_limit));
   endfunction
 
 endmodule

@@ -481,7 +481,7 @@ E1 and E2 are the faults shown.
      - Warps 0 to 3 fill the global queue with atomics, so the load-store unit refuses warp 4's shared ``FLW f10, 0(x12)`` for about 200 cycles. Warp 4 issues five FMAs behind it whose accumulators miss the RFC. Four of them take the four collectors and cannot dispatch before the FLW, and the fifth holds lane 1's R2, so no warp issues an FP instruction until the FLW is taken.
      - major
      - A warp issues at most ``BEHIND_LIMIT`` (2) instructions behind an unchecked memory instruction, so one refused instruction leaves at least two collectors to the other warps. ``aby_sched_checker`` asserts the limit. Two warps behind refused instructions can still take all four collectors.
-     - ``dv/unit/sched`` (the limit and the kinds allowed, with faulting checks); the top-level case with atomics holding the global queue while FMAs issue behind a refused FLW is not written
+     - ``dv/unit/sched`` (the limit and the kinds allowed, with faulting checks); top-level case ``atomic_fp_issue`` with ``+fp_stall_max=64``, which passes in the large build (longest FP stall 15 cycles, 380 with the limit raised to 32 in a copy) and fails in the small build (416 cycles), listed as a known failure
    * - E2
      - The plan said the reference model would count the discarded instructions to agree with the counters, but how many issue before a faulting check depends on timing (a source read from a collector that loses its bank delays the check), so the same program can count five or six FMAs.
      - minor

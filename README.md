@@ -330,7 +330,8 @@ not run on the tree before these changes, so there is no before figure.
 
 Each line is a missed target, a feature not yet built or a weakness found by
 a test, a probe or by reading, with its reason. Failing top-level tests would
-be listed in `dv/tests/known_failures.txt`, which is empty now.
+be listed in `dv/tests/known_failures.txt`, which holds `atomic_fp_issue`
+on the small build (see below).
 
 - Target 1 is met for reads in the large build's suite (38.1%) and missed for
   writes (27.7% against 45%), and missed on both in the small build (29.1% and
@@ -438,8 +439,13 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   hold two younger instructions behind them, and those can take all four
   collectors, so the FP slot of other warps waits until one memory
   instruction is taken (design-review row E1). The limit of two per warp
-  only bounds it, and no top-level case with atomics holding the global
-  queue while FMAs issue behind a refused load is written.
+  only bounds it. The case `atomic_fp_issue` passes in the large build
+  (longest FP stall 15 cycles against its bound of 64) and fails in the
+  small build, where FP issue stops for 416 cycles. The small build has one
+  issue lane, so when the collectors are full of instructions that wait for
+  the load-store unit, the next instruction waits in R2 and stops every
+  warp. With one atomic warp instead of four the longest stall is still 99
+  cycles. The case is listed in `dv/tests/known_failures.txt`.
 - For a kernel with a faulting memory instruction, counters 2, 3, 6 and 13
   include up to two discarded instructions per fault, a number that depends
   on timing (design-review row E2). The testbench compares the counters

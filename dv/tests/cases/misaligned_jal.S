@@ -5,10 +5,10 @@
 #include "simt.inc"
 
 /* Warp register r of warp slot w is in logical bank (r + w) mod MRF_BANKS, and FP register
-   fj is number 16 + j here. Each burst warp writes only registers of its own bank 1 and
-   reads only those of bank 0 (with four-warp CTAs on aligned slots, in both builds), so
-   the write queue fills with bank 1 writes and the JAL's link write (x1 of warp 0, also
-   bank 1) waits at write-back. */
+   fj is number 16 + j here. Apart from its counter, the burst loop writes registers of
+   bank 1 only (with four-warp CTAs on aligned slots, in both builds) from instructions that
+   read no register. Nothing then throttles issue and the write queue fills with bank 1
+   writes, so the JAL's link write (x1 of warp 0, also bank 1) has to wait for a place. */
 .macro burst n, p, q, a, b, c, fs, ft, fa, fb, fc, fd
   getid \p, ID_TID_X
   addi \p, \p, 1
@@ -19,21 +19,22 @@
   div \c, \q, \p
   li \n, 24
 1:
-  fmadd.s \fa, \fs, \fs, \ft
-  mul \a, \p, \p
-  fmul.s \fb, \fs, \ft
-  add \b, \p, \q
-  fadd.s \fc, \fs, \ft
-  xor \c, \p, \q
-  fsub.s \fd, \fs, \ft
-  sub \a, \q, \p
-  fmadd.s \fa, \ft, \fs, \fs
-  or \b, \p, \q
-  fmul.s \fc, \ft, \ft
-  and \a, \p, \q
+  addi \a, x0, 5
+  fmv.w.x \fa, x0
+  lui \b, 0x12345
+  fmv.w.x \fb, x0
+  addi \c, x0, -9
+  fmv.w.x \fc, x0
+  lui \a, 0x54321
+  fmv.w.x \fd, x0
+  addi \b, x0, 77
+  fmv.w.x \fa, x0
   addi \n, \n, -1
   bnez \n, 1b
 
+  fadd.s \fa, \fs, \ft
+  fmadd.s \fb, \fs, \fs, \ft
+  fmul.s \fc, \fs, \ft
   fadd.s \fa, \fa, \fb
   fadd.s \fa, \fa, \fc
   fadd.s \fa, \fa, \fd

@@ -76,7 +76,7 @@ README's known-issues list carries it.
      - Four collectors held three cycles each carry at most 1.33 instructions a cycle, below what dual issue at 85% FMA needs.
      - critical
      - Instructions whose sources are all RFC hits, x0, immediates or unwritten registers go to dispatch without a collector when no older instruction of their warp holds one.
-     - target 3 run of ``make measure`` (missed, see the known issues); collector occupancy is not reported
+     - target 3 run of ``make measure`` (missed, see the known issues), whose collector probe prints each collector's hold phases and the collector offers R2 made and had refused
    * - B3
      - The L1 array takes a cycle for every R beat, so fills and replays cap the fill rate at 25.6 bytes a cycle, below the 32 the MSHRs are sized for.
      - major
@@ -423,3 +423,67 @@ offered cycle (L28).
      - minor
      - Restated: an instruction pins at most three entries (FMADD, AMO or AMOCAS, three-register DEAD), so four allocations in one slot can leave one port waiting for the pins to end. ``aby_rfc_checker`` allows a port without a victim only while its slot holds pins.
      - ``dv/unit/regpath`` random streams with FMADD, DEAD of three registers and four ports (the no-victim assertion); a directed case with a waiting port was not written
+
+RFC push stage
+--------------
+
+The W stage's write-queue pushes were given a registered push stage, which
+sends each push's data a cycle after its grant and writes allocations into
+the RFC a cycle late. The review of that plan found rows W1 to W4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - W1
+     - The worst path was 87 cells (about 51 ps a cell). Moving only the data to the push stage takes off the slot's entry select, the OR of the slots and the port select, about 450 ps. The register, mask and grant of a push stay in the W cycle behind the port's slot and tag match, its rank among the allocating ports and the skip of candidates hit in the same cycle, so about -1,100 ps would remain.
+     - major
+     - Partly done. The victim candidates are ranked from flops in parallel with the match, and the victim's register and live threads come from the one-hot victim rather than its encoded index. A W stage split into a registered match (W1) and a grant and tag update (W2), or per-rank push masks computed a cycle ahead, is not built.
+     - ``make synth SYN_SMALL= SYN_LARGE=aby_rfc``; the README carries the result
+   * - W2
+     - Warp 3 evicts r9 into an empty bank 0 of the large build. In the next cycle the entry is held and still waits for its data, so a rule that a bank with a held write always offers one is broken on every push from an entry into an idle bank.
+     - minor
+     - A bank offers its oldest entry unless that entry waits for its data, which lasts exactly one cycle, and never offers the next oldest instead. ``aby_mrf_wq_checker`` asserts that the wait is one cycle and that no entry retires before its data.
+     - ``dv/unit/regpath`` directed case ``directed_push_stage`` and the random streams, both builds
+   * - W3
+     - Small build, ``ADD x5, x6, x7`` allocates at beat 0 with its data held late, and beat 1 hits the entry in the landing cycle. The hit-over-late priority is then never exercised, because the beats write different threads, and it puts a priority chain into the slot write.
+     - minor
+     - The late write is one more writer of the AND-OR, and ``aby_rfc_checker`` asserts one writer per thread of an entry.
+     - ``dv/unit/regpath`` directed case ``directed_push_stage``, which requires a second beat hitting in the landing cycle in the small build
+   * - W4
+     - The boundary text said that a write-queue push carries its payload with ``valid`` and ``ready``, which no longer holds for the data of the two RFC ports.
+     - minor
+     - The specification's text for ``aby_mrfwr_if`` states that the data of the RFC ports comes exactly one cycle after the handshake.
+     - Document only
+
+Issue behind an address check
+-----------------------------
+
+The plan that lets a warp issue integer, FP and divide instructions behind
+its own unchecked memory instruction was reviewed before it was built. Rows
+E1 and E2 are the faults shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - E1
+     - Warps 0 to 3 fill the global queue with atomics, so the load-store unit refuses warp 4's shared ``FLW f10, 0(x12)`` for about 200 cycles. Warp 4 issues five FMAs behind it whose accumulators miss the RFC. Four of them take the four collectors and cannot dispatch before the FLW, and the fifth holds lane 1's R2, so no warp issues an FP instruction until the FLW is taken.
+     - major
+     - A warp issues at most ``BEHIND_LIMIT`` (2) instructions behind an unchecked memory instruction, so one refused instruction leaves at least two collectors to the other warps. ``aby_sched_checker`` asserts the limit. Two warps behind refused instructions can still take all four collectors.
+     - ``dv/unit/sched`` (the limit and the kinds allowed, with faulting checks); the top-level case with atomics holding the global queue while FMAs issue behind a refused FLW is not written
+   * - E2
+     - The plan said the reference model would count the discarded instructions to agree with the counters, but how many issue before a faulting check depends on timing (a source read from a collector that loses its bank delays the check), so the same program can count five or six FMAs.
+     - minor
+     - The interface document gives counters 2, 3, 6 and 13 of a faulting warp as a range of up to two instructions past each faulting memory instruction. The testbench keeps comparing the counters exactly with its own counts at the same ports.
+     - End-of-test counter cross-check in every top-level test; no check of the range against the model is written

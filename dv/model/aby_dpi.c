@@ -98,6 +98,7 @@ static uint64_t debug_reads;
    and an atomic's word is left out, since other CTAs' atomics may have updated it since. The
    stores of the warp in the fault record are exact, because they are older than its fault. */
 static int warp_faulted[ABY_MAX_WARPS];
+static int warp_behind_fault[ABY_MAX_WARPS];
 static int cta_killed[ABY_MAX_CTAS];
 typedef struct {
   int warp;
@@ -200,6 +201,7 @@ int tb_case_load(const char *cfg, const char *elf) {
   behind_fault = 0;
   debug_reads = 0;
   memset(warp_faulted, 0, sizeof(warp_faulted));
+  memset(warp_behind_fault, 0, sizeof(warp_behind_fault));
   memset(cta_killed, 0, sizeof(cta_killed));
   racy_count = 0;
   record_warp = -1;
@@ -371,6 +373,7 @@ void tb_warp_launch(int warp, int cta, int pc, int mask, int index, int id_x, in
     if (entry[warp][s].valid) error("warp %d relaunched with seq %d outstanding", warp, s);
   aby_model_launch_warp(&model, warp, cta, index, (uint32_t)pc, (uint32_t)mask);
   warp_faulted[warp] = 0;
+  warp_behind_fault[warp] = 0;
 }
 
 /* Passes beyond the first of a shared access. A pass serves one word per bank and every lane
@@ -406,7 +409,10 @@ long long tb_dead_hints(void) { return (long long)dead_hints; }
 /* Behind a memory instruction whose address checks have not returned, its warp may issue
    integer, FP, SFU and divide instructions. When the checks fault, those are discarded and the
    monitor stops comparing the warp at the faulting instruction. Memory and control
-   instructions (SSY, SYNC, PRED, BAR, EXIT) must never issue there. */
+   instructions (SSY, SYNC, PRED, BAR, EXIT) must never issue there, and at most
+   BEHIND_FAULT_MAX instructions may issue past the fault. */
+
+#define BEHIND_FAULT_MAX 2
 
 static int may_issue_behind_fault(uint32_t insn) {
   switch (insn & 0x7F) {
@@ -452,6 +458,9 @@ void tb_issue(int warp, int seq, int pc, int mask) {
       error("warp %d seq %d issued pc 0x%08x after its own fault", warp, seq, pc);
     } else {
       behind_fault++;
+      if (++warp_behind_fault[warp] > BEHIND_FAULT_MAX)
+        error("warp %d seq %d issued pc 0x%08x as instruction %d past its own fault", warp, seq,
+              pc, warp_behind_fault[warp]);
       /* A discarded FMA still counts as issued, as in the SM's counter */
       uint32_t opcode = insn & 0x7F;
       if (opcode == 0x43 || opcode == 0x47 || opcode == 0x4B || opcode == 0x4F) fma_issued++;
@@ -492,6 +501,7 @@ void tb_issue(int warp, int seq, int pc, int mask) {
         model_fault[model_faults++] = (fault_t){e->expect.fault_cause, e->expect.fault_lane, warp,
                                                 (uint32_t)pc};
       warp_faulted[warp] = 1;
+      warp_behind_fault[warp] = 0;
       model.cta[w->cta].killed = 0;
       break;
     default: break;

@@ -61,14 +61,16 @@ _start:
   sw x9, 0(x13)
   lw x14, 0(x13)
 
+  # Three independent instructions follow the load, one more than may issue before its
+  # check returns.
   .globl fault_site
 fault_site:
   lw x14, 0(x12)
   addi x2, x6, 100
-  mul x3, x2, x2
-  fdiv.s f4, f1, f0
   fadd.s f5, f1, f6
   fmul.s f7, f3, f3
+  mul x3, x2, x2
+  fdiv.s f4, f1, f0
   fsqrt.s f8, f2
   frcp f9, f0
   flog2 f10, f2

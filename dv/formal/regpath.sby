@@ -13,11 +13,12 @@ cover: depth 30
 [engines]
 prove: abc pdr
 bmc: abc bmc3
-cover: btor --syn btormc
+cover: smtbmc --syn yices
 
 [script]
 read_slang --top aby_regpath_formal -f files.f
 prep -top aby_regpath_formal
+setundef -anyseq
 
 [files]
 files.f

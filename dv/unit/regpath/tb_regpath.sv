@@ -82,6 +82,9 @@ module tb_regpath;
   aby_count_if count ();
   aby_debug_if dbg ();
 
+  // Kills reach the RFC through ctx.warp_killed here, so no result is discarded early
+  assign slot.discard = '0;
+
   aby_rfc u_rfc (
     .clk    (clk),
     .rst_n  (rst_n),
@@ -1293,6 +1296,37 @@ module tb_regpath;
     end
   endtask
 
+  // Directed: three sources in different banks return in one cycle, and the
+  // FMA is offered with all three straight from the banks, taken at once or
+  // refused first and then taken from the collector
+  task automatic directed_forward(int ready_pct);
+    int w;
+    int regs[3];
+    longint conflicts_before, reads_before;
+    w = 0;
+    for (int j = 0; j < n_sources; j++) regs[j] = 1 + j;
+    for (int j = 0; j < n_sources; j++) prog[w].push_back(make_inst(K_ALU, regs[j], 0, -1, -1, '1));
+    run_program(w);
+    flush_all();
+    conflicts_before = cnt_conflicts;
+    reads_before = cnt_reads;
+    exec_ready_pct[U_FPU] = ready_pct;
+    prog[w].push_back(make_inst(K_FMA, 8, regs[0], regs[1], regs[2], '1));
+    while (prog[w].size() != 0) @(posedge clk);
+    repeat (12) @(posedge clk);
+    exec_ready_pct[U_FPU] = 100;
+    run_program(w);
+    drain();
+    exec_ready_pct[U_FPU] = 80;
+    if (cnt_reads - reads_before != 3) begin
+      fail($sformatf("three-bank read counted %0d MRF reads, expected 3", cnt_reads - reads_before));
+    end
+    if (NB >= 3 && cnt_conflicts != conflicts_before) begin
+      fail($sformatf("three-bank read counted %0d conflicts, expected none",
+                     cnt_conflicts - conflicts_before));
+    end
+  endtask
+
   // Directed: demotion with dirty entries and a load in flight to one of them
   task automatic directed_demotion(bit [31:0] load_mask);
     int w;
@@ -1449,6 +1483,72 @@ module tb_regpath;
     if (d4_same_cycle == 0) fail("D4 case: the hit and the allocation did not reach W together");
 
     prog[w].push_back(make_inst(K_ALU, 13, 1, 11, -1, '1));
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    run_program(w);
+    drain();
+  endtask
+
+  // Directed, push stage: eight allocations (x7 to x14) in two cycles evict
+  // dirty x1 to x4 and then entries just allocated, so the push stage reads
+  // victims in the cycle their replacements land. Reads of the evicted
+  // registers follow at once through the write queue.
+  int push_land;
+  int push_hit_land;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int q = 0; q < 2; q++) begin
+        if (u_rfc.push_valid[q] && u_rfc.push_from_entry[q] &&
+            (|u_rfc.late_port[u_rfc.push_slot[q]][u_rfc.push_entry[q]])) begin
+          push_land++;
+        end
+      end
+      for (int s = 0; s < RFC_SLOTS; s++) begin
+        for (int k = 0; k < RFC_ENTRIES; k++) begin
+          if ((|u_rfc.hit_port[s][k]) && (|u_rfc.late_port[s][k])) push_hit_land++;
+        end
+      end
+    end
+  end
+
+  task automatic directed_push_stage();
+    int w;
+    int land_before;
+    int hit_before;
+    tinst_t ti;
+    w = 6;
+    flush_all();
+    land_before = push_land;
+    hit_before = push_hit_land;
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    for (int r = 1; r <= RFC_ENTRIES; r++) prog[w].push_back(make_inst(K_ALU, r, r - 1, -1, -1, '1));
+    run_program(w);
+    drain();
+
+    for (int n = 0; n < 2; n++) begin
+      ti = make_inst(K_ALU, 7 + 4 * n, 5, -1, -1, '1);
+      ti.group = 6;
+      prog[w].push_back(ti);
+      ti = make_inst(K_FPU, 8 + 4 * n, 6, -1, -1, '1);
+      ti.group = 6;
+      prog[w].push_back(ti);
+      ti = make_inst(K_DIV, 9 + 4 * n, 5, -1, -1, '1);
+      ti.group = 6;
+      prog[w].push_back(ti);
+      ti = make_inst(K_SLD, 10 + 4 * n, 6, -1, -1, '1);
+      ti.group = 6;
+      prog[w].push_back(ti);
+    end
+    prog[w].push_back(make_inst(K_ALU, 15, 1, 7, -1, '1));
+    prog[w].push_back(make_inst(K_FPU, 1, 2, 8, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 2, 3, 4, -1, '1));
+    run_program(w);
+    drain();
+    if (push_land == land_before) fail("push stage: no victim was read in the cycle its replacement landed");
+    if (BEATS > 1 && push_hit_land == hit_before)
+      fail("push stage: no second beat hit an entry in the cycle its first beat landed");
+
+    prog[w].push_back(make_inst(K_ALU, 3, 1, 9, -1, '1));
     prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
     run_program(w);
     drain();
@@ -1645,12 +1745,15 @@ module tb_regpath;
     // Directed cases
     launch_all();
     directed_bank();
+    directed_forward(100);
+    directed_forward(0);
     directed_demotion('1);
     directed_demotion(32'h00ff_0f0f);
     directed_victim();
     directed_partial();
     directed_hit_alloc();
     directed_held_read();
+    directed_push_stage();
     flush_all();
     check_mrf();
     report_counters("directed");

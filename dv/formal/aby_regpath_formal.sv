@@ -564,6 +564,7 @@ module aby_regpath_formal
     end
   end
 
+`ifndef REACH
   for (genvar u = 0; u < UNITS; u++) begin : g_unit
     for (genvar j = 0; j < SOURCES; j++) begin : g_source
       always_comb begin
@@ -574,8 +575,9 @@ module aby_regpath_formal
       end
     end
   end
+`endif
 
-  // Reachability of the cases the proof is for, run in the cover task. The
+  // Reachability of the cases the proof is for, run in the reach tasks. The
   // deepest write-queue state is a full queue (port 0 of the RFC refuses only
   // then), and the deepest flush is a walk that writes back every entry of the
   // slot and meets a full queue on the way.
@@ -650,26 +652,36 @@ module aby_regpath_formal
     end
   end
 
-  wire any_read = |read_track;
+  // Reach points, in the order of the reach tasks
+  localparam int unsigned REACH_POINTS = 10;
 
-  write_queue_full: cover property (@(posedge clk) disable iff (!rst_n) queue_full);
-  flush_writes_every_entry: cover property (@(posedge clk) disable iff (!rst_n)
-    slot.flush_done && flushing_warp == track_warp && 32'(walk_writes) == RFC_ENTRIES && walk_met_full);
-  read_after_write: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && !wrote_load);
-  read_after_partial_write: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && wrote_partial);
-  read_after_flush: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && flushed);
-  read_after_deep_flush: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && flushed_deep);
-  read_behind_full_queue: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && queued_at_full);
-  read_after_load: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && wrote_load);
-  read_after_dead_and_write: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && killed);
-  read_bypassed: cover property (@(posedge clk) disable iff (!rst_n)
-    any_read && shadow != '0 && bypass);
+  logic any_read;
+  logic [REACH_POINTS-1:0] reach;
+
+  always_comb begin
+    any_read = |read_track;
+    reach[0] = queue_full;
+    reach[1] = slot.flush_done && flushing_warp == track_warp
+             && 32'(walk_writes) == RFC_ENTRIES && walk_met_full;
+    reach[2] = any_read && shadow != '0 && !wrote_load;
+    reach[3] = any_read && shadow != '0 && wrote_partial;
+    reach[4] = any_read && shadow != '0 && flushed;
+    reach[5] = any_read && shadow != '0 && flushed_deep;
+    reach[6] = any_read && shadow != '0 && queued_at_full;
+    reach[7] = any_read && shadow != '0 && wrote_load;
+    reach[8] = any_read && shadow != '0 && killed;
+    reach[9] = any_read && shadow != '0 && bypass;
+  end
+
+`ifdef REACH
+  // A reach task asserts that its point is never met, so a bounded run that
+  // fails gives the shortest trace to it. The smtbmc cover mode took minutes
+  // a step from step 9 on.
+  always_comb begin
+    if (rst_n) begin
+      unreached: assert (!reach[`REACH]);
+    end
+  end
+`endif
 
 endmodule

@@ -13,8 +13,16 @@ for item in $tasks; do
   rc=$?
   took=$(( $(date +%s) - start ))
   result=$(sed -n "s/.*DONE (\([A-Z]*\).*/\1/p" "$dir/${proof}_$task.log" | tail -n 1)
-  if [ $rc -eq 0 ] && [ "$result" = PASS ]; then
+  # A reach task passes when its bounded run meets the point (sby expects FAIL)
+  case $task in
+    reach*) goal=FAIL ;;
+    *) goal=PASS ;;
+  esac
+  if [ $rc -eq 0 ] && [ "$result" = "$goal" ] && [ $goal = PASS ]; then
     line="PASS $proof $task [$took s]"
+  elif [ $rc -eq 0 ] && [ "$result" = "$goal" ]; then
+    step=$(sed -n "s/.*asserted in frame \([0-9]*\).*/\1/p" "$dir/${proof}_$task.log" | head -n 1)
+    line="PASS $proof $task: reached at step ${step:-?} [$took s]"
   else
     line="FAIL $proof $task: ${result:-no result} [$took s]"
     grep -E "failed assertion|Assert failed|summary: engine" "$dir/${proof}_$task.log" | sed 's/^/  /'

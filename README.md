@@ -191,7 +191,7 @@ follow the first table.
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.6% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` |
-| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 544 s, 159 s and 168 s in the clean-clone run below (116 s, 5 s and 30 s alone on a lightly loaded machine) | `make formal` |
+| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 544 s, 159 s and 168 s in the clean-clone run below (116 s, 5 s and 30 s alone on a lightly loaded machine); register coherence not proved, bounded or unbounded (no `regpath` task decided within 15 minutes, see the known issues) | `make formal` |
 | SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
 | MRF write queue at two results a cycle under bypass | large 1.90 writes retired a cycle with no write-back stall | `make unit TEST=regpath` |
@@ -410,14 +410,14 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   not found".
 - Yosys 0.69 crashes in `fsm_extract` on the flat small SM, so the flattened
   synthesis pass runs with `-nofsm`.
-- Register coherence is not proved, and no `regpath` task is in `make formal`.
-  The harness in `dv/formal` reads internals of the RFC from before its
-  two-stage read and has not been moved to it. On the RFC before, the `entry`
-  part failed its inductive step on two unreachable states (one register held
-  twice in a slot, and the registered bypass bit disagreeing with its input);
-  a lemma for each and a rule that no two write-back ports carry one warp
-  register in a cycle were added and have not been run, and the `view` and
-  `prove` parts have never finished. The property is checked in simulation by
+- Register coherence is not proved, bounded or unbounded, and no `regpath`
+  task is in `make formal`. The harness in `dv/formal` observes the RFC and
+  the MRF at their ports only. Within the 15 minutes a task may take,
+  `regpath:bmc` finds no counterexample in the first 7 cycles, which is too
+  short for a value to be written and read back, and `regpath:reach_full`
+  shows only that the write queue cannot be full in the first 8 cycles.
+  `regpath:prove` (`abc pdr`) leaves 8 of its 12 outputs undecided at the
+  time limit. The property is checked in simulation by
   `aby_mrf_coherence_checker` in every top-level test.
 - The load-store unit reserves a global-queue place and a return tag for every
   instruction it takes, so global atomics that hold the L1 also hold back

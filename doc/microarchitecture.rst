@@ -1111,6 +1111,11 @@ take 1.33 instructions a cycle. Each lost arbitration or wait on a queued
 write adds a cycle. In the small build every source is read as two rows of
 one bank, so the second row returns a cycle after the first.
 
+In ``msgemm4x4`` (``make measure``, large build) a collector stays held for
+3.1 cycles after the accept on average, and R2 gets 0.82 collectors a cycle.
+Read grants take 1.4 of those cycles, because sources of one instruction that
+share a bank are read one after another.
+
 For every source whose read returns in the offered cycle, from whichever
 bank, the unit gets the bank output, and every other operand comes from the
 collector register. The register is written in the same cycle, so a unit that

@@ -106,6 +106,15 @@ module aby_mrf_checker
     else $error("aby_mrf: lane %0d took collector %0d while it was held", i, accept_holder[i]);
   end
 
+  // A collector freed in a cycle is taken from the next cycle
+  for (genvar c = 0; c < COLLECTORS; c++) begin : g_reuse
+    for (genvar i = 0; i < ISSUE_W; i++) begin : g_lane
+      assert property (@(posedge clk) disable iff (!rst_n)
+        hold_release[c] |-> !accept[i] || int'(accept_holder[i]) != c)
+      else $error("aby_mrf: lane %0d took collector %0d in its release cycle", i, c);
+    end
+  end
+
   // Two lanes never take one holder
   if (ISSUE_W > 1) begin : g_two_lanes
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -1327,6 +1327,151 @@ module tb_regpath;
     end
   endtask
 
+  // Dispatches of one warp by the number of bank reads of the offered beat
+  // that return in the dispatch cycle
+  int fwd_warp = -1;
+  int fwd_banks[NB+1];
+
+  always @(posedge clk) begin
+    if (rst_n && fwd_warp >= 0) begin
+      for (int u = 0; u < UNITS; u++) begin
+        int h;
+        int banks;
+        h = int'(u_mrf.unit_holder[u]);
+        banks = 0;
+        if (u_mrf.unit_valid[u] && u_mrf.unit_ready[u] && u_mrf.hold_warp[h] == warp_t'(fwd_warp)) begin
+          for (int b = 0; b < NB; b++) begin
+            if (u_mrf.ret_valid[b] && int'(u_mrf.ret_holder[b]) == h &&
+                u_mrf.ret_beat[b] == u_mrf.hold_beat[h]) begin
+              banks++;
+            end
+          end
+          fwd_banks[banks]++;
+        end
+      end
+    end
+  end
+
+  // Directed, design review E6: the sources of one collector return from two
+  // banks, and from three in the large build, in the cycle it dispatches, and
+  // every one of them must reach the unit. In the small build only beat 0 is
+  // enabled, because beat 0 is offered while beat 1's rows return.
+  task automatic directed_forward_banks();
+    int w;
+    int before[NB+1];
+    bit [31:0] mask;
+    w = 3;
+    mask = (BEATS > 1) ? 32'((64'(1) << LANES) - 1) : '1;
+    for (int r = 1; r <= 3; r++) prog[w].push_back(make_inst(K_ALU, r, 0, -1, -1, '1));
+    run_program(w);
+    flush_all();
+    for (int k = 0; k <= NB; k++) fwd_banks[k] = 0;
+    exec_ready_pct[U_ALU] = 100;
+    exec_ready_pct[U_FPU] = 100;
+    repeat (2) @(posedge clk);
+    fwd_warp = w;
+
+    before = fwd_banks;
+    prog[w].push_back(make_inst(K_ALU, 8, 1, 2, -1, mask));
+    run_program(w);
+    drain();
+    if (fwd_banks[2] != before[2] + 1)
+      fail("E6 case: the two-bank ALU instruction did not dispatch as both reads returned");
+
+    if (NB >= 3) begin
+      before = fwd_banks;
+      prog[w].push_back(make_inst(K_FMA, 9, 1, 2, 3, mask));
+      run_program(w);
+      drain();
+      if (fwd_banks[3] != before[3] + 1)
+        fail("E6 case: the three-bank FMA did not dispatch as all three reads returned");
+    end
+
+    fwd_warp = -1;
+    exec_ready_pct[U_ALU] = 80;
+    exec_ready_pct[U_FPU] = 80;
+    prog[w].push_back(make_inst(K_ALU, 10, 8, 9, -1, '1));
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    run_program(w);
+    drain();
+  endtask
+
+  // Last free collector: a cycle in which every collector is held, one
+  // releases and R2 offers an instruction that needs a collector
+  int reuse_race;
+  int reuse_next;
+  int reuse_freed = -1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (reuse_freed >= 0) begin
+        for (int i = 0; i < ISSUE_W; i++) begin
+          if (u_mrf.accept[i] && u_mrf.accept_collector[i] &&
+              int'(u_mrf.accept_holder[i]) == reuse_freed) begin
+            reuse_next++;
+          end
+        end
+        reuse_freed = -1;
+      end
+      if (u_mrf.hold_valid[COLLECTORS-1:0] == '1) begin
+        for (int c = 0; c < COLLECTORS; c++) begin
+          if (u_mrf.hold_release[c]) begin
+            for (int i = 0; i < ISSUE_W; i++) begin
+              if (operand.valid[i] && u_mrf.accept_collector[i]) begin
+                reuse_race++;
+                reuse_freed = c;
+                if (operand.ready[i])
+                  fail($sformatf("lane %0d took collector %0d in its release cycle", i, c));
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Directed, design review E5: every collector holds an FP instruction, and
+  // an ALU instruction that reads the MRF waits in R2. The oldest FP
+  // instruction dispatches and frees its collector, which the ALU instruction
+  // must take in the next cycle and not in the release cycle.
+  task automatic directed_last_collector();
+    int w;
+    int race_before;
+    int next_before;
+    w = 5;
+    flush_all();
+    for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_ALU, 7, -1, -1, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 10, -1, -1, -1, '1));
+    drain();
+
+    exec_ready_pct[U_FPU] = 0;
+    exec_ready_pct[U_ALU] = 100;
+    for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_FPU, 8, 7, -1, -1, '1));
+    for (int b = 0; b < COLLECTORS; b++) while (prog[b].size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    if (u_mrf.hold_valid[COLLECTORS-1:0] != '1) fail("E5 case: the FP instructions do not hold every collector");
+
+    race_before = reuse_race;
+    next_before = reuse_next;
+    prog[w].push_back(make_inst(K_ALU, 11, 10, -1, -1, '1));
+    while (prog[w].size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    exec_ready_pct[U_FPU] = 100;
+    run_program(w);
+    drain();
+    exec_ready_pct[U_FPU] = 80;
+    exec_ready_pct[U_ALU] = 80;
+    if (reuse_race == race_before)
+      fail("E5 case: no collector released while R2 waited for one");
+    if (reuse_next == next_before)
+      fail("E5 case: the freed collector was not taken in the cycle after its release");
+
+    prog[w].push_back(make_inst(K_ALU, 12, 11, -1, -1, '1));
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    run_program(w);
+    drain();
+  endtask
+
   // Directed: demotion with dirty entries and a load in flight to one of them
   task automatic directed_demotion(bit [31:0] load_mask);
     int w;
@@ -1747,6 +1892,8 @@ module tb_regpath;
     directed_bank();
     directed_forward(100);
     directed_forward(0);
+    directed_forward_banks();
+    directed_last_collector();
     directed_demotion('1);
     directed_demotion(32'h00ff_0f0f);
     directed_victim();

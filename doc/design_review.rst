@@ -487,3 +487,30 @@ E1 and E2 are the faults shown.
      - minor
      - The interface document gives counters 2, 3, 6 and 13 of a faulting warp as a range of up to two instructions past each faulting memory instruction. The testbench keeps comparing the counters exactly with its own counts at the same ports.
      - End-of-test counter cross-check in every top-level test; no check of the range against the model is written
+
+Dispatch at read return
+-----------------------
+
+The change that lets a collector dispatch in the cycle its last bank reads
+return, with each source taking the bank output around the collector
+register, was reviewed in its plan. Rows E5 and E6 are the faults shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - E5
+     - Every collector is held and R2 offers an FMA that misses the RFC. If the collector that dispatches in that cycle could take the FMA at once, the free-collector count would wait for ``aby_fpu``'s ``ready``, which comes back from ``aby_mrf``'s FP offer, and the chain of row L18 would return through ``operand.ready``, R2's accept and the R1 move.
+     - major
+     - A collector is free to R2 only from the cycle after its release, so the free count comes from the hold flops, and no other path hands a releasing collector to R2. ``aby_mrf_checker`` asserts that no lane takes a collector in its release cycle. The dispatch registers are unchanged and still take an all-hit instruction in the cycle their occupant leaves.
+     - ``dv/unit/regpath`` directed case ``directed_last_collector`` (four FP instructions hold the collectors, an ALU instruction waits in R2, and the collector freed by the first FP dispatch must be taken in the next cycle and not in its release cycle), both builds; the checker rule in every test
+   * - E6
+     - An FMA's three sources sit in three banks and are read in one cycle. The plan forwarded one returning bank read, so in the dispatch cycle the other two operands came from the collector register, which is written only at the end of that cycle and still held zeros.
+     - major
+     - Each source of the offered beat looks for its own return among all the banks, matched by holder, source and beat, and takes that bank's output. Sources without a return in that cycle come from the register.
+     - ``dv/unit/regpath`` directed case ``directed_forward_banks`` (two sources in two banks, and in the large build an FMA with three sources in three banks, each required to dispatch in the cycle its reads return, with every operand checked), both builds

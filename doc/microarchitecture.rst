@@ -1268,25 +1268,32 @@ conflict the large build goes through these cycles.
 A collector therefore turns over every three cycles, and the four of them can
 take 1.33 instructions a cycle. Each lost arbitration or wait on a queued
 write adds a cycle. In the small build every source is read as two rows of
-one bank, so the second row returns a cycle after the first.
+one bank, so the second row returns a cycle after the first. Beat 0 is then
+offered from the register in the cycle beat 1's rows return, and only an
+instruction with no thread in beat 1 takes its operands straight from the
+banks.
 
 In ``msgemm4x4`` (``make measure``, large build) a collector stays held for
 3.1 cycles after the accept on average, and R2 gets 0.82 collectors a cycle.
 Read grants take 1.4 of those cycles, because sources of one instruction that
 share a bank are read one after another.
 
-For every source whose read returns in the offered cycle, from whichever
-bank, the unit gets the bank output, and every other operand comes from the
-collector register. The register is written in the same cycle, so a unit that
-refuses the offer sees the same value from the register in the next cycle.
-``aby_mrf_checker`` keeps its own arrival bit per holder, source and beat and
-asserts that every operand of an offered beat has arrived or arrives in that
-cycle, and that a refused offer keeps its operands.
+For every source whose read of the offered beat returns in that cycle, the
+unit gets the output of that source's bank, and every other operand comes from
+the collector register. Sources in different banks return together, so the
+match of holder, source and beat is made for every bank (with three sources in
+three banks all three operands come from the banks). The register is written
+in the same cycle, so a unit that refuses the offer sees the same value from
+the register in the next cycle. ``aby_mrf_checker`` keeps its own arrival bit
+per holder, source and beat and asserts that every operand of an offered beat
+has arrived or arrives in that cycle, and that a refused offer keeps its
+operands.
 
 A collector is free to R2 only from the cycle after its release, so the free
-count comes from flops. Counting a releasing collector as free would save
-another cycle, but it would put the units' ``ready`` on the path through R2's
-accept and the R1 move to the scheduler's issue enable (design review row
+count comes from flops, and ``aby_mrf_checker`` asserts that no lane takes a
+collector in its release cycle. Counting a releasing collector as free would
+save another cycle, but it would put the units' ``ready`` on the path through
+R2's accept and the R1 move to the scheduler's issue enable (design review row
 L18), which crosses four separately synthesized units.
 
 Bank arbiter

@@ -1358,7 +1358,7 @@ module tb_regpath;
   // enabled, because beat 0 is offered while beat 1's rows return.
   task automatic directed_forward_banks();
     int w;
-    int before[NB+1];
+    int fwd_was[NB+1];
     bit [31:0] mask;
     w = 3;
     mask = (BEATS > 1) ? 32'((64'(1) << LANES) - 1) : '1;
@@ -1371,19 +1371,19 @@ module tb_regpath;
     repeat (2) @(posedge clk);
     fwd_warp = w;
 
-    before = fwd_banks;
+    fwd_was = fwd_banks;
     prog[w].push_back(make_inst(K_ALU, 8, 1, 2, -1, mask));
     run_program(w);
     drain();
-    if (fwd_banks[2] != before[2] + 1)
+    if (fwd_banks[2] != fwd_was[2] + 1)
       fail("E6 case: the two-bank ALU instruction did not dispatch as both reads returned");
 
     if (NB >= 3) begin
-      before = fwd_banks;
+      fwd_was = fwd_banks;
       prog[w].push_back(make_inst(K_FMA, 9, 1, 2, 3, mask));
       run_program(w);
       drain();
-      if (fwd_banks[3] != before[3] + 1)
+      if (fwd_banks[3] != fwd_was[3] + 1)
         fail("E6 case: the three-bank FMA did not dispatch as all three reads returned");
     end
 

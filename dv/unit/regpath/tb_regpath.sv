@@ -413,8 +413,10 @@ module tb_regpath;
   int gld_key;
   int gld_beat;
 
-  // Group release for same-cycle write-backs
+  // Group release for same-cycle write-backs. A directed case can hold one
+  // group back until a monitor sees the pipeline state it waits for.
   int group_size[int];
+  int gate_group;
 
   // Flush jobs
   typedef struct {
@@ -763,6 +765,25 @@ module tb_regpath;
     lane_warp[i] = w;
   endtask
 
+  // Kill a warp: its instructions in flight are marked, its slot is dropped
+  task automatic kill_warp(int w);
+    killed[w] = 1'b1;
+    ctx.warp_killed[w] <= 1'b1;
+    prog[w].delete();
+    foreach (recs[k]) begin
+      if (recs[k].warp == w) begin
+        if (!recs[k].killed && !(recs[k].ti.kind == K_GLD && recs[k].dispatched)) blocking[w]--;
+        recs[k].killed = 1'b1;
+      end
+    end
+    if (has_slot[w]) begin
+      flush_job_t job;
+      job.warp = w;
+      job.drop = 1'b1;
+      flush_jobs.push_back(job);
+    end
+  endtask
+
   // Two queued writes of one warp register row, looked up inside the write
   // queue because the ports do not show when an entry leaves it
   function automatic bit queued_twice();
@@ -893,7 +914,7 @@ module tb_regpath;
             end
           end
         end
-        if (members == group_size[g] && all_due) begin
+        if (members == group_size[g] && all_due && g != gate_group) begin
           for (int p = 0; p < n_units; p++) begin
             foreach (done_jobs[p][i]) begin
               if (recs[done_jobs[p][i].key].ti.group == g) begin
@@ -1054,24 +1075,7 @@ module tb_regpath;
       if (allow_kill && rl_state == 0 && ($urandom % 400) == 0) begin
         int w;
         w = int'($urandom % TW);
-        if (!frozen[w] && !killed[w]) begin
-          killed[w] = 1'b1;
-          ctx.warp_killed[w] <= 1'b1;
-          prog[w].delete();
-          foreach (recs[k]) begin
-            if (recs[k].warp == w) begin
-              if (!recs[k].killed && !(recs[k].ti.kind == K_GLD && recs[k].dispatched))
-                blocking[w]--;
-              recs[k].killed = 1'b1;
-            end
-          end
-          if (has_slot[w]) begin
-            flush_job_t job;
-            job.warp = w;
-            job.drop = 1'b1;
-            flush_jobs.push_back(job);
-          end
-        end
+        if (!frozen[w] && !killed[w]) kill_warp(w);
       end
 
       // Flush engine
@@ -1554,6 +1558,215 @@ module tb_regpath;
     drain();
   endtask
 
+  // Directed, design review V1: warp 7 is killed while its ADD waits in R2
+  // for a collector and its DEAD x1 waits in R1 behind it. The dropped slot
+  // goes to warp 8, whose FADD, issued without a slot, then allocates x1
+  // there. When the DEAD leaves R1 it must not match warp 8's x1.
+  int v1_warp = -1;
+  int v1_reused;
+
+  always @(posedge clk) begin
+    if (rst_n && v1_warp >= 0) begin
+      for (int i = 0; i < ISSUE_W; i++) begin
+        issue_t held;
+        held = u_rfc.u_rstage.r1_inst[i];
+        if (u_rfc.r1_valid[i] && held.warp == warp_t'(v1_warp) && held.uop.dead &&
+            u_rfc.owner_valid[held.slot] && u_rfc.owner[held.slot] != held.warp) begin
+          for (int k = 0; k < RFC_ENTRIES; k++) begin
+            if (u_rfc.valid[held.slot][k] && u_rfc.tag[held.slot][k] == held.uop.rs1) v1_reused++;
+          end
+        end
+      end
+    end
+  end
+
+  // The kill and pinned-entry cases wait on pipeline states, so each has a deadline
+  string case_name;
+  int case_deadline;
+
+  always @(posedge clk) begin
+    if (case_deadline != 0 && cycle > case_deadline) $fatal(1, "%s case timed out", case_name);
+  end
+
+  function automatic bit rfc_holds(int w, int r);
+    for (int k = 0; k < RFC_ENTRIES; k++) begin
+      if (u_rfc.owner_valid[slot_of[w]] && u_rfc.owner[slot_of[w]] == warp_t'(w) &&
+          u_rfc.valid[slot_of[w]][k] && u_rfc.tag[slot_of[w]][k] == reg_t'(r)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic directed_kill_reuse();
+    int k;
+    int w;
+    int s;
+    bit held;
+    tinst_t ti;
+    k = 7;
+    w = 8;
+    flush_all();
+    case_name = "V1";
+    case_deadline = cycle + 20000;
+    v1_reused = 0;
+
+    // Registers in the MRF: x7 of the four blocking warps, x1 and x3 of warp w
+    for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_ALU, 7, -1, -1, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 1, -1, -1, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 3, -1, -1, -1, '1));
+    drain();
+
+    // Warp k holds x5 in the MRF, and x1 and x2 in the first free slot
+    prog[k].push_back(make_inst(K_ALU, 5, -1, -1, -1, '1));
+    run_program(k);
+    drain();
+    prog[k].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    prog[k].push_back(make_inst(K_ALU, 1, -1, -1, -1, '1));
+    prog[k].push_back(make_inst(K_ALU, 2, 1, -1, -1, '1));
+    run_program(k);
+    drain();
+    s = slot_of[k];
+
+    // Warp w's FADD of x1 is dispatched without a slot and its result held back
+    gate_group = 7;
+    ti = make_inst(K_FPU, 1, 3, -1, -1, '1);
+    ti.group = 7;
+    ti.latency = 2;
+    prog[w].push_back(ti);
+    while (prog[w].size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    // Every collector holds an integer instruction that cannot dispatch
+    exec_ready_pct[U_ALU] = 0;
+    for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_ALU, 8, 7, -1, -1, '1));
+    for (int b = 0; b < COLLECTORS; b++) while (prog[b].size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+
+    // The ADD, which needs a collector for x5, waits in R2 and the DEAD in
+    // R1 of the same lane
+    v1_warp = k;
+    prog[k].push_back(make_inst(K_ALU, 9, 2, 5, -1, '1));
+    ti = make_inst(K_DEAD, -1, 1, -1, -1, '1);
+    ti.en[0] = 1'b0;
+    ti.dead_en = 3'b001;
+    prog[k].push_back(ti);
+    while (prog[k].size() != 0) @(posedge clk);
+    repeat (10) @(posedge clk);
+    held = 1'b0;
+    for (int i = 0; i < ISSUE_W; i++) begin
+      if (u_rfc.r2_valid[i] && u_rfc.r2_inst[i].warp == warp_t'(k) && u_rfc.r1_valid[i] &&
+          u_rfc.u_rstage.r1_inst[i].warp == warp_t'(k) && u_rfc.u_rstage.r1_inst[i].uop.dead) begin
+        held = 1'b1;
+      end
+    end
+    if (!held) fail("V1 case: the ADD and the DEAD were not held in R2 and R1");
+
+    // The kill drops the slot, warp w takes it and allocates x1 there
+    kill_warp(k);
+    while (has_slot[k]) @(posedge clk);
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    while (!has_slot[w]) @(posedge clk);
+    if (slot_of[w] != s) fail("V1 case: the dropped slot was not the one reused");
+    gate_group = 0;
+    while (pend_wr[w][1] != 0) @(posedge clk);
+    repeat (5) @(posedge clk);
+    if (v1_reused == 0) fail("V1 case: the DEAD did not wait in R1 while the new owner held x1");
+
+    exec_ready_pct[U_ALU] = 100;
+    drain();
+    v1_warp = -1;
+    exec_ready_pct[U_ALU] = 80;
+    if (!rfc_holds(w, 1)) fail("V1 case: the killed warp's DEAD removed the new owner's x1");
+
+    prog[w].push_back(make_inst(K_ALU, 4, 1, -1, -1, '1));
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    run_program(w);
+    drain();
+    case_deadline = 0;
+  endtask
+
+  // Directed, design review V3: an FADD of x1 (partly filled, so merged
+  // first), x2 and x3 pins three of warp 9's six entries in R2 while four
+  // results of the warp allocate in one cycle. Three victims are left, so
+  // one port waits until R2 has read and the pins end.
+  int v3_warp = -1;
+  bit v3_armed;
+  int v3_wait;
+
+  always @(posedge clk) begin
+    if (rst_n && v3_warp >= 0) begin
+      logic [RFC_ENTRIES-1:0] pinned;
+      for (int i = 0; i < ISSUE_W; i++) begin
+        if (v3_armed && u_rfc.r1_valid[i] && u_rfc.u_rstage.r1_inst[i].warp == warp_t'(v3_warp) &&
+            u_rfc.u_rstage.r1_inst[i].uop.unit == UNIT_FPU) begin
+          gate_group = 0;
+          v3_armed   = 1'b0;
+        end
+      end
+      for (int p = 0; p < n_units; p++) begin
+        pinned = '0;
+        for (int i = 0; i < ISSUE_W; i++) begin
+          if (u_rfc.r2_inst[i].slot == u_rfc.w_slot[p]) pinned = pinned | u_rfc.r2_pin[i];
+        end
+        if (u_rfc.w_valid[p] && u_rfc.w_warp[p] == warp_t'(v3_warp) &&
+            u_rfc.w_kind[p] == aby_rfc_pkg::WB_ALLOC && !u_rfc.w_victim_found[p] && pinned != '0) begin
+          v3_wait++;
+        end
+      end
+    end
+  end
+
+  task automatic directed_pinned_wait();
+    int w;
+    tinst_t ti;
+    w = 9;
+    flush_all();
+    case_name = "V3";
+    case_deadline = cycle + 20000;
+    v3_wait = 0;
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 1, -1, -1, -1, 32'h0000_ffff));
+    for (int r = 2; r <= RFC_ENTRIES; r++) prog[w].push_back(make_inst(K_ALU, r, -1, -1, -1, '1));
+    run_program(w);
+    drain();
+
+    // Four allocations, dispatched and held back until the FADD reaches R1
+    gate_group = 8;
+    ti = make_inst(K_ALU, 7, -1, -1, -1, '1);
+    ti.group = 8;
+    ti.latency = 2;
+    prog[w].push_back(ti);
+    ti = make_inst(K_FPU, 8, -1, -1, -1, '1);
+    ti.group = 8;
+    ti.latency = 2;
+    prog[w].push_back(ti);
+    ti = make_inst(K_DIV, 9, -1, -1, -1, '1);
+    ti.group = 8;
+    ti.latency = 2;
+    prog[w].push_back(ti);
+    ti = make_inst(K_SLD, 10, -1, -1, -1, '1);
+    ti.group = 8;
+    ti.latency = 2;
+    prog[w].push_back(ti);
+    while (prog[w].size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    v3_warp  = w;
+    v3_armed = 1'b1;
+    prog[w].push_back(make_inst(K_FPU, 11, 1, 2, 3, '1));
+    run_program(w);
+    drain();
+    v3_warp = -1;
+    if (v3_wait == 0) fail("V3 case: no port waited for a victim while R2 pinned entries");
+
+    for (int r = 1; r <= 10; r += 3) prog[w].push_back(make_inst(K_ALU, 12, r, r + 1, r + 2, '1));
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    run_program(w);
+    drain();
+    case_deadline = 0;
+  endtask
+
   // Directed: entries that hold part of a register. A partial result
   // allocates and is read back under its own mask, a full-mask read merges
   // it through the write queue, and a register made dead on both sides of a
@@ -1754,6 +1967,8 @@ module tb_regpath;
     directed_hit_alloc();
     directed_held_read();
     directed_push_stage();
+    directed_kill_reuse();
+    directed_pinned_wait();
     flush_all();
     check_mrf();
     report_counters("directed");

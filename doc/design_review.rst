@@ -443,7 +443,7 @@ the RFC a cycle late. The review of that plan found rows W1 to W4.
    * - W1
      - The worst path was 87 cells (about 51 ps a cell). Moving only the data to the push stage takes off the slot's entry select, the OR of the slots and the port select, about 450 ps. The register, mask and grant of a push stay in the W cycle behind the port's slot and tag match, its rank among the allocating ports and the skip of candidates hit in the same cycle, so about -1,100 ps would remain.
      - major
-     - Partly done. The victim candidates are ranked from flops in parallel with the match, and the victim's register and live threads come from the one-hot victim rather than its encoded index. A W stage split into a registered match (W1) and a grant and tag update (W2), or per-rank push masks computed a cycle ahead, is not built.
+     - Partly done. The victim candidates are ranked from flops in parallel with the match, and the victim's register and live threads come from the one-hot victim rather than its encoded index. A W stage split into a registered match (W1) and a grant and tag update (W2), or per-rank push masks computed a cycle ahead, is not built. The estimate was pessimistic. The unit misses by 724.3 ps, and the worst paths (62 cells) no longer start at a write-back port but at R2's registered hit entries, whose pins reach the victim ranks, and end at the write-queue ports' valid and register fields.
      - ``make synth SYN_SMALL= SYN_LARGE=aby_rfc``; the README carries the result
    * - W2
      - Warp 3 evicts r9 into an empty bank 0 of the large build. In the next cycle the entry is held and still waits for its data, so a rule that a bank with a held write always offers one is broken on every push from an entry into an idle bank.

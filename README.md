@@ -363,17 +363,29 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   build a warp FMA holds the FP lanes for two cycles, so the figure cannot
   exceed 50% there. One attempt (the load-store pipeline) was made on this
   tree.
-- `aby_rfc` misses 2,500 ps by 1,959.2 ps (`make synth`, large build,
-  922,700 cells) with its read split into R1 and R2. The R-side paths of the
-  tree before (105 cells from the instruction held at R to write-queue port 0)
-  are gone. The worst paths now run from a write-back port's warp
-  (`wb_fpu.warp`) through the W stage's slot and tag match, victim choice and
-  write-queue grant into the data of write-queue port 0, 87 cells deep, so the
-  W stage's write-queue pushes need a registered stage like R2's. The RFC
-  stores 49,152 data bits (8 slots of 6 entries of 32 threads), 18.8 cells a
-  stored bit, with 6 source read ports, 2 write-queue read ports and 4 write
-  ports a slot. This tree made one attempt on the two-stage design, after the
-  two of the tree before (-2,168.2 ps).
+- `aby_rfc` misses 2,500 ps by 724.3 ps (`make synth SYN_SMALL=
+  SYN_LARGE=aby_rfc`, large build, 1,230,899 cells, 66,177 flops) with its
+  read split into R1 and R2 and its write-queue pushes given a registered
+  push stage, which sends each push's data a cycle after its grant. The
+  worst paths of the tree before, from a write-back port's warp through the
+  W stage's match, victim choice and grant into the data of write-queue
+  port 0 (87 cells, -1,959.2 ps), are gone. The ten worst paths now start at
+  one of R2's registered hit entries (`u_rstage/r2_hit_entry`) and end at
+  the valid, beat, register, mask and sequence outputs of the two write-queue
+  ports (`mrfwr0`, `mrfwr1`), 62 cells deep. In the RTL the hit entries reach
+  those outputs through R2's pins, which remove entries from the victim
+  ranks, and then through the W stage's victim choice and the write-queue
+  grant, so the next step is to rank the victims from a registered
+  exclusion mask, computed a cycle ahead from R1's move and R2's grants and
+  action. The report does not list the cells of the path, so this reading
+  is not yet confirmed. The push stage and the victim ranks cost cells: the
+  RFC stores 49,152 data bits (8 slots of 6 entries of 32 threads) at 25.0
+  cells a stored bit, against 18.8 before. It has 5 source read ports
+  (issue lane 0 has no third-source port in the large build), 2 write-queue
+  read ports, and 8 writers per entry (4 write-back hits and 4 late
+  allocation writes). This tree has made two attempts on the RFC's timing,
+  the two-stage read and then the push stage, after the two of the tree
+  before (-2,168.2 ps).
 - `aby_fetch` misses 2,500 ps by 570.5 ps (`make synth`, large build), where
   the tree before had +214.1 ps. The refill priority of the static guess
   lengthened the path from `ctx.warp_valid` through the request select, the

@@ -1474,6 +1474,14 @@ slot and tag match, victim choice and write-queue grant into the data of
 write-queue port 0, 87 cells deep. They need the W stage's write-queue
 pushes registered in the way R2's are.
 
+With the push stage the unit misses by 724.3 ps (1,230,899 cells). The ten
+worst paths start at one of R2's registered hit entries and end at the
+valid, beat, register, mask and sequence outputs of the two write-queue
+ports, 62 cells deep. In the RTL those entries pin victims, so the path
+likely runs through the victim ranks, the W stage's victim choice and the
+write-queue grant. Ranking the victims from a registered exclusion mask,
+computed a cycle ahead, is the next step.
+
 One change was cheap and safe enough to make before measured figures. The
 beat of a small-build read is ORed into the collector's row rather than
 added, because rows per warp are a multiple of ``BEATS`` and a beat-0 row has

@@ -202,7 +202,7 @@ follow the first table.
 | static guess in the instruction buffer | a matching guess is at the head 1 cycle after resolution and a mismatch refills in 4 cycles at the least (both asserted); branch outcomes leave the integer lanes 1 cycle after acceptance and the redirect follows 2 cycles later | `make unit TEST=fetch`, `TEST=alu`, `TEST=simt` |
 | L1 ordering model | 504,824 states, no error, no deadlock (tree before the eighth fill buffer, whose rules are unchanged) | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
-| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -1,959.2 ps (922,700; 59,701; 0), `aby_sched` +56.6 ps (172,559; 19,005; 0), `aby_lsu` +660.0 ps (598,223; 50,193; 64), `aby_fetch` -570.5 ps (172,390; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` not timed on this tree (its run had not finished; +264.2 ps on the tree before, with four fill buffers); on the tree before, whose RTL of these units this tree keeps: `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
+| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -724.3 ps (1,230,899; 66,177; 0), `aby_sched` +56.6 ps (172,559; 19,005; 0), `aby_lsu` +660.0 ps (598,223; 50,193; 64), `aby_fetch` -570.5 ps (172,390; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` not timed on this tree (its run had not finished; +264.2 ps on the tree before, with four fill buffers); on the tree before, whose RTL of these units this tree keeps: `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
 | synthesis of the whole small build | 2,408,503 cells and 303,012 um2 after the flow's synthesis step (2 h 13 min, 5.4 GB peak, on the tree before the changes listed under Features that this tree adds); its timing run was stopped after 65 minutes at 10.7 GB | `make pnr PNR_BUILD=small` (its synthesis step) |
 | layout, `aby_div` at 2 of its 8 lanes (11,303 cells) | after clock-tree synthesis: 1,436 um2, 43.7% utilization, setup WNS +625.8 ps and hold WNS +20.0 ps (worst over WC and BC), 4.74 mW; stopped in global routing at its 2,700 s limit | `make pnr PNR_BUILD=layout PNR_TOP=aby_div` |
 | `.ci/run` on a clean clone, 8 cores | passed in 5,737 s (`make test` 4,171 s of it) while `make measure` (for its first 30 minutes), two synthesis runs and for 40 minutes a 10 GB timing run shared the machine, and free memory ran out at times; not timed on a quiet machine | `.ci/run` |

@@ -480,7 +480,9 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   has registered the new owner), and the time-out has not been analysed, so
   a design fault on the small build is not ruled out. On a copy of the RTL
   whose victim choice ignores R2's pins, `aby_rfc_checker` stops the large
-  build's run with a pinned victim.
+  build's V3 case with a pinned victim, and on a copy whose R1 matches
+  without the owner check, `aby_rfc_rstage_checker` stops its V1 case. In
+  both the assertion fires before the testbench's own check is reached.
 - On the copy without the row D4 rule the older same-cycle victim case fails
   first, so `directed_hit_alloc` has not been seen to fail on its own. The
   directed test for an R lane held while the other lane's DEAD of the same

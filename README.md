@@ -202,7 +202,7 @@ follow the first table.
 | static guess in the instruction buffer | a matching guess is at the head 1 cycle after resolution and a mismatch refills in 4 cycles at the least (both asserted); branch outcomes leave the integer lanes 1 cycle after acceptance and the redirect follows 2 cycles later | `make unit TEST=fetch`, `TEST=alu`, `TEST=simt` |
 | L1 ordering model | 504,824 states, no error, no deadlock (tree before the eighth fill buffer, whose rules are unchanged) | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
-| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -1,959.2 ps (922,700; 59,701; 0), `aby_sched` +56.6 ps (172,559; 19,005; 0), `aby_lsu` +660.0 ps (598,223; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39); on the tree before, whose RTL of these units this tree keeps: `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
+| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -724.3 ps (1,230,899; 66,177; 0), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +660.0 ps (598,223; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39); on the tree before, whose RTL of these units this tree keeps: `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
 | synthesis of the whole small build | 2,408,503 cells and 303,012 um2 after the flow's synthesis step (2 h 13 min, 5.4 GB peak, on the tree before the changes listed under Features that this tree adds); its timing run was stopped after 65 minutes at 10.7 GB | `make pnr PNR_BUILD=small` (its synthesis step) |
 | layout, `aby_div` at 2 of its 8 lanes (11,303 cells) | after clock-tree synthesis: 1,436 um2, 43.7% utilization, setup WNS +625.8 ps and hold WNS +20.0 ps (worst over WC and BC), 4.74 mW; stopped in global routing at its 2,700 s limit | `make pnr PNR_BUILD=layout PNR_TOP=aby_div` |
 | `.ci/run` on a clean clone, 8 cores | passed in 5,737 s (`make test` 4,171 s of it) while `make measure` (for its first 30 minutes), two synthesis runs and for 40 minutes a 10 GB timing run shared the machine, and free memory ran out at times; not timed on a quiet machine | `.ci/run` |
@@ -364,17 +364,29 @@ on the small build (see below).
   build a warp FMA holds the FP lanes for two cycles, so the figure cannot
   exceed 50% there. One attempt (the load-store pipeline) was made on this
   tree.
-- `aby_rfc` misses 2,500 ps by 1,959.2 ps (`make synth`, large build,
-  922,700 cells) with its read split into R1 and R2. The R-side paths of the
-  tree before (105 cells from the instruction held at R to write-queue port 0)
-  are gone. The worst paths now run from a write-back port's warp
-  (`wb_fpu.warp`) through the W stage's slot and tag match, victim choice and
-  write-queue grant into the data of write-queue port 0, 87 cells deep, so the
-  W stage's write-queue pushes need a registered stage like R2's. The RFC
-  stores 49,152 data bits (8 slots of 6 entries of 32 threads), 18.8 cells a
-  stored bit, with 6 source read ports, 2 write-queue read ports and 4 write
-  ports a slot. This tree made one attempt on the two-stage design, after the
-  two of the tree before (-2,168.2 ps).
+- `aby_rfc` misses 2,500 ps by 724.3 ps (`make synth SYN_SMALL=
+  SYN_LARGE=aby_rfc`, large build, 1,230,899 cells, 66,177 flops) with its
+  read split into R1 and R2 and its write-queue pushes given a registered
+  push stage, which sends each push's data a cycle after its grant. The
+  worst paths of the tree before, from a write-back port's warp through the
+  W stage's match, victim choice and grant into the data of write-queue
+  port 0 (87 cells, -1,959.2 ps), are gone. The ten worst paths now start at
+  one of R2's registered hit entries (`u_rstage/r2_hit_entry`) and end at
+  the valid, beat, register, mask and sequence outputs of the two write-queue
+  ports (`mrfwr0`, `mrfwr1`), 62 cells deep. In the RTL the hit entries reach
+  those outputs through R2's pins, which remove entries from the victim
+  ranks, and then through the W stage's victim choice and the write-queue
+  grant, so the next step is to rank the victims from a registered
+  exclusion mask, computed a cycle ahead from R1's move and R2's grants and
+  action. The report does not list the cells of the path, so this reading
+  is not yet confirmed. The push stage and the victim ranks cost cells: the
+  RFC stores 49,152 data bits (8 slots of 6 entries of 32 threads) at 25.0
+  cells a stored bit, against 18.8 before. It has 5 source read ports
+  (issue lane 0 has no third-source port in the large build), 2 write-queue
+  read ports, and 8 writers per entry (4 write-back hits and 4 late
+  allocation writes). This tree has made two attempts on the RFC's timing,
+  the two-stage read and then the push stage, after the two of the tree
+  before (-2,168.2 ps).
 - `make synth` maps with `syn/abc_fast.script` (one `&nf` pass, no choice
   computation) in place of the flow's area script, because the choice step did
   not finish on the register-path and L1 units in an hour. The slacks are
@@ -457,14 +469,25 @@ on the small build (see below).
   at the kill is checked only to leave its own or an older value, and words
   touched by an atomic in flight are left out of the final memory comparison.
   The monitor stops comparing a faulting warp at its faulting instruction.
-- Directed register-path cases for review rows V1 (a kill while R2 holds an
-  instruction and the slot is reused) and V3 (a write port waiting for a
-  victim while the slot holds pins) are not written; the rows rest on
-  `aby_rfc_rstage_checker` and `aby_rfc_checker` assertions and random
-  streams. On the copy without the row D4 rule the older same-cycle victim
-  case fails first, so the new `directed_hit_alloc` case has not been seen to
-  fail on its own. The directed test for an R lane held while the other
-  lane's DEAD of the same warp fires is not written either.
+- `make unit TEST=regpath` fails on the small build. Its directed cases for
+  review rows V1 (`directed_kill_reuse`, a kill while R2 holds an ADD and R1
+  its DEAD, with the slot reused) and V3 (`directed_pinned_wait`, a write
+  port waiting for a victim while R2 pins three entries) pass on the large
+  build. On the small build the V1 case reports that the ADD and the DEAD
+  were not held in R2 and R1, and later that the reusing warp's x1 is not in
+  the RFC, and the V3 case times out. The first message means the case did
+  not set up the row's state on the one issue lane. The second is likely the
+  case's own timing (the reusing warp's result may reach W before the RFC
+  has registered the new owner), and the time-out has not been analysed, so
+  a design fault on the small build is not ruled out. On a copy of the RTL
+  whose victim choice ignores R2's pins, `aby_rfc_checker` stops the large
+  build's V3 case with a pinned victim, and on a copy whose R1 matches
+  without the owner check, `aby_rfc_rstage_checker` stops its V1 case. In
+  both the assertion fires before the testbench's own check is reached.
+- On the copy without the row D4 rule the older same-cycle victim case fails
+  first, so `directed_hit_alloc` has not been seen to fail on its own. The
+  directed test for an R lane held while the other lane's DEAD of the same
+  warp fires is not written.
 - By reading only: a misaligned-JAL fault can now reach SIMT control before
   the JAL's link write-back when write-back stalls for two or more cycles, so
   the discarded link write could differ from the model's. No test has shown

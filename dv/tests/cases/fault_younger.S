@@ -8,15 +8,7 @@
   .globl _start
 _start:
   # registers and fcsr of a fresh warp
-  .irp r, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15
-  or x1, x1, x\r
-  .endr
-  .irp r, 0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15
-  fmv.x.w x2, f\r
-  or x1, x1, x2
-  .endr
-  csrr x2, fcsr
-  or x1, x1, x2
+  fresh_warp_or
 
   # thread, output slot of 16 bytes, access addresses
   getid x5, ID_ARG

@@ -187,7 +187,7 @@ follow the first table.
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
 | top-level tests against the reference model, both builds | 113 of 113 runs pass (57 large, 56 small), the random programs of seeds 1 to 8 among them, none listed as a known failure; the reference model alone passes all 128 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make -f dv/top.mk` (and again in `make test`) |
-| random programs outside CI | none on this tree beyond the 8 seeds a build of `make test`; the longer seed ranges (small seeds 1 to 120 and 9 to 115, large seeds 9 to 12 and 25 to 120, all passing) ran on trees before the load-store pipeline, the two-stage RFC read, the static guess and the scheduler changes | `make random SEEDS=...` |
+| random programs outside CI | large and small seeds 9 to 40 (with their generator weights, faults and bus errors among them, twelve programs carrying one), 64 of 64 pass against the model on this tree's RTL before its last testbench and checker changes; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.6% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` |
@@ -204,7 +204,8 @@ follow the first table.
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
 | synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -724.3 ps (1,230,899; 66,177; 0), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +660.0 ps (598,223; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39); on the tree before, whose RTL of these units this tree keeps: `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
 | synthesis of the whole small build | 2,408,503 cells and 303,012 um2 after the flow's synthesis step (2 h 13 min, 5.4 GB peak, on the tree before the changes listed under Features that this tree adds); its timing run was stopped after 65 minutes at 10.7 GB | `make pnr PNR_BUILD=small` (its synthesis step) |
-| layout, `aby_div` at 2 of its 8 lanes (11,303 cells) | after clock-tree synthesis: 1,436 um2, 43.7% utilization, setup WNS +625.8 ps and hold WNS +20.0 ps (worst over WC and BC), 4.74 mW; stopped in global routing at its 2,700 s limit | `make pnr PNR_BUILD=layout PNR_TOP=aby_div` |
+| synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
+| layout, `aby_div` at 2 of its 8 lanes (11,303 cells after synthesis) | routed with no DRC violations: 1,456.9 um2, 13,201 standard cells, 33.2% utilization, setup WNS +598.9 ps (TNS 0) at WC, hold WNS +46.2 ps at BC, power 2.87 mW at WC and 4.60 mW at BC; 2,940 s in all on two threads, 5.5 GB peak | `make pnr PNR_BUILD=layout PNR_TOP=aby_div`, then `make pnr-table` |
 | `.ci/run` on a clean clone, 8 cores | passed in 5,737 s (`make test` 4,171 s of it) while `make measure` (for its first 30 minutes), two synthesis runs and for 40 minutes a 10 GB timing run shared the machine, and free memory ran out at times; not timed on a quiet machine | `.ci/run` |
 
 The targets were measured by `make measure` on the measurement cases of
@@ -402,17 +403,19 @@ on the small build (see below).
   Icarus build of the reduced SM's netlist was killed for memory, and the
   reduced configuration's 4-thread warps do not fit the testbench and model,
   which assume 32 threads.
-- `make pnr` has brought no design through routing. The whole small build
-  stopped after synthesis (design-review row D5). The reduced whole SM
-  (`rtl/cfg/layout`, 4 threads on 2 lanes, 4 warps) is still 690,366 cells,
-  because the L1, the instruction cache and the 128-byte line paths do not
-  shrink with lanes or warps, and its run was stopped in the floorplan's
-  repair step after 2,926 s. Of the large build's units only `aby_div` has
-  been laid out, at 2 of its 8 lanes, and it stopped in global routing at its
-  2,700 s limit after clock-tree synthesis. Every other unit, at full or
-  reduced size, has not been attempted, because at about 18 GB per 60,000
-  cells the full units do not fit this machine and each reduced run takes
-  about an hour.
+- `make pnr` has routed only `aby_div`, at 2 of its 8 lanes in the layout
+  configuration. The whole small build stopped after synthesis (design-review
+  row D5). The reduced whole SM (`rtl/cfg/layout`, 4 threads on 2 lanes, 4
+  warps) is still 690,366 cells, because the L1, the instruction cache and the
+  128-byte line paths do not shrink with lanes or warps. Its run stopped in
+  the floorplan's repair step after 2,926 s at the earlier 40% utilization,
+  and it has not been run at the current floorplan settings. No other unit has
+  been laid out, at full or reduced size, because at about 18 GB per 60,000
+  cells the full units do not fit this machine. Two earlier runs of `aby_div`
+  at 40% utilization and a placement density of 0.60 did not finish (one
+  spent 1,105 s in global routing and over an hour in detailed routing), so
+  the flow now places at 30% and 0.45 and stops detailed routing after 24
+  passes; the routed run above needed 6.
 - Do not pass `-t` in `YOSYS_FLAGS` to `make synth`: the flow reads module
   lists back from Yosys output, and the timestamps make it fail with "module
   not found".

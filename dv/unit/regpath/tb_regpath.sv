@@ -1558,10 +1558,10 @@ module tb_regpath;
     drain();
   endtask
 
-  // Directed, design review V1: warp 7 is killed while its ADD waits in R2
+  // Directed, design review V1: warp k is killed while its ADD waits in R2
   // for a collector and its DEAD x1 waits in R1 behind it. The dropped slot
-  // goes to warp 8, whose FADD, issued without a slot, then allocates x1
-  // there. When the DEAD leaves R1 it must not match warp 8's x1.
+  // goes to warp w, whose FADD, issued without a slot, then allocates x1
+  // there. When the DEAD leaves R1 it must not match warp w's x1.
   int v1_warp = -1;
   int v1_reused;
 
@@ -1604,8 +1604,10 @@ module tb_regpath;
     int s;
     bit held;
     tinst_t ti;
-    k = 7;
-    w = 8;
+
+    // The small build has seven testbench warps, so the case takes the last two
+    k = TW - 2;
+    w = TW - 1;
     flush_all();
     case_name = "V1";
     case_deadline = cycle + 20000;
@@ -1687,7 +1689,7 @@ module tb_regpath;
   endtask
 
   // Directed, design review V3: an FADD of x1 (partly filled, so merged
-  // first), x2 and x3 pins three of warp 9's six entries in R2 while four
+  // first), x2 and x3 pins three of the warp's six entries in R2 while four
   // results of the warp allocate in one cycle. Three victims are left, so
   // one port waits until R2 has read and the pins end.
   int v3_warp = -1;
@@ -1720,7 +1722,7 @@ module tb_regpath;
   task automatic directed_pinned_wait();
     int w;
     tinst_t ti;
-    w = 9;
+    w = TW - 2;
     flush_all();
     case_name = "V3";
     case_deadline = cycle + 20000;

@@ -412,7 +412,7 @@ offered cycle (L28).
      - Warp K is killed while its ADD waits in R2 and its ``DEAD f1`` waits in R1. Slot 2 is dropped and given to the slotless warp w2, whose FADD allocates f1 in entry 0. When the ADD is accepted, the DEAD leaves R1, matches slot 2 and frees w2's only copy of f1.
      - critical
      - None needed in the design, but the plan did not say it. R1 matches only when the slot's owner is the instruction's warp and no flush runs on the slot, a drop clears R2's registered entries, and R1's registered entries drop every entry cleared in its cycle. ``aby_rfc_rstage_checker`` asserts that R2 acts only on a slot its warp owns.
-     - ``dv/unit/regpath`` directed case ``directed_kill_reuse`` (warp 7 killed with its ADD held in R2 and its DEAD of x1 in R1, the slot then given to warp 8, whose result allocates x1 before the DEAD leaves R1) on the large build, where it passes, and on the small build, where it fails; the kill phase on both builds, with the ownership assertion
+     - ``dv/unit/regpath`` directed case ``directed_kill_reuse`` (a warp killed with its ADD held in R2 and its DEAD of x1 in R1, the slot then given to another warp, whose result allocates x1 before the DEAD leaves R1), both builds; the kill phase on both builds, with the ownership assertion
    * - V2
      - The architecture put every R2 push in R2's first cycle, while the plan makes one push a cycle before the first offered cycle, so a test written from the architecture expects the wrong issue-to-X time for an instruction with two merging sources.
      - minor
@@ -422,7 +422,7 @@ offered cycle (L28).
      - The victim budget counted three source pins and a load's destination, four entries that no instruction pins, as in row L27.
      - minor
      - Restated: an instruction pins at most three entries (FMADD, AMO or AMOCAS, three-register DEAD), so four allocations in one slot can leave one port waiting for the pins to end. ``aby_rfc_checker`` allows a port without a victim only while its slot holds pins.
-     - ``dv/unit/regpath`` directed case ``directed_pinned_wait`` (an FADD with one merged and two hit sources pins three of six entries in R2 while four results of its warp allocate, so one port waits), which passes on the large build and times out on the small build; random streams with FMADD, DEAD of three registers and four ports, both builds, with the no-victim assertion
+     - ``dv/unit/regpath`` directed case ``directed_pinned_wait`` (an FADD with one merged and two hit sources pins three of six entries in R2 while four results of its warp allocate, so one port waits), both builds; random streams with FMADD, DEAD of three registers and four ports, both builds, with the no-victim assertion
 
 RFC push stage
 --------------

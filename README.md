@@ -468,21 +468,13 @@ be listed in `dv/tests/known_failures.txt`, which is empty now.
   at the kill is checked only to leave its own or an older value, and words
   touched by an atomic in flight are left out of the final memory comparison.
   The monitor stops comparing a faulting warp at its faulting instruction.
-- `make unit TEST=regpath` fails on the small build. Its directed cases for
-  review rows V1 (`directed_kill_reuse`, a kill while R2 holds an ADD and R1
-  its DEAD, with the slot reused) and V3 (`directed_pinned_wait`, a write
-  port waiting for a victim while R2 pins three entries) pass on the large
-  build. On the small build the V1 case reports that the ADD and the DEAD
-  were not held in R2 and R1, and later that the reusing warp's x1 is not in
-  the RFC, and the V3 case times out. The first message means the case did
-  not set up the row's state on the one issue lane. The second is likely the
-  case's own timing (the reusing warp's result may reach W before the RFC
-  has registered the new owner), and the time-out has not been analysed, so
-  a design fault on the small build is not ruled out. On a copy of the RTL
-  whose victim choice ignores R2's pins, `aby_rfc_checker` stops the large
-  build's V3 case with a pinned victim, and on a copy whose R1 matches
-  without the owner check, `aby_rfc_rstage_checker` stops its V1 case. In
-  both the assertion fires before the testbench's own check is reached.
+- The regpath directed cases for review rows V1 (`directed_kill_reuse`) and
+  V3 (`directed_pinned_wait`) have been seen to fail only on copies of the
+  RTL without their rules. On the small build, with the bound checkers left
+  out of the copy, the V1 case reports that the killed warp's DEAD removed
+  the new owner's x1 and the V3 case that no port waited for a victim. With
+  the checkers in, `aby_rfc_rstage_checker` and `aby_rfc_checker` stop the
+  run first. Neither copy is in `make mutants`.
 - On the copy without the row D4 rule the older same-cycle victim case fails
   first, so `directed_hit_alloc` has not been seen to fail on its own. The
   directed test for an R lane held while the other lane's DEAD of the same

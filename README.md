@@ -187,7 +187,7 @@ follow the first table.
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
 | top-level tests against the reference model, both builds | 113 of 113 runs pass (57 large, 56 small), the random programs of seeds 1 to 8 among them, none listed as a known failure; the reference model alone passes all 128 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make -f dv/top.mk` (and again in `make test`) |
-| random programs outside CI | large and small seeds 9 to 40 (with their generator weights, faults and bus errors among them, twelve programs carrying one), 64 of 64 pass against the model on this tree's RTL before its last testbench and checker changes; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=9-24`, `make random SEEDS=25-40` |
+| random programs outside CI | large and small seeds 9 to 40 (with their generator weights, faults and bus errors among them, twelve programs carrying one), 64 of 64 runs of the SM pass against the model, on this tree's RTL before the checker rule of design-review row E5 was added; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.6% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` |
@@ -202,7 +202,7 @@ follow the first table.
 | static guess in the instruction buffer | a matching guess is at the head 1 cycle after resolution and a mismatch refills in 4 cycles at the least (both asserted); branch outcomes leave the integer lanes 1 cycle after acceptance and the redirect follows 2 cycles later | `make unit TEST=fetch`, `TEST=alu`, `TEST=simt` |
 | L1 ordering model | 504,824 states, no error, no deadlock (tree before the eighth fill buffer, whose rules are unchanged) | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
-| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -724.3 ps (1,230,899; 66,177; 0), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +660.0 ps (598,223; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39); on the tree before, whose RTL of these units this tree keeps: `aby_mrf` +591.2 ps (789,214; 31,513; 128), `aby_ctrl` +989.8 ps (66,332; 6,723; 0), `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
+| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -724.3 ps (1,230,899; 66,177; 0), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +657.2 ps (598,199; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
 | synthesis of the whole small build | 2,408,503 cells and 303,012 um2 after the flow's synthesis step (2 h 13 min, 5.4 GB peak, on the tree before the changes listed under Features that this tree adds); its timing run was stopped after 65 minutes at 10.7 GB | `make pnr PNR_BUILD=small` (its synthesis step) |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
 | layout, `aby_div` at 2 of its 8 lanes (11,303 cells after synthesis) | routed with no DRC violations: 1,456.9 um2, 13,201 standard cells, 33.2% utilization, setup WNS +598.9 ps (TNS 0) at WC, hold WNS +46.2 ps at BC, power 2.87 mW at WC and 4.60 mW at BC; 2,940 s in all on two threads, 5.5 GB peak | `make pnr PNR_BUILD=layout PNR_TOP=aby_div`, then `make pnr-table` |
@@ -214,26 +214,29 @@ backpressure, with the counters read back over AXI4-Lite. Target 1 compares
 the default run with the same run under RFC bypass, target 2 compares the
 default active limit (8, small build 4) with all warps active (48, small
 build 16), and target 3 is the FMA-issue counter over the cycle counter. The
-tree before this one is given in parentheses.
+tree before this one's two changes (a collector dispatching in the cycle its
+last reads return, and issue behind a warp's unchecked memory instruction) is
+given in parentheses. `mbitonic` in the large build is 184,495 cycles against
+175,644, just over the 5% allowed.
 
 | kernel | build | MRF reads fall (35% aimed) | MRF writes fall (45% aimed) | cycles over all-active (5% at most) | FMA issue (85% aimed) |
 |---|---|---|---|---|---|
-| mbitonic | large | 36.7% (34.6%) | 34.9% (31.0%) | 5.0% (13.7%) | |
-| mhistogram | large | 50.9% (50.3%) | 33.8% (33.4%) | 18.6% (20.2%) | |
-| mreduction | large | 57.2% (56.7%) | 40.9% (39.4%) | 22.4% (34.6%) | |
-| msaxpy | large | 54.6% (52.5%) | 43.4% (42.0%) | 11.6% (1.6%) | |
-| msgemm | large | 32.7% (9.8%) | 19.6% (4.4%) | 3.6% (-1.8%) | 35.6% (15.1%) |
-| msgemm4x4 | large | | | | 43.5% (24.0%) |
-| mstencil | large | 52.7% (51.6%) | 44.2% (43.2%) | 12.6% (4.0%) | |
-| suite | large | 38.1% (22.6%) | 27.7% (17.6%) | | |
-| mbitonic | small | 31.4% (30.7%) | 24.1% (23.2%) | 37.7% (50.1%) | |
-| mhistogram | small | 48.5% (46.8%) | 33.1% (33.0%) | 19.6% (24.2%) | |
-| mreduction | small | 53.3% (51.4%) | 35.8% (33.0%) | 41.9% (68.0%) | |
-| msaxpy | small | 45.0% (44.5%) | 41.9% (39.7%) | 35.9% (35.5%) | |
-| msgemm_small | small | 23.2% (19.9%) | 10.1% (6.4%) | 15.4% (6.3%) | 11.8% (8.9%) |
-| msgemm4x4_small | small | | | | 16.2% (13.9%) |
-| mstencil | small | 44.9% (44.8%) | 39.6% (39.4%) | 29.4% (29.9%) | |
-| suite | small | 29.1% (26.6%) | 18.5% (15.6%) | | |
+| mbitonic | large | 37.6% (36.7%) | 35.6% (34.9%) | 5.04% (5.0%) | |
+| mhistogram | large | 51.0% (50.9%) | 33.8% (33.8%) | 13.0% (18.6%) | |
+| mreduction | large | 57.1% (57.2%) | 40.9% (40.9%) | 23.2% (22.4%) | |
+| msaxpy | large | 53.8% (54.6%) | 43.1% (43.4%) | 11.4% (11.6%) | |
+| msgemm | large | 36.7% (32.7%) | 22.8% (19.6%) | -0.1% (3.6%) | 40.7% (35.6%) |
+| msgemm4x4 | large | | | | 49.7% (43.5%) |
+| mstencil | large | 54.7% (52.7%) | 45.4% (44.2%) | 10.7% (12.6%) | |
+| suite | large | 40.9% (38.1%) | 29.8% (27.7%) | | |
+| mbitonic | small | 32.0% (31.4%) | 25.1% (24.1%) | 34.4% (37.7%) | |
+| mhistogram | small | 49.8% (48.5%) | 33.5% (33.1%) | 16.0% (19.6%) | |
+| mreduction | small | 54.2% (53.3%) | 37.6% (35.8%) | 40.2% (41.9%) | |
+| msaxpy | small | 45.5% (45.0%) | 42.0% (41.9%) | 30.5% (35.9%) | |
+| msgemm_small | small | 26.3% (23.2%) | 10.5% (10.1%) | 8.3% (15.4%) | 12.4% (11.8%) |
+| msgemm4x4_small | small | | | | 17.2% (16.2%) |
+| mstencil | small | 44.7% (44.9%) | 39.8% (39.6%) | 25.9% (29.4%) | |
+| suite | small | 31.4% (29.1%) | 19.0% (18.5%) | | |
 
 `msgemm` and `msgemm_small` fill every warp slot (48 and 16) at about 21
 registers a thread, so they use a 2 x 4 register tile and serve targets 1
@@ -244,7 +247,7 @@ and carry target 3, and they are left out of the suite totals.
 
 ### Where the cycles and MRF accesses go
 
-`make measure` also prints four tables from testbench probes that watch the
+`make measure` also prints five tables from testbench probes that watch the
 scheduler's, the register path's and the MRF's interfaces. The figures below
 are from the same run as the targets. The probes keep their own copy of each
 warp's scoreboard, control and address-check waits from those interfaces, so
@@ -252,38 +255,42 @@ a wait they do not model (a CSR access, a FENCE, a demotion's drain) is
 counted as "other" or "not picked".
 
 FP issue slot, share of cycles (default active pool). "Operands" is an FP
-instruction ready at the scheduler whose operands are not yet collected.
+instruction ready at the scheduler whose operands are not yet collected. The
+last two columns split "no FP instruction ready" for the two largest causes,
+an FP instruction behind a control wait and a ready one not picked.
 
-| kernel | build | FP issue | no FP instruction ready | operands | load-store back-pressure | fetch |
-|---|---|---|---|---|---|---|
-| msgemm | large | 35.9% | 30.2% | 28.3% | 5.1% | 0.4% |
-| msgemm4x4 | large | 43.9% | 19.2% | 33.6% | 3.1% | 0.3% |
-| mstencil | large | 7.7% | 85.6% | 0.0% | 0.3% | 6.5% |
-| msgemm_small | small | 11.9% | 65.6% | 22.1% | 0.1% | 0.3% |
-| msgemm4x4_small | small | 16.4% | 45.2% | 37.5% | 0.2% | 0.1% |
+| kernel | build | FP issue | no FP instruction ready | operands | FP lanes busy | load-store back-pressure | fetch | of no FP ready: control wait | of no FP ready: not picked |
+|---|---|---|---|---|---|---|---|---|---|
+| `msgemm` | large | 41.0% | 32.9% | 20.3% | 0.0% | 5.0% | 0.9% | 8.6% | 20.3% |
+| `msgemm4x4` | large | 50.1% | 19.1% | 26.2% | 0.0% | 4.1% | 0.5% | 4.5% | 13.6% |
+| `mstencil` | large | 8.1% | 78.3% | 0.0% | 0.0% | 0.1% | 13.5% | 21.3% | 9.8% |
+| `msgemm4x4_small` | small | 17.3% | 42.2% | 39.2% | 0.5% | 0.5% | 0.2% | 9.7% | 14.5% |
+| `msgemm_small` | small | 12.5% | 64.7% | 21.8% | 0.1% | 0.3% | 0.5% | 18.2% | 14.3% |
+| `mstencil` | small | 3.5% | 83.4% | 9.1% | 0.0% | 0.9% | 3.1% | 10.1% | 3.1% |
 
 Issue slot 0 (integer, divide and load-store class), share of slot cycles,
 at the default active pool and with every warp active (large build).
 
 | kernel | active | used | control wait | check wait | empty buffer | short wait | unit busy | other |
 |---|---|---|---|---|---|---|---|---|
-| mbitonic | 8 | 70.1% | 2.0% | 0.1% | 2.0% | 1.3% | 9.7% | 14.7% |
-| mbitonic | 48 | 73.6% | 1.4% | 0.3% | 2.1% | 0.1% | 20.4% | 2.1% |
-| mhistogram | 8 | 60.3% | 0.4% | 0.0% | 1.1% | 1.3% | 19.7% | 17.1% |
-| mhistogram | 48 | 71.5% | 0.3% | 0.0% | 1.2% | 0.3% | 19.7% | 6.9% |
-| mreduction | 8 | 72.2% | 1.5% | 0.0% | 0.2% | 6.2% | 4.7% | 15.1% |
-| mreduction | 48 | 88.4% | 0.1% | 0.1% | 0.2% | 0.1% | 10.5% | 0.5% |
-| msaxpy | 8 | 78.3% | 0.0% | 0.0% | 0.3% | 2.5% | 9.7% | 9.2% |
-| msaxpy | 48 | 87.4% | 0.1% | 0.0% | 0.3% | 0.1% | 11.4% | 0.7% |
-| msgemm | 8 | 39.0% | 0.5% | 12.1% | 0.1% | 1.1% | 11.4% | 35.7% |
-| msgemm | 48 | 40.4% | 0.3% | 16.8% | 0.2% | 0.8% | 23.0% | 18.5% |
-| mstencil | 8 | 78.9% | 0.1% | 0.1% | 0.3% | 1.0% | 8.2% | 11.3% |
-| mstencil | 48 | 88.9% | 0.1% | 0.0% | 0.4% | 0.0% | 9.9% | 0.8% |
+| `mbitonic` | 8 | 72.1% | 1.2% | 0.0% | 2.0% | 1.0% | 11.1% | 12.5% |
+| `mbitonic` | 48 | 75.8% | 1.4% | 0.0% | 2.1% | 0.1% | 18.3% | 2.1% |
+| `mhistogram` | 8 | 63.8% | 0.4% | 0.0% | 1.2% | 1.2% | 17.9% | 15.4% |
+| `mhistogram` | 48 | 72.1% | 0.3% | 0.0% | 1.2% | 0.2% | 19.1% | 6.9% |
+| `mreduction` | 8 | 74.1% | 1.3% | 0.0% | 0.2% | 6.0% | 4.9% | 13.5% |
+| `mreduction` | 48 | 91.2% | 0.1% | 0.0% | 0.2% | 0.1% | 7.8% | 0.5% |
+| `msaxpy` | 8 | 80.3% | 0.1% | 0.0% | 0.3% | 1.6% | 10.8% | 7.0% |
+| `msaxpy` | 48 | 89.5% | 0.0% | 0.0% | 0.3% | 0.1% | 9.4% | 0.7% |
+| `msgemm` | 8 | 44.6% | 0.5% | 8.0% | 0.3% | 1.0% | 13.2% | 32.4% |
+| `msgemm` | 48 | 44.5% | 0.3% | 12.6% | 0.4% | 0.9% | 23.0% | 18.2% |
+| `msgemm4x4` | 8 | 35.5% | 0.8% | 17.8% | 1.5% | 1.5% | 6.3% | 36.5% |
+| `mstencil` | 8 | 83.5% | 0.1% | 0.0% | 0.4% | 0.5% | 7.0% | 8.5% |
+| `mstencil` | 48 | 92.5% | 0.1% | 0.0% | 0.4% | 0.0% | 6.2% | 0.8% |
 
 Long-latency, barrier and promotion waits stay under 0.2% of slot cycles in
-every large-build row. In the small build at 4 active, short waits take 10.8%
-(`mbitonic`) to 28.3% (`msaxpy`) of the slot cycles of the five kernels other
-than SGEMM, against 0.4% to 9.9% at 16 active.
+every large-build row. In the small build at 4 active, short waits take 11.1%
+(`mbitonic`) to 30.5% (`msaxpy`) of the slot cycles of the five kernels other
+than SGEMM, against 0.5% to 10.0% at 16 active.
 
 MRF traffic by cause in the large build, default mode (warp-register writes
 by why they reach the MRF; reads by the cause of the thread's last MRF
@@ -295,13 +302,13 @@ beat or two.
 
 | kernel | writes | load | launch | evict | flush | FMA accumulator | uncached | reads | never cached | evicted | flushed |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| mbitonic | 27,232 | 10,368 | 1,088 | 0 | 15,736 | 0 | 40 | 62,959 | 28,547 | 0 | 34,412 |
-| mhistogram | 4,365 | 1,140 | 256 | 21 | 2,904 | 0 | 44 | 4,574 | 1,917 | 0 | 2,657 |
-| mreduction | 17,565 | 2,176 | 1,024 | 961 | 13,250 | 0 | 154 | 26,822 | 3,603 | 120 | 23,099 |
-| msaxpy | 21,849 | 14,224 | 2,032 | 0 | 5,012 | 0 | 581 | 24,007 | 17,278 | 0 | 6,729 |
-| msgemm | 208,091 | 5,376 | 128 | 2,372 | 69,138 | 131,053 | 24 | 364,849 | 136,725 | 20,522 | 207,602 |
-| msgemm4x4 | 198,693 | 4,864 | 64 | 1,734 | 60,959 | 131,022 | 50 | 379,555 | 136,064 | 21,928 | 221,563 |
-| mstencil | 25,415 | 12,932 | 1,024 | 1,895 | 9,384 | 0 | 180 | 28,636 | 15,944 | 1,531 | 11,161 |
+| `mbitonic` | 26,936 | 10,368 | 1,088 | 0 | 15,434 | 0 | 46 | 62,109 | 28,568 | 0 | 33,541 |
+| `mhistogram` | 4,366 | 1,140 | 256 | 22 | 2,893 | 0 | 55 | 4,561 | 1,943 | 1 | 2,617 |
+| `mreduction` | 17,563 | 2,176 | 1,024 | 959 | 13,211 | 0 | 193 | 26,894 | 3,812 | 114 | 22,968 |
+| `msaxpy` | 21,965 | 14,224 | 2,032 | 0 | 5,030 | 0 | 679 | 24,405 | 17,506 | 0 | 6,899 |
+| `msgemm` | 199,861 | 5,376 | 128 | 990 | 62,286 | 131,050 | 31 | 343,251 | 136,736 | 6,034 | 200,481 |
+| `msgemm4x4` | 194,049 | 4,864 | 64 | 1,322 | 56,719 | 131,037 | 43 | 352,941 | 136,098 | 6,411 | 210,432 |
+| `mstencil` | 24,901 | 12,932 | 1,024 | 2,474 | 8,168 | 0 | 303 | 27,454 | 16,238 | 1,789 | 9,427 |
 
 No partial-mask or R-stage spill writes were seen in these kernels, and no
 read found a partial entry. Reads are split by thread, so a warp read whose
@@ -312,20 +319,44 @@ issue (BAR and EXIT left out), default active pool.
 
 | kernel | build | count | mean | 8 or less | 12 or less | over 64 |
 |---|---|---|---|---|---|---|
-| mbitonic | large | 52,696 | 34.8 | 14.2% | 62.8% | 4.5% |
-| mhistogram | large | 3,136 | 14.3 | 21.9% | 84.8% | 0.7% |
-| mreduction | large | 36,736 | 11.0 | 23.3% | 66.4% | 0.0% |
-| msaxpy | large | 8,129 | 20.2 | 29.5% | 88.9% | 1.8% |
-| msgemm | large | 2,048 | 20.2 | 2.4% | 88.8% | 1.6% |
-| mstencil | large | 4,332 | 58.9 | 25.3% | 86.0% | 7.0% |
-| mbitonic | small | 52,696 | 45.2 | 0.0% | 40.4% | 12.1% |
-| mreduction | small | 36,736 | 14.1 | 0.0% | 66.3% | 1.1% |
+| `mbitonic` | large | 52,696 | 35.7 | 11.4% | 67.8% | 5.0% |
+| `mhistogram` | large | 3,136 | 13.4 | 18.6% | 85.2% | 0.7% |
+| `mreduction` | large | 36,736 | 10.8 | 18.7% | 79.7% | 0.0% |
+| `msaxpy` | large | 8,129 | 18.9 | 24.0% | 90.4% | 1.6% |
+| `msgemm` | large | 2,048 | 18.8 | 3.1% | 84.8% | 1.5% |
+| `msgemm4x4` | large | 1,024 | 14.3 | 9.0% | 89.5% | 1.5% |
+| `mstencil` | large | 4,332 | 66.0 | 24.7% | 86.1% | 7.3% |
+| `mbitonic` | small | 52,696 | 42.0 | 0.0% | 45.3% | 11.2% |
+| `mreduction` | small | 36,736 | 12.8 | 0.0% | 67.6% | 0.6% |
 
-No control latency below 7 cycles was seen. The static guess saves the
+No control latency below 8 cycles was seen. The static guess saves the
 buffer refill, but from issue to resolution a control instruction still
 passes R1, R2, collection or direct dispatch and the first integer stage,
-and the warp's next instruction then needs its own pick. The same probe was
-not run on the tree before these changes, so there is no before figure.
+and the warp's next instruction then needs its own pick.
+
+Collectors, default active pool. A collector's held cycles are split by
+phase in the printed table; the columns here give the cycles spent reading
+its sources, the cycles lost to bank reads that lost arbitration (reads and
+write-queue writes together) and the cycles its full operand set waited for
+the execution unit, and the last column counts the cycles an issue lane's
+R2 offered an instruction that found no free collector.
+
+| kernel | build | allocations a cycle | held cycles an allocation | of which reading | lost bank reads | waiting for the unit | R2 offers refused (lane cycles) |
+|---|---|---|---|---|---|---|---|
+| `mbitonic` | large | 0.31 | 3.02 | 0.92 | 0.01 | 0.47 | 7,463 |
+| `mhistogram` | large | 0.24 | 3.43 | 0.82 | 0.00 | 1.13 | 938 |
+| `mreduction` | large | 0.26 | 2.00 | 0.87 | 0.00 | 0.00 | 0 |
+| `msaxpy` | large | 0.28 | 2.30 | 0.90 | 0.00 | 0.27 | 878 |
+| `msgemm` | large | 0.81 | 3.01 | 1.12 | 0.11 | 0.57 | 139,521 |
+| `msgemm4x4` | large | 0.82 | 3.18 | 1.38 | 0.30 | 0.28 | 110,942 |
+| `mstencil` | large | 0.46 | 2.03 | 0.84 | 0.01 | 0.03 | 535 |
+| `mbitonic` | small | 0.18 | 5.04 | 1.68 | 0.20 | 0.22 | 4,171 |
+| `mhistogram` | small | 0.15 | 5.23 | 1.43 | 0.12 | 0.42 | 313 |
+| `mreduction` | small | 0.14 | 4.62 | 1.55 | 0.14 | 0.11 | 225 |
+| `msaxpy` | small | 0.16 | 5.89 | 2.05 | 0.14 | 0.63 | 1,713 |
+| `msgemm4x4_small` | small | 0.31 | 10.15 | 3.32 | 3.36 | 0.31 | 355,448 |
+| `msgemm_small` | small | 0.32 | 8.25 | 2.68 | 2.42 | 0.37 | 297,938 |
+| `mstencil` | small | 0.24 | 5.61 | 1.75 | 0.54 | 0.22 | 5,059 |
 
 ## Known issues
 
@@ -334,37 +365,42 @@ a test, a probe or by reading, with its reason. Failing top-level tests would
 be listed in `dv/tests/known_failures.txt`, which holds `atomic_fp_issue`
 on the small build (see below).
 
-- Target 1 is met for reads in the large build's suite (38.1%) and missed for
-  writes (27.7% against 45%), and missed on both in the small build (29.1% and
-  18.5%). The breakdown above puts most of the remaining MRF writes on
+- Target 1 is met for reads in the large build's suite (40.9%) and missed for
+  writes (29.8% against 45%), and missed on both in the small build (31.4% and
+  19.0%). Of the large build's kernels only `mstencil` meets the write figure
+  (45.4%). The breakdown above puts most of the remaining MRF writes on
   demotion flushes and, in SGEMM, on FMA accumulators, which rule 1 of the
-  register path writes around the RFC (131,053 of `msgemm`'s 208,091 writes).
-  Global-load data is the third part and goes to the MRF by design. This tree
-  rebuilt the RFC's read for timing and changed no write policy, so the rise
-  from 22.6% and 17.6% comes with the scheduler, fetch and load-store changes;
-  which of them cut the flushes has not been measured. The refinements the architecture names (load data written to
-  the RFC while its warp holds a slot, a read miss filling the RFC) have not
-  been built.
-- Target 2 is missed in the large build by `mbitonic` (5.0%, at the limit),
-  `mhistogram` (18.6%), `mreduction` (22.4%), `msaxpy` (11.6%) and `mstencil`
-  (12.6%), and by all six small-build kernels. `msaxpy` and `mstencil` got
-  worse than on the tree before (1.6% and 4.0%), because the all-active runs
-  gained more from the load-store pipeline than the runs at 8 active. The
-  issue-slot probe shows the slot 0 losses at 8 active mostly as "other" and
-  busy units, and in SGEMM 12.1% of slot 0 waits for an address check. Issue
-  of integer, FP, SFU and divide instructions behind a warp's own unchecked
-  memory instruction, which the architecture now allows, is not built: a warp
-  still issues nothing behind a memory instruction until its check returns
-  two cycles after the load-store unit takes it.
-- Target 3 is missed: `msgemm4x4` issues an FMA in 43.5% of cycles in the
-  large build and 16.2% in the small build (24.0% and 13.9% before the
-  load-store pipeline), and `msgemm` in 35.6% and 11.8%. The FP-slot probe
-  now puts the largest loss on operands not collected (33.6% of cycles in
-  `msgemm4x4`), so the four collectors are the next limit, as design-review
-  row D1 estimated (1.6 to 1.7 collector allocations a cycle). In the small
-  build a warp FMA holds the FP lanes for two cycles, so the figure cannot
-  exceed 50% there. One attempt (the load-store pipeline) was made on this
-  tree.
+  register path writes around the RFC (131,050 of `msgemm`'s 199,861
+  writes). Global-load data is the third part and goes to the MRF by design.
+  No write policy was changed on this tree. The refinements the architecture
+  names (load data written to the RFC while its warp holds a slot, a read
+  miss filling the RFC) have not been built.
+- Target 2 is missed in the large build by `mbitonic` (5.04%, 184,495 cycles
+  against 175,644), `mhistogram` (13.0%), `mreduction` (23.2%), `msaxpy`
+  (11.4%) and `mstencil` (10.7%), and met by `msgemm` (-0.1%). All six
+  small-build kernels miss it (8.3% to 40.2%). Two attempts were made on this
+  tree: lazy barrier demotion with the static guess and same-cycle pickers,
+  then issue behind a warp's own unchecked memory instruction, which took
+  `mhistogram` from 18.6% to 13.0% and `mstencil` from 12.6% to 10.7% and
+  left the others within a point. The issue-slot probe puts the remaining
+  slot 0 losses at 8 active on busy units (5% to 18%) and on "other", waits
+  the probe does not model (7% to 15%, a CSR access, a FENCE or a demotion's
+  drain), and in `mreduction` on short waits (6.0%). Which of those the
+  all-active runs hide better has not been measured.
+- Target 3 is missed: `msgemm4x4` issues an FMA in 49.7% of cycles in the
+  large build and 17.2% in the small build, and `msgemm` in 40.7% and 12.4%.
+  Two attempts were made on this tree: the load-store pipeline (24.0% to
+  43.5%) and collectors that dispatch in the cycle their last reads return
+  (43.5% to 49.7%). The FP-slot probe puts the largest loss on operands not
+  collected (26.2% of cycles in `msgemm4x4`) and FP instructions ready but
+  not picked (13.6%). Each collector is held 3.18 cycles an allocation, so
+  the four collectors give at most about 1.26 allocations a cycle against
+  the 1.6 to 1.7 that design-review row D1 estimates for SGEMM, and issue
+  lanes found no free collector in 110,942 lane cycles. More collectors or a
+  shorter hold is the next step. In the small build each source is read as
+  two rows of one bank, so a collector is held about ten cycles, and a warp
+  FMA holds the FP lanes for two cycles, so the figure cannot exceed 50%
+  there.
 - `aby_rfc` misses 2,500 ps by 724.3 ps (`make synth SYN_SMALL=
   SYN_LARGE=aby_rfc`, large build, 1,230,899 cells, 66,177 flops) with its
   read split into R1 and R2 and its write-queue pushes given a registered

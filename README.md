@@ -81,7 +81,8 @@ programs on both builds against the reference model, both in `make test`.
   demotion flush, bypass.
 - Main register file: 32 (8) banks of four 256 x 32 macros, per-warp carve-out,
   written bits, one write queue searched by reads that retires one write per
-  logical bank a cycle in per-register order, four collectors,
+  logical bank a cycle in per-register order, four collectors that
+  dispatch in the cycle their last bank reads return,
   bank arbitration with conflict counting, direct dispatch without a
   collector.
 - Integer lanes (two stages, per-lane clock gates), divider (integer and
@@ -186,12 +187,12 @@ follow the first table.
 | result | figure | make target |
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
-| top-level tests against the reference model, both builds | 113 of 113 runs pass (57 large, 56 small), the random programs of seeds 1 to 8 among them, none listed as a known failure; the reference model alone passes all 128 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make -f dv/top.mk` (and again in `make test`) |
+| top-level tests against the reference model, both builds | 128 of 129 runs pass (65 large, 64 small), the random programs of seeds 1 to 8 among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 144 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make -f dv/top.mk` (and again in `make test`) |
 | random programs outside CI | large and small seeds 9 to 40 (with their generator weights, faults and bus errors among them, twelve programs carrying one), 64 of 64 runs of the SM pass against the model, on this tree's RTL before the checker rule of design-review row E5 was added; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.6% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
-| deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` |
-| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 544 s, 159 s and 168 s in the clean-clone run below (116 s, 5 s and 30 s alone on a lightly loaded machine); register coherence not proved, bounded or unbounded (no `regpath` task decided within 15 minutes, see the known issues) | `make formal` |
+| deliberate test bugs | 29 of 30 killed, M18 waived as equivalent (its extra loop iteration indexes out of range) | `make mutants` |
+| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 130 s, 10 s and 65 s in the clean-clone run below; register coherence not proved, bounded or unbounded (no `regpath` task decided within 15 minutes, see the known issues) | `make formal` |
 | SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
 | MRF write queue at two results a cycle under bypass | large 1.90 writes retired a cycle with no write-back stall | `make unit TEST=regpath` |
@@ -206,7 +207,7 @@ follow the first table.
 | synthesis of the whole small build | 2,408,503 cells and 303,012 um2 after the flow's synthesis step (2 h 13 min, 5.4 GB peak, on the tree before the changes listed under Features that this tree adds); its timing run was stopped after 65 minutes at 10.7 GB | `make pnr PNR_BUILD=small` (its synthesis step) |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
 | layout, `aby_div` at 2 of its 8 lanes (11,303 cells after synthesis) | routed with no DRC violations: 1,456.9 um2, 13,201 standard cells, 33.2% utilization, setup WNS +598.9 ps (TNS 0) at WC, hold WNS +46.2 ps at BC, power 2.87 mW at WC and 4.60 mW at BC; 2,940 s in all on two threads, 5.5 GB peak | `make pnr PNR_BUILD=layout PNR_TOP=aby_div`, then `make pnr-table` |
-| `.ci/run` on a clean clone, 8 cores | passed in 5,737 s (`make test` 4,171 s of it) while `make measure` (for its first 30 minutes), two synthesis runs and for 40 minutes a 10 GB timing run shared the machine, and free memory ran out at times; not timed on a quiet machine | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | passed in 1,857 s on a quiet machine: lint and elaboration 208 s, `make test` 980 s with `make formal` beside it, then `make mutants`; not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
 
 The targets were measured by `make measure` on the measurement cases of
 `dv/tests/cases/measure`, each run against a fixed 200-cycle L2 with no
@@ -332,7 +333,8 @@ issue (BAR and EXIT left out), default active pool.
 No control latency below 8 cycles was seen. The static guess saves the
 buffer refill, but from issue to resolution a control instruction still
 passes R1, R2, collection or direct dispatch and the first integer stage,
-and the warp's next instruction then needs its own pick.
+and the warp's next instruction then needs its own pick. The same probe was
+not run on the tree before the static guess, so there is no before figure.
 
 Collectors, default active pool. A collector's held cycles are split by
 phase in the printed table; the columns here give the cycles spent reading
@@ -538,10 +540,9 @@ on the small build (see below).
 - Each top-level run has a 900 s wall-clock limit besides its cycle
   watchdog, so a heavily loaded host can fail a long case without a design
   fault.
-- `.ci/run` has not been shown to stay under 45 minutes on 8 cores. Its one
-  clean-clone run on this tree took 5,737 s on a machine shared with
-  measurement and synthesis runs, and a 2-core machine takes two to three
-  times as long as a quiet 8-core one.
+- `.ci/run` took 1,857 s on a quiet 8-core machine. It has not been run on a
+  2-core machine, where at two to three times as long it would take about 60
+  to 95 minutes, over 45 minutes but inside the 120-minute limit.
 
 ## Layout
 

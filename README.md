@@ -523,8 +523,10 @@ on the small build (see below).
   warp fires is not written.
 - By reading only: a misaligned-JAL fault can now reach SIMT control before
   the JAL's link write-back when write-back stalls for two or more cycles, so
-  the discarded link write could differ from the model's. No test has shown
-  it.
+  the discarded link write could differ from the model's. The case
+  `misaligned_jal` keeps the write queue busy behind a misaligned JAL and
+  passes on both builds, but no probe has confirmed that its link write was
+  still waiting when the fault arrived.
 - The SIMT control's skip of its empty outcome queue and the L1's new accept
   rules (a queued hit holds back only misses and store hits of its own set,
   merges and misses take the target RAM port first) were not reviewed by

@@ -47,6 +47,8 @@ set, the host interface and the design review are in `doc/`.
 Every unit below is built and passes its own testbench on both builds, and
 the whole SM runs the kernel suite, the directed cases and the random
 programs on both builds against the reference model, both in `make test`.
+One directed case, `atomic_fp_issue`, fails its FP-stall bound on the small
+build and is listed as a known failure.
 
 - Fetch and decode: 16 KB 4-way instruction cache with two data banks, two
   warps fetched a cycle, decoder for RV32IMF, Zicsr (`fcsr`, `frm`, `fflags`),

@@ -514,3 +514,86 @@ register, was reviewed in its plan. Rows E5 and E6 are the faults shown.
      - major
      - Each source of the offered beat looks for its own return among all the banks, matched by holder, source and beat, and takes that bank's output. Sources without a return in that cycle come from the register.
      - ``dv/unit/regpath`` directed case ``directed_forward_banks`` (two sources in two banks, and in the large build an FMA with three sources in three banks, each required to dispatch in the cycle its reads return, with every operand checked), both builds
+
+Global-load data through W
+--------------------------
+
+The register-path refinement that sends a global load's data through
+write-back, so that it reaches the RFC at W like other results, has row G1.
+A reviewer who had no part in it read the plan and the RTL it changes, and
+rows G2 to G13 are the faults and notes of that review, in its order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - G1
+     - ``LW x5, 0(x6)`` of a warp whose threads read one line hits the L1. Its data goes to the MRF write queue and the ``ADD x7, x5, x8`` that follows reads x5 back from the MRF, so the value costs an MRF write and a read that the RFC could have saved.
+     - major
+     - A global load whose active lanes are all on one line is captured in one held result register of the load-store unit and leaves on ``wb_lsu`` with its data and ``global_load`` set. At W it follows rule 1 against the tags and owners of its own cycle, and any MRF write of it keeps the cause ``MRFWR_LOAD``. Other loads, atomics and a load that finds the register busy keep the MRF port.
+     - ``dv/unit/regpath`` directed case ``directed_load_write`` (an allocation with a dirty victim, a partial mask, the second beat's hit in the small build, data during the warp's flush and for a warp without a slot, both written with the load cause, and a warp promoted into a new slot before its data returns), both builds; it fails on a copy whose W stage does not allocate global-load data. Held and unheld loads in every random stream of that testbench, with the cause of every direct MRF write checked. ``dv/unit/lsu`` phases ``held sizes`` to ``held stream``; ``make measure`` in the README
+   * - G2
+     - A held load's tag still owes nothing once its line is captured, so it completes without data while its data waits, and the held data's last beat completes it a second time. If the capture left the count alone instead, the tag would never complete, and after 64 held loads the unit would refuse every instruction.
+     - critical
+     - The capture counts the line down, and the tag completes through the completion register as usual. That completion carries the held data, its last beat raises ``done_long`` and frees the register, and the data is extracted at capture, so the tag may be freed when the completion is loaded. ``aby_lsu_return_checker`` asserts that the register is busy from capture until its completion leaves and that exactly one of its capture or its completion is pending meanwhile, and ``aby_lsu_checker`` that a tagged completion without held data carries no data.
+     - ``dv/unit/lsu`` phases ``held register busy`` (write-back refused for 70 cycles, one completion, the tags free afterwards), ``held stream`` (80 single-line loads, more than the 64 tags, with a store, a FENCE and a two-line load among them) and ``held sizes`` (LW, LB, LBU, LH and LHU at every byte offset), with a check at every completion that all of its data came first, both builds
+   * - G3
+     - ``LW x0, 0(x6)`` on one line would leave as held data with ``wr_en`` set, and W would write it into warp register 0, which holds the thread indices.
+     - critical
+     - Q marks a load as single only when it has a destination, a held beat sets ``wr_en`` only with ``rd_en``, and ``aby_lsu_checker`` asserts that no write-back beat has ``wr_en`` without ``rd_en``.
+     - ``dv/unit/lsu`` phase ``destination x0`` (no data on either path), both builds; top-level case ``load_x0`` (two LW x0 and an FLW and LW of the same line, then every thread index read again), both builds
+   * - G4
+     - A warp is demoted, or exits, with a held load in flight, and the data reaches W while the warp's slot is being flushed. ``aby_rfc_checker``'s rule that no result arrives during its warp's flush fires, and dropping the rule would hide a real scheduler fault for every other result.
+     - major
+     - The rule now exempts only global-load data on the load-store port, and the specification states that such data is the one long result that may reach the slot, matched against the owner and flush state of its own cycle. The formal harness is unchanged, so its global writer still sends data only on the load-store unit's MRF port, and the register-path proof is still not decided (see the README).
+     - ``dv/unit/regpath`` directed case ``directed_held_flush`` (the release swept from before the flush request to after the slot is freed, which must land at every walker index), both builds. A release while another slot's flush holds the request back is not written, because the testbench never overlaps flushes
+   * - G5
+     - Small build: the first beat of a held ``LW x5`` allocates entry e, which stays pending, and the warp's flush starts before the second beat. The walker writes e back with the first beat's threads, and the second beat goes to the queue, to a freed slot, or misses in a new one.
+     - minor
+     - None needed in the queue order, but the plan did not say it. A held result keeps write-back from its first beat to its last (``aby_lsu_checker`` asserts it), and ``aby_rfc_checker`` asserts that a slot leaves its flush with no valid or pending entry.
+     - ``dv/unit/regpath`` directed case ``directed_held_beats_flush`` (second beat during the walk, after the slot is freed, and after a promotion into a new slot, each followed by reads of x5), small build
+   * - G6
+     - If the capture compared the response mask with the tag's mask, or refilled the register in the cycle it drains, ``wb_lsu.ready`` and a 64-way mux would reach the response stage and ``mrfwr_lsu``, which lie behind the RFC's failing write-queue paths.
+     - major
+     - Q stores whether a load qualifies as one tag bit, from its line split, so capture reads one flop and the register's busy flop, and a response in the draining cycle takes the MRF port. The write-back source is chosen from flops only. The RFC's own change is the cause of a direct write, which no logic in the MRF uses.
+     - ``dv/unit/lsu`` check that a response taken while the register is busy or draining never leaves by write-back (9 and 13 such responses in the large and small runs of ``held stream``); no synthesis of ``aby_lsu`` or ``aby_rfc`` was run for this change
+   * - G7
+     - Three sources share ``wb_lsu``, and a stream of held results could keep tagged completions waiting.
+     - minor
+     - None needed. The held result is the payload of a tagged completion, so write-back still alternates between shared results and tagged completions, and completions leave lowest tag first as before.
+     - ``dv/unit/lsu`` phase ``held stream``; no completion bound is checked
+   * - G8
+     - W would label held data as uncached, partial or evicted, so the probes' per-cause tables would move load writes elsewhere. A small-build beat without active lanes would also be written as an empty MRF write.
+     - major
+     - ``aby_wb_if`` has a ``global_load`` bit, low on every other unit, and W gives the MRF writes it makes for such data the cause ``MRFWR_LOAD``. A held beat sets ``wr_en`` only when it has active lanes. ``aby_rfc_checker`` asserts the cause.
+     - ``dv/unit/regpath`` cause check on every direct MRF write; ``dv/unit/lsu`` phase ``held upper half`` and a check that no global-load beat without lanes is written; ``make measure`` reports total MRF reads and writes against the bypass run
+   * - G9
+     - Held results of warps without a slot or under bypass cannot allocate, yet would move from the load-store unit's MRF port to the RFC's, and change the bypass reference run of target 1.
+     - minor
+     - Under bypass a load is never marked single, so the reference run is unchanged. Partial masks still qualify, because a partial result allocates an entry that holds part of a register. Slot ownership at capture is not used, because the load-store unit does not see it, and W decides by its own state.
+     - ``dv/unit/lsu`` phases ``bypass`` and ``held partial mask``; ``make measure`` cycles in the README
+   * - G10
+     - A held result needs queue room or a victim at W, where ``wb_lsu`` is the last writer, so shared results and completions behind it wait when higher writers fill the queue.
+     - minor
+     - Stated in the specification. No deadlock was found, because the queue drains by bank grants alone.
+     - Random streams of ``dv/unit/regpath`` with held loads; no probe counts refused ``wb_lsu`` cycles
+   * - G11
+     - Rule 4 and the scoreboard leave nothing for a held result to hit, so a planned hit test would test nothing.
+     - minor
+     - ``aby_rfc_checker`` asserts that global-load data hits only at a later beat, which is the small build's second beat on the entry its first beat allocated.
+     - The assertion in every regpath and top-level run; ``directed_load_write`` counts the second-beat hit in the small build
+   * - G12
+     - Collecting W's direct MRF writes of held data in the testbench monitor as well would collect every lane twice.
+     - minor
+     - The monitor is unchanged. It already compares every write-back beat with data, so held results are compared at W.
+     - Top-level runs of both builds
+   * - G13
+     - One held register captures at most one load at a time, and a held allocation can evict a live value, so the gain may be small.
+     - minor
+     - The README gives the per-kernel effect from ``make measure``.
+     - ``dv/unit/lsu`` phase ``held stream`` prints the share of loads captured; ``make measure`` on both builds

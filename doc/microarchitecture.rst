@@ -158,7 +158,12 @@ Write-back (``aby_wb_if``)
   lane and SFU instructions and fcsr accesses on the FP port, integer and FP
   division and square root on the divider port, and every memory instruction
   on the load-store port. A global load or atomic completes with ``wr_en``
-  low after all of its data has been accepted by the MRF write queue.
+  low after all of its data has been accepted by the MRF write queue. The
+  exception is a global load whose result the load-store unit holds (see
+  Global pipeline and return). Its data comes on the load-store port in
+  ``BEATS`` beats with ``global_load`` set, and its last beat completes it.
+  ``global_load`` is low on every other port, and the RFC gives the MRF
+  writes of such data the cause ``MRFWR_LOAD``.
   Write-back ports are 0 integer, 1 FP, 2 divider and 3 load-store, and
   ``done`` uses the same numbering. A unit holds its result while ``ready``
   is low. A divergent JALR writes its link value only for the lanes that
@@ -228,7 +233,10 @@ Load-store to scheduler (``aby_lsu_sched_if``)
   ``check_long`` says that the instruction will complete without writing a
   register through write-back (a global load or atomic, a FENCE, a store or a
   faulting access). Such an instruction has read its operands and will not
-  touch the warp's RFC slot again. ``done_long`` is high with exactly the
+  touch the warp's RFC slot again, with one exception. A held global load
+  writes its data through the load-store port at W, where it is matched
+  against the slot owners and the flush state of its own cycle like any
+  result, so no flush or slot assignment waits for it. ``done_long`` is high with exactly the
   load-store completions of those instructions, in the cycle ``done`` reports
   them. ``mark_valid`` marks a destination register long-latency, because the
   L1 reported a miss for part of its load or atomic.
@@ -456,7 +464,8 @@ load-store unit's address check (its operands may not be read yet) and every
 result that is written through write-back. A flush starts only when the
 difference is zero. For example, a warp with a global load in flight and a
 shared load behind it can flush as soon as the shared load has written back,
-without waiting for the global load, whose data goes to the MRF write queue.
+without waiting for the global load. Its data goes to the MRF write queue,
+or through W to the slot the warp holds when the data arrives.
 
 Forced demotion
 ~~~~~~~~~~~~~~~
@@ -710,8 +719,8 @@ pass of each instruction and plans nothing when none is free. An entry is
 committed with the last pass and leaves in order, either to write-back (a
 shared-only instruction) or to the return path (a mixed instruction or a
 FENCE marker). Write-back alternates between shared completions and tagged
-completions when both wait, and a shared load keeps the port for all of its
-beats.
+completions when both wait, and a shared load or a held global result keeps
+the port for all of its beats.
 
 Global pipeline and return
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -732,6 +741,31 @@ stage like a returned line and is written to the MRF write queue with cause
 ``MRFWR_LOAD``. A tag whose lines are all sent and answered and whose shared
 part is done completes on write-back with ``wr_en`` low and ``done_long``
 high, the lowest such tag first, and is freed then.
+
+One global load at a time can return through write-back instead, so that
+its data reaches the RFC at W like other results. Q marks a tag as single
+when the instruction is a load (not an atomic) whose active lanes are all
+global and on one line, whose destination is not x0, and while the RFC is
+not bypassed. A single tag's response that arrives while the held result
+register was empty at the start of the cycle is extracted into that
+register instead of entering the response stage, and the tag's line count
+falls as it would at the stage's last beat. The tag then completes through
+the completion register as usual, and that completion carries the held
+data. It leaves on write-back in ``BEATS`` beats with ``wr_en`` set for a
+beat that has active lanes and a live warp, and its last beat is the
+completion with ``done_long``. The register is free again after that beat.
+Any other response, including a single one that finds the register busy or
+draining, takes the response stage, so nothing waits for the register. The
+capture decision reads only the tag's single bit and the register's busy
+flop, and the write-back source is chosen from flops, so ``wb_lsu.ready``
+reaches neither the response path nor ``mrfwr_lsu``.
+
+For example, ``LW x5, 0(x6)`` of a warp whose 32 threads read one 128-byte
+line hits in the L1. Its response is captured, its completion leaves as one
+data beat in the large build (two in the small build), and at W the data
+allocates an RFC entry for x5 if the warp holds a slot. If the warp was
+demoted meanwhile, the data goes to the MRF write queue, and either way the
+scoreboard bit of x5 clears only with the last beat.
 
 FENCE
 ~~~~~
@@ -1021,6 +1055,14 @@ in the MRF or the write queue.
    * - demotion or halt flush
      - every entry removed
      - each entry's filled and live threads
+
+Global-load data from the held result follows the rows for results. Rule 4
+has removed its destination's entry at issue, and the scoreboard keeps every
+other writer of the register away until it completes, so its first beat
+always allocates or goes to the queue. Only its second beat in the small
+build can hit, on the entry its first beat allocated. A warp that is
+demoted between the two beats has that entry written back with the first
+beat's threads, and the second beat goes to the queue behind it.
 
 Issue slot 0 of the large build takes no FMA, so its lane has no read port
 for a third source. The only three-source instruction it takes is AMOCAS,

@@ -242,6 +242,7 @@ module aby_regpath_formal
     {wb_lsu.seq, wb_div.seq, wb_fpu.seq, wb_alu.seq} = '0;
     {wb_lsu.pc, wb_div.pc, wb_fpu.pc, wb_alu.pc} = '0;
     {wb_lsu.rd_fp, wb_div.rd_fp, wb_fpu.rd_fp, wb_alu.rd_fp} = '0;
+    {wb_lsu.global_load, wb_div.global_load, wb_fpu.global_load, wb_alu.global_load} = '0;
     mrfwr_lsu.valid = load_valid;
     mrfwr_lsu.warp = load_warp;
     mrfwr_lsu.rd = load_reg;

@@ -250,6 +250,7 @@ module tb_aby_sm;
     u_dut.u_mrf.u_tb_mrf_probe.report(sm_count[CNT_MRF_READS], sm_count[CNT_MRF_WRITES],
                                       sm_count[CNT_BANK_CONFL]);
     u_dut.u_mrf.u_tb_coll_probe.report();
+    u_dut.u_lsu.u_return.u_tb_held_probe.report();
     $display("measure: %s %s limit %0d bypass %0d mrf_reads %0d mrf_writes %0d cycles %0d issue_used %0d issue_idle %0d fma %0d",
              case_name, build_name, active_limit, rfc_bypass, counter[CNT_MRF_READS],
              counter[CNT_MRF_WRITES], counter[CNT_CYCLES], counter[CNT_ISSUE_USED],

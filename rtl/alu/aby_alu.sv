@@ -274,6 +274,7 @@ module aby_alu
   assign wb.rd_fp = stage2.rd_fp;
   assign wb.wr_en = stage2.rd_en;
   assign wb.fma_acc = stage2.fma_acc || jalr;
+  assign wb.global_load = 1'b0;
   assign wb.beat = stage2.beat;
   assign wb.last = (32'(stage2.beat) == BEATS - 1);
 

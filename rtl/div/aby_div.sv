@@ -204,6 +204,7 @@ module aby_div
   assign wb.rd_fp = rd_fp;
   assign wb.wr_en = rd_en;
   assign wb.fma_acc = fma_acc;
+  assign wb.global_load = 1'b0;
   assign wb.beat = send_beat;
   assign wb.last = send_last;
   assign wb.data = send_data;

@@ -286,6 +286,7 @@ module aby_fpu
   assign wb.rd_fp = out.rd_fp;
   assign wb.wr_en = out.rd_en;
   assign wb.fma_acc = out.fma_acc;
+  assign wb.global_load = 1'b0;
   assign wb.beat = out.beat;
   assign wb.last = 32'(out.beat) == BEATS - 1;
   assign wb.data = out_is_sfu ? sfu_result : lane_result;

@@ -13,6 +13,7 @@ interface aby_wb_if;
   logic rd_fp;
   logic wr_en;
   logic fma_acc;
+  logic global_load;
   beat_t beat;
   logic last;
   lane_data_t data;
@@ -28,6 +29,7 @@ interface aby_wb_if;
     output rd_fp,
     output wr_en,
     output fma_acc,
+    output global_load,
     output beat,
     output last,
     output data,
@@ -45,6 +47,7 @@ interface aby_wb_if;
     input rd_fp,
     input wr_en,
     input fma_acc,
+    input global_load,
     input beat,
     input last,
     input data,

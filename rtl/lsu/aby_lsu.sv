@@ -281,6 +281,8 @@ module aby_lsu
   logic handoff_taken;
   logic done_valid;
   done_t done_head;
+  logic done_held;
+  warp_data_t held_data;
   logic done_ready;
   logic bus_error;
   warp_t bus_error_warp;
@@ -295,6 +297,13 @@ module aby_lsu
 
   assign handoff_valid = out_valid && out_to_return;
 
+  // A global load whose active threads sit on one line can return through
+  // write-back into the RFC. Under bypass it keeps the MRF path, so the
+  // bypass reference run is not changed by it.
+  logic q_single;
+
+  assign q_single = q_load && !to_shared && q_inst.inst.uop.rd_en && global_push.first_last && !ctx.rfc_bypass;
+
   aby_lsu_return u_return (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -303,6 +312,7 @@ module aby_lsu
       .alloc_op      (q_op),
       .alloc_byte    (alloc_byte),
       .alloc_shared  (to_shared),
+      .alloc_single  (q_single),
       .free_tag      (free_tag),
       .tags_used     (tags_used),
       .line_sent     (line_sent),
@@ -329,28 +339,35 @@ module aby_lsu
       .mark_rd       (sched.mark_rd),
       .done_valid    (done_valid),
       .done_head     (done_head),
+      .done_held     (done_held),
+      .held_data     (held_data),
       .done_ready    (done_ready),
       .bus_error     (bus_error),
       .bus_error_warp(bus_error_warp),
       .bus_error_pc  (bus_error_pc)
   );
 
-  // Write-back, alternating between shared and tagged completions
+  // Write-back, alternating between shared and tagged completions. A held
+  // global result leaves in BEATS beats like a shared result, and its last
+  // beat is the completion.
   logic shared_offer;
   logic pick_global;
   logic hold_shared;
   logic hold_global;
   logic prefer_global;
   beat_t out_beat;
+  beat_t global_beat;
   logic shared_take;
+  logic global_take;
   logic wb_take;
 
   assign shared_offer = out_valid && !out_to_return;
   assign pick_global = done_valid && !hold_shared && (out_beat == '0)
-      && (!shared_offer || hold_global || prefer_global);
+      && (!shared_offer || hold_global || prefer_global || (global_beat != '0));
   assign wb_take = wb.valid && wb.ready;
   assign shared_take = wb_take && !pick_global;
-  assign done_ready = wb.ready && pick_global;
+  assign global_take = wb_take && pick_global;
+  assign done_ready = wb.ready && pick_global && wb.last;
   assign out_pop = (shared_take && wb.last) || handoff_taken;
   assign sched.done_long = (done_ready && done_valid) || (shared_take && wb.last && out_long);
 
@@ -360,6 +377,7 @@ module aby_lsu
       hold_global <= 1'b0;
       prefer_global <= 1'b0;
       out_beat <= '0;
+      global_beat <= '0;
     end else begin
       hold_shared <= wb.valid && !wb.ready && !pick_global;
       hold_global <= wb.valid && !wb.ready && pick_global;
@@ -368,6 +386,9 @@ module aby_lsu
       end
       if (shared_take && out_has_data) begin
         out_beat <= wb.last ? '0 : out_beat + 1'b1;
+      end
+      if (global_take && done_held) begin
+        global_beat <= wb.last ? '0 : global_beat + 1'b1;
       end
     end
   end
@@ -383,10 +404,12 @@ module aby_lsu
       wb.rd    = done_head.rd;
       wb.rd_en = done_head.rd_en;
       wb.rd_fp = done_head.rd_fp;
-      wb.wr_en = 1'b0;
-      wb.beat  = beat_t'(BEATS - 1);
-      wb.last  = 1'b1;
-      wb.data  = '0;
+      wb.wr_en = done_held && done_head.rd_en && !ctx.warp_killed[done_head.warp]
+          && (|done_head.mask[int'(global_beat)*LANES+:LANES]);
+      wb.global_load = done_held;
+      wb.beat  = done_held ? global_beat : beat_t'(BEATS - 1);
+      wb.last  = !done_held || (global_beat == beat_t'(BEATS - 1));
+      wb.data  = held_data[int'(wb.beat)*LANES+:LANES];
     end else begin
       wb.warp  = out_done.warp;
       wb.seq   = out_done.seq;
@@ -396,6 +419,7 @@ module aby_lsu
       wb.rd_en = out_done.rd_en;
       wb.rd_fp = out_done.rd_fp;
       wb.wr_en = out_has_data && out_done.rd_en && !ctx.warp_killed[out_done.warp];
+      wb.global_load = 1'b0;
       wb.beat  = out_has_data ? out_beat : beat_t'(BEATS - 1);
       wb.last  = !out_has_data || (out_beat == beat_t'(BEATS - 1));
       wb.data  = out_data[int'(wb.beat)*LANES+:LANES];

@@ -23,7 +23,13 @@ module aby_lsu_checker
     input logic  wb_wr_en,
     input logic  wb_killed,
     input logic  done_long,
-    input logic  pick_global
+    input logic  pick_global,
+    input logic  done_held,
+    input logic  done_rd_en,
+    input logic  wb_global_load,
+    input beat_t global_beat,
+    input logic  beat_lanes,
+    input logic  wb_rd_en
 );
 
   // Every checked instruction goes somewhere, and a faulting or killed one only completes
@@ -64,8 +70,26 @@ module aby_lsu_checker
     done_long |-> wb_valid && wb_ready && wb_last)
   else $error("done_long without a completion");
 
-  assert property (@(posedge clk) disable iff (!rst_n) pick_global && wb_ready |-> wb_last && !wb_wr_en)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_global && !done_held && wb_ready |-> wb_last && !wb_wr_en)
   else $error("tagged completion carries data");
+
+  // A held global result writes its data unless its warp is killed, marks
+  // every beat as global-load data, and keeps write-back until its last beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pick_global && done_held |-> wb_valid && wb_global_load
+      && wb_wr_en == (done_rd_en && !wb_killed && beat_lanes))
+  else $error("held global result without its data");
+
+  // Nothing is written to x0, whose warp register holds the thread indices
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_wr_en |-> wb_rd_en)
+  else $error("write-back enabled without a destination");
+
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_global_load |-> pick_global && done_held)
+  else $error("global-load data on write-back without a held result");
+
+  assert property (@(posedge clk) disable iff (!rst_n) global_beat != '0 |-> pick_global && done_held)
+  else $error("held global result interrupted between beats");
 
 endmodule
 
@@ -91,5 +115,11 @@ bind aby_lsu aby_lsu_checker u_checker (
     .wb_wr_en     (wb.wr_en),
     .wb_killed    (ctx.warp_killed[wb.warp]),
     .done_long    (sched.done_long),
-    .pick_global  (pick_global)
+    .pick_global  (pick_global),
+    .done_held    (done_held),
+    .done_rd_en   (done_head.rd_en),
+    .wb_global_load(wb.global_load),
+    .global_beat  (global_beat),
+    .beat_lanes   (|done_head.mask[int'(global_beat)*LANES+:LANES]),
+    .wb_rd_en     (wb.rd_en)
 );

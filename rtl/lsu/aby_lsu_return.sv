@@ -2,8 +2,10 @@
 // that counts its lines still owing a response and knows whether all of its
 // lines are sent and whether its shared part is still open. Returned lines
 // and the shared part of mixed loads pass one at a time through a response
-// stage that writes their beats to the MRF write queue. A tag that owes
-// nothing completes, lowest first, through a completion register.
+// stage that writes their beats to the MRF write queue. A global load served
+// whole by one line is captured instead in the held result register, whose
+// data leaves with the completion through write-back. A tag that owes nothing
+// completes, lowest first, through a completion register.
 module aby_lsu_return
   import aby_pkg::*;
   import aby_lsu_pkg::*;
@@ -18,6 +20,7 @@ module aby_lsu_return
     input  lsu_op_e                      alloc_op,
     input  lane_bytes_t                  alloc_byte,
     input  logic                         alloc_shared,
+    input  logic                         alloc_single,
     output lsu_tag_t                     free_tag,
     output logic        [TAG_COUNT_W-1:0] tags_used,
 
@@ -48,9 +51,11 @@ module aby_lsu_return
     output warp_t mark_warp,
     output reg_t  mark_rd,
 
-    output logic  done_valid,
-    output done_t done_head,
-    input  logic  done_ready,
+    output logic       done_valid,
+    output done_t      done_head,
+    output logic       done_held,
+    output warp_data_t held_data,
+    input  logic       done_ready,
 
     output logic         bus_error,
     output warp_t        bus_error_warp,
@@ -64,6 +69,7 @@ module aby_lsu_return
   logic [LSU_TAGS-1:0][COUNT_W-1:0] tag_count;
   logic [LSU_TAGS-1:0] tag_sent;
   logic [LSU_TAGS-1:0] tag_shared;
+  logic [LSU_TAGS-1:0] tag_single;
   done_t [LSU_TAGS-1:0] tag_done;
   lsu_op_e [LSU_TAGS-1:0] tag_op;
   lane_bytes_t [LSU_TAGS-1:0] tag_byte;
@@ -103,13 +109,21 @@ module aby_lsu_return
   logic stage_killed;
   logic finish;
 
+  logic resp_take;
+  logic hold_take;
+  logic held_busy;
+  logic held_waiting;
+  lsu_tag_t held_tag;
+  logic held_release;
+
   assign handoff_taken = handoff_valid && !resp_busy && rst_n;
   assign resp_ready = !resp_busy && !handoff_valid && rst_n;
+  assign resp_take = resp_valid && resp_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       resp_busy <= 1'b0;
-    end else if (handoff_taken || (resp_valid && resp_ready)) begin
+    end else if (handoff_taken || (resp_take && !hold_take)) begin
       resp_busy <= 1'b1;
     end else if (finish) begin
       resp_busy <= 1'b0;
@@ -186,17 +200,63 @@ module aby_lsu_return
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_held <= 1'b0;
+    end else if (done_load) begin
+      done_held <= held_waiting && complete_tag == held_tag;
+    end else if (done_pop) begin
+      done_held <= 1'b0;
+    end
+  end
+
+  assign held_release = done_pop && done_held;
+
+  always_ff @(posedge clk) begin
     if (done_load) begin
       done_head <= tag_done[complete_tag];
+    end
+  end
+
+  // Held result. Whether a load qualifies is settled at Q and kept in its tag,
+  // so the response path reads one flop. A response is taken only into a
+  // register that is free at the start of the cycle and never waits for it,
+  // so a load that finds the register busy or draining takes the stage.
+  assign hold_take = resp_take && !held_busy && tag_single[resp_tag] && !resp_err;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_busy <= 1'b0;
+      held_waiting <= 1'b0;
+    end else begin
+      if (hold_take) begin
+        held_busy <= 1'b1;
+        held_waiting <= 1'b1;
+      end else if (held_release) begin
+        held_busy <= 1'b0;
+      end
+      if (done_load && held_waiting && complete_tag == held_tag) begin
+        held_waiting <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_take) begin
+      held_tag <= resp_tag;
+      for (int t = 0; t < THREADS; t++) begin
+        held_data[t] <= extract_load(tag_op[resp_tag], resp_data[t], tag_byte[resp_tag][t]);
+      end
     end
   end
 
   // Tag table updates
   logic count_up;
   logic count_down;
+  lsu_tag_t down_tag;
 
   assign count_up   = line_sent && sent_counts;
-  assign count_down = finish && !stage_shared;
+  assign count_down = (finish && !stage_shared) || hold_take;
+  assign down_tag   = hold_take ? resp_tag : stage_tag;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -204,6 +264,7 @@ module aby_lsu_return
       tag_count <= '0;
       tag_sent <= '0;
       tag_shared <= '0;
+      tag_single <= '0;
       tags_used <= '0;
     end else begin
       if (alloc_valid) begin
@@ -211,13 +272,14 @@ module aby_lsu_return
         tag_count[free_tag] <= '0;
         tag_sent[free_tag] <= 1'b0;
         tag_shared[free_tag] <= alloc_shared;
+        tag_single[free_tag] <= alloc_single;
       end
-      if (!(count_up && count_down && sent_tag == stage_tag)) begin
+      if (!(count_up && count_down && sent_tag == down_tag)) begin
         if (count_up) begin
           tag_count[sent_tag] <= tag_count[sent_tag] + 1'b1;
         end
         if (count_down) begin
-          tag_count[stage_tag] <= tag_count[stage_tag] - 1'b1;
+          tag_count[down_tag] <= tag_count[down_tag] - 1'b1;
         end
       end
       if (line_sent && sent_last) begin

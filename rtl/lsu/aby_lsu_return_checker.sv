@@ -28,7 +28,19 @@ module aby_lsu_return_checker
     input reg_t                  mrfwr_rd,
     input warp_t                 mrfwr_warp,
     input beat_t                 mrfwr_beat,
-    input logic  [    WARPS-1:0] warp_killed
+    input logic  [    WARPS-1:0] warp_killed,
+    input logic                  hold_take,
+    input logic                  held_busy,
+    input logic                  held_waiting,
+    input logic                  done_held,
+    input lsu_tag_t              held_tag,
+    input logic                  resp_err,
+    input logic                  resp_load,
+    input logic                  resp_whole,
+    input logic  [          5:0] resp_count,
+    input lsu_tag_t              complete_tag,
+    input logic                  stage_shared,
+    input lsu_tag_t              stage_tag
 );
 
   // Tags are allocated only when free, and every event names an allocated tag
@@ -77,6 +89,32 @@ module aby_lsu_return_checker
   assert property (@(posedge clk) disable iff (!rst_n) mrfwr_valid |-> !warp_killed[mrfwr_warp])
   else $error("result of a killed warp written to the MRF");
 
+  // A held result is a clean load that owes exactly this one line, and it
+  // is taken only into a free register
+  assert property (@(posedge clk) disable iff (!rst_n)
+    hold_take |-> !held_busy && resp_load && !resp_err && resp_whole && tag_sent[resp_tag]
+      && resp_count == 6'd1)
+  else $error("held result taken for a load that does not qualify");
+
+  // The register is busy from capture until its completion leaves, and that
+  // completion is the only one that carries its data
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_busy |-> held_waiting != done_held)
+  else $error("held result lost or completed twice");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !held_busy |-> !held_waiting && !done_held)
+  else $error("held completion without a held result");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held_waiting |-> tag_valid[held_tag] && !tag_shared[held_tag])
+  else $error("held result of a tag that is not open");
+
+  // A completion never passes its data in the response stage
+  assert property (@(posedge clk) disable iff (!rst_n)
+    done_load |-> !(resp_busy && !stage_shared && stage_tag == complete_tag))
+  else $error("completion loaded while its data is still in the response stage");
+
 endmodule
 
 bind aby_lsu_return aby_lsu_return_checker u_checker (
@@ -96,7 +134,7 @@ bind aby_lsu_return aby_lsu_return_checker u_checker (
     .tag_sent        (tag_sent),
     .tag_shared      (tag_shared),
     .count_down      (count_down),
-    .stage_count_zero(tag_count[stage_tag] == '0),
+    .stage_count_zero(tag_count[down_tag] == '0),
     .done_load       (done_load),
     .done_valid      (done_valid),
     .done_ready      (done_ready),
@@ -105,5 +143,17 @@ bind aby_lsu_return aby_lsu_return_checker u_checker (
     .mrfwr_rd        (mrfwr.rd),
     .mrfwr_warp      (mrfwr.warp),
     .mrfwr_beat      (mrfwr.beat),
-    .warp_killed     (warp_killed)
+    .warp_killed     (warp_killed),
+    .hold_take       (hold_take),
+    .held_busy       (held_busy),
+    .held_waiting    (held_waiting),
+    .done_held       (done_held),
+    .held_tag        (held_tag),
+    .resp_err        (resp_err),
+    .resp_load       (aby_lsu_pkg::is_load_op(tag_op[resp_tag])),
+    .resp_whole      (resp_mask == tag_done[resp_tag].mask && tag_done[resp_tag].rd_en),
+    .resp_count      (tag_count[resp_tag]),
+    .complete_tag    (complete_tag),
+    .stage_shared    (stage_shared),
+    .stage_tag       (stage_tag)
 );

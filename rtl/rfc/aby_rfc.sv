@@ -27,6 +27,7 @@ module aby_rfc
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
   localparam int unsigned PORTS = RFC_PORTS;
+  localparam int unsigned LSU_PORT = 3;
   localparam int unsigned SOURCES = RFC_SOURCES;
   localparam int unsigned WRITES = RFC_WRITES;
   localparam int unsigned WRITE_CNT_W = 2;
@@ -401,7 +402,9 @@ module aby_rfc
         writer_threads[w] = w_threads[p];
         writer_port[w] = 2'(p);
         writer_seq[w] = w_seq[p];
-        if (!w_slot_ok[p]) begin
+        if (p == LSU_PORT && wb_lsu.global_load) begin
+          writer_cause[w] = MRFWR_LOAD;
+        end else if (!w_slot_ok[p]) begin
           writer_cause[w] = MRFWR_UNCACHED;
         end else if (w_fma_acc[p]) begin
           writer_cause[w] = MRFWR_ACCUM;

@@ -42,6 +42,14 @@ module aby_rfc_checker
     input rfc_slot_t       [RFC_PORTS-1:0]                       w_slot,
     input rfc_entry_t      [RFC_PORTS-1:0]                       w_victim,
     input logic            [RFC_PORTS-1:0]                       w_victim_valid,
+    input logic                                                  lsu_global_load,
+    input beat_t                                                 lsu_beat,
+    input rfc_entry_mask_t [RFC_SLOTS-1:0]                       valid,
+    input rfc_entry_mask_t [RFC_SLOTS-1:0]                       pending,
+    input logic                                                  flush_done,
+    input rfc_slot_t                                             flush_done_slot,
+    input logic            [RFC_WRITES-1:0][1:0]                 wr_port,
+    input mrfwr_cause_e    [RFC_WRITES-1:0]                      wr_cause,
     input logic                                                  lsu_done,
     input warp_t                                                 lsu_done_warp,
     input logic                                                  bypass,
@@ -61,6 +69,7 @@ module aby_rfc_checker
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
   localparam int unsigned PORTS = RFC_PORTS;
+  localparam int unsigned LSU_PORT = 3;
 
   // Write-queue ports are raised only with room, in port order
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -136,10 +145,39 @@ module aby_rfc_checker
       end
     end
 
-    // The scheduler flushes a slot only when its warp has no result in flight
+    // The scheduler flushes a slot only when its warp has no short-latency
+    // result in flight. Global-load data may arrive during the flush.
     assert property (@(posedge clk) disable iff (!rst_n)
-      !(w_write[p] && flush_busy && owner_valid[flush_slot] && owner[flush_slot] == w_warp[p]))
+      !(w_write[p] && !(p == LSU_PORT && lsu_global_load) && flush_busy && owner_valid[flush_slot]
+        && owner[flush_slot] == w_warp[p]))
     else $error("aby_rfc: result of warp %0d arrived during its flush", w_warp[p]);
+  end
+
+  // Global-load data enters only a slot its warp owns and that is not being
+  // flushed, and any MRF write of it keeps the load cause
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_valid[LSU_PORT] && lsu_global_load && (w_kind[LSU_PORT] == WB_HIT || w_kind[LSU_PORT] == WB_ALLOC)
+    |-> owner_valid[w_slot[LSU_PORT]] && owner[w_slot[LSU_PORT]] == w_warp[LSU_PORT]
+      && !(flush_busy && flush_slot == w_slot[LSU_PORT]) && !bypass)
+  else $error("aby_rfc: global-load data of warp %0d written to a slot it does not hold", w_warp[LSU_PORT]);
+
+  // Rule 4 removes a load's destination entry at issue and the scoreboard
+  // holds every other writer off, so only a later beat of the same result
+  // can hit
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_valid[LSU_PORT] && lsu_global_load && w_kind[LSU_PORT] == WB_HIT |-> lsu_beat != '0)
+  else $error("aby_rfc: global-load data of warp %0d hit an entry at its first beat", w_warp[LSU_PORT]);
+
+  // A slot leaves a flush empty, with no entry still waiting for a later beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_done |-> valid[flush_done_slot] == '0 && pending[flush_done_slot] == '0)
+  else $error("aby_rfc: slot %0d left its flush with entries", flush_done_slot);
+
+  for (genvar q = 0; q < RFC_WRITES; q++) begin : g_load_cause
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid[q] && !wr_from_entry[q] && wr_port[q] == 2'(LSU_PORT) && lsu_global_load
+      |-> wr_cause[q] == MRFWR_LOAD)
+    else $error("aby_rfc: global-load data sent to the MRF without the load cause");
   end
 
   // The bypass register lags the control bit by a cycle, which is safe only
@@ -287,6 +325,14 @@ bind aby_rfc aby_rfc_checker u_checker (
     .w_slot          (w_slot),
     .w_victim        (w_victim),
     .w_victim_valid  (w_victim_valid),
+    .lsu_global_load (wb_lsu.global_load),
+    .lsu_beat        (wb_lsu.beat),
+    .valid           (valid),
+    .pending         (pending),
+    .flush_done      (slot.flush_done),
+    .flush_done_slot (slot.flush_done_slot),
+    .wr_port         (wr_port),
+    .wr_cause        (wr_cause),
     .lsu_done        (done.valid[3] && done.rd_en[3]),
     .lsu_done_warp   (done.warp[3]),
     .bypass          (bypass),

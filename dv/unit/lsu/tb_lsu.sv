@@ -155,6 +155,11 @@ module tb_lsu;
     int unsigned completions;
     int unsigned order;
     bit fence_answered;
+    bit no_rd;
+    bit bus_err;
+    bit via_wb;
+    bit via_mrf;
+    bit resp_while_held;
   } rec_t;
 
   rec_t recs[int unsigned];
@@ -211,8 +216,8 @@ module tb_lsu;
         drive_inst.uop.unit = UNIT_LSU;
         drive_inst.uop.op = 6'(r.op);
         drive_inst.uop.imm = r.imm;
-        drive_inst.uop.rd = 6'(8 + r.seq % 16);
-        drive_inst.uop.rd_en = !op_is_store(r.op) && (r.op != LSU_FENCE);
+        drive_inst.uop.rd = r.no_rd ? 6'd0 : 6'(8 + r.seq % 16);
+        drive_inst.uop.rd_en = !op_is_store(r.op) && (r.op != LSU_FENCE) && !r.no_rd;
         drive_inst.uop.pc = 32'h0000_1000 + 32'(r.seq) * 4;
         drive_inst.uop.is_mem = 1'b1;
         drive_inst.warp = warp_t'(r.warp);
@@ -366,7 +371,7 @@ module tb_lsu;
             LSU_LHU: r.want[l] = {16'd0, half_value};
             default: r.want[l] = w;
           endcase
-          r.want_mask[l] = 1'b1;
+          r.want_mask[l] = !r.no_rd;
         end else if (op_is_store(r.op)) begin
           case (r.op)
             LSU_SB: w[(a%4)*8+:8] = r.b[l][7:0];
@@ -478,8 +483,14 @@ module tb_lsu;
         if (!recs.exists(key) || !recs[key].checked) begin
           fail($sformatf("write-back of unknown warp %0d seq %0d", wb.warp, wb.seq));
         end else begin
+          if (wb.global_load && !(op_is_load(recs[key].op) && recs[key].has_global && !recs[key].has_shared)) begin
+            fail($sformatf("warp %0d seq %0d marked as global-load data", wb.warp, wb.seq));
+          end
           if (wb.wr_en) begin
             wb_data_beats++;
+            if (recs[key].has_global) recs[key].via_wb = 1;
+            if (!wb.rd_en) fail("write-back of data without a destination");
+            if (wb.global_load && wb.mask[int'(wb.beat)*LANES+:LANES] == '0) fail("global-load beat without lanes written");
             if (ctx.warp_killed[wb.warp]) fail("write-back of a killed warp");
             for (int l = 0; l < LANES; l++) begin
               int t;
@@ -492,6 +503,10 @@ module tb_lsu;
             end
           end
           if (wb.last) begin
+            if (!recs[key].killed && !ctx.warp_killed[wb.warp] && recs[key].got_mask != recs[key].want_mask) begin
+              fail($sformatf("warp %0d seq %0d completed before its data (lanes %h of %h)", wb.warp, wb.seq,
+                             recs[key].got_mask, recs[key].want_mask));
+            end
             recs[key].completions++;
             completions++;
             if (done_count == 0) first_done = cycle;
@@ -518,6 +533,7 @@ module tb_lsu;
         if (!recs.exists(key)) begin
           fail("MRF write of an unknown instruction");
         end else begin
+          recs[key].via_mrf = 1;
           for (int l = 0; l < LANES; l++) begin
             int t;
             t = int'(mrfwr.beat) * LANES + l;
@@ -595,9 +611,12 @@ module tb_lsu;
     longint unsigned due;
     int unsigned key;
     bit fence;
+    bit err;
   } resp_t;
 
   resp_t responses[$];
+  int unsigned resp_key;
+  int unsigned draining_responses;
   int unsigned requests;
   int unsigned resp_delay;
   int unsigned resp_min_delay;
@@ -633,6 +652,7 @@ module tb_lsu;
         r.mask = dmem.req_mask;
         r.key = e.key;
         r.fence = dmem.req_kind == DMEM_FENCE;
+        r.err = recs.exists(e.key) && recs[e.key].bus_err;
         r.due = cycle + resp_min_delay + $urandom_range(resp_delay);
         for (int l = 0; l < THREADS; l++) begin
           int unsigned a;
@@ -666,6 +686,8 @@ module tb_lsu;
 
       if (dmem.resp_valid && dmem.resp_ready) begin
         dmem.resp_valid <= 1'b0;
+        if (recs.exists(resp_key) && dut.u_return.held_busy) recs[resp_key].resp_while_held = 1;
+        if (dut.u_return.held_busy && dut.u_return.held_release) draining_responses++;
       end
       if (!(dmem.resp_valid && !dmem.resp_ready)) begin
         int pick;
@@ -681,7 +703,8 @@ module tb_lsu;
           dmem.resp_tag <= responses[pick].tag;
           dmem.resp_mask <= responses[pick].mask;
           dmem.resp_data <= responses[pick].data;
-          dmem.resp_err <= 1'b0;
+          dmem.resp_err <= responses[pick].err;
+          resp_key = responses[pick].key;
           if (responses[pick].fence) recs[responses[pick].key].fence_answered = 1;
           responses.delete(pick);
         end else begin
@@ -733,6 +756,30 @@ module tb_lsu;
   // Phase end: drain, then check every instruction and the global memory
   // ---------------------------------------------------------------------
   int unsigned phase_replays;
+  int unsigned held_results;
+  bit path_check;
+  bit want_wb[int unsigned];
+  bit want_mrf[int unsigned];
+
+  // One instruction on its own, with the path its data must take
+  task automatic expect_path(bit by_wb, bit by_mrf);
+    want_wb[new_key] = by_wb;
+    want_mrf[new_key] = by_mrf;
+    path_check = 1;
+  endtask
+
+  task automatic alone(lsu_op_e op, int unsigned warp, mask_t mask, warp_data_t base, bit by_wb, bit by_mrf,
+                       string name);
+    add(op, warp, mask, base);
+    expect_path(by_wb, by_mrf);
+    drain(name);
+  endtask
+
+  function automatic warp_data_t line_words(int unsigned line, int unsigned offset, int unsigned size);
+    warp_data_t a;
+    for (int l = 0; l < THREADS; l++) a[l] = GLOBAL_BASE + 128 * line + ((l * size) % 128) + offset;
+    return a;
+  endfunction
 
   task automatic drain(string name);
     longint unsigned start;
@@ -758,6 +805,16 @@ module tb_lsu;
     foreach (recs[k]) begin
       rec_t r;
       r = recs[k];
+      if (r.resp_while_held && r.via_wb) begin
+        fail($sformatf("%s: warp %0d seq %0d answered while the held register was busy but left by write-back", name,
+                       r.warp, r.seq));
+      end
+      if (path_check && !r.killed && !r.fault) begin
+        if (r.via_wb != want_wb[k] || r.via_mrf != want_mrf[k]) begin
+          fail($sformatf("%s: %s warp %0d seq %0d data by write-back %0d and MRF port %0d, expected %0d and %0d",
+                         name, r.op.name(), r.warp, r.seq, r.via_wb, r.via_mrf, want_wb[k], want_mrf[k]));
+        end
+      end
       if (r.completions != 1) fail($sformatf("%s: warp %0d seq %0d completed %0d times", name, r.warp, r.seq, r.completions));
       if (r.killed) begin
         if ((r.got_mask & ~r.want_mask) != '0) fail($sformatf("%s: killed warp %0d seq %0d wrote extra lanes", name, r.warp, r.seq));
@@ -781,7 +838,13 @@ module tb_lsu;
       if (glob_read(ref_glob, a) !== l1_glob[a]) fail($sformatf("%s: global word %h is %h, expected %h", name, a, l1_glob[a], glob_read(ref_glob, a)));
     end
     phase_replays = replay_count;
+    foreach (recs[k]) begin
+      if (recs[k].via_wb) held_results++;
+    end
     recs.delete();
+    want_wb.delete();
+    want_mrf.delete();
+    path_check = 0;
     replay_count = 0;
     exp_replays = 0;
   endtask
@@ -865,10 +928,12 @@ module tb_lsu;
   initial begin
     int unsigned seed;
     int unsigned fault_key;
+    int unsigned kill_key;
     int unsigned stream_n;
     real rate;
     lsu_op_e amos[] = '{LSU_AMOSWAP, LSU_AMOADD, LSU_AMOXOR, LSU_AMOAND, LSU_AMOOR,
                         LSU_AMOMIN, LSU_AMOMAX, LSU_AMOMINU, LSU_AMOMAXU, LSU_AMOCAS};
+    lsu_op_e held_ops[] = '{LSU_LW, LSU_LB, LSU_LBU, LSU_LH, LSU_LHU};
     lsu_op_e mix_ops[] = '{LSU_LW, LSU_LB, LSU_LHU, LSU_SW, LSU_SB, LSU_SH, LSU_AMOADD, LSU_AMOSWAP, LSU_AMOCAS,
                            LSU_AMOMAX, LSU_LW, LSU_SW};
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -894,6 +959,7 @@ module tb_lsu;
     ctx.cta_smem_base[1] = SMEM_ADDR_W'(cta_base(1));
     ctx.cta_smem_base[2] = SMEM_ADDR_W'(cta_base(2));
     ctx.warp_killed = '0;
+    ctx.rfc_bypass = 1'b0;
     ctx.kernel_start = 1'b0;
     for (int i = 0; i < SMEM_BYTES; i++) ref_smem[i] = 8'(i * 7);
     repeat (4) @(posedge clk);
@@ -1004,6 +1070,81 @@ module tb_lsu;
       end
     end
     drain("mixed");
+
+    // Global loads whose threads sit on one line return through write-back, one at a
+    // time into the held result register, at every byte offset and under partial masks
+    foreach (held_ops[k]) begin
+      for (int offset = 0; offset < 4; offset += op_size(held_ops[k])) begin
+        alone(held_ops[k], k % TB_WARPS, '1, line_words(3 + k, offset, 4), 1, 0, "held sizes");
+      end
+    end
+    alone(LSU_LW, 1, 32'h00ff_0f0f, line_words(9, 0, 4), 1, 0, "held partial mask");
+    alone(LSU_LW, 2, 32'hffff_0000, line_words(9, 0, 4), 1, 0, "held upper half");
+    alone(LSU_LW, 3, 32'h0000_8001, line_words(9, 0, 4), 1, 0, "held two threads");
+
+    // Loads that keep the MRF port: two lines, an atomic, a bus error, bypass
+    alone(LSU_LW, 4, '1, line_words(10, 64, 4), 0, 1, "two lines");
+    alone(LSU_AMOADD, 5, '1, line_words(11, 0, 4), 0, 1, "atomic on one line");
+    add(LSU_LW, 6, '1, line_words(12, 0, 4));
+    recs[new_key].bus_err = 1;
+    expect_path(0, 1);
+    drain("bus error");
+    ctx.rfc_bypass = 1'b1;
+    alone(LSU_LW, 7, '1, line_words(13, 0, 4), 0, 1, "bypass");
+    ctx.rfc_bypass = 1'b0;
+
+    // A load to x0 writes nothing on either path
+    add(LSU_LW, 0, '1, line_words(14, 0, 4));
+    recs[new_key].no_rd = 1;
+    expect_path(0, 0);
+    drain("destination x0");
+
+    // Write-back refused for 30 cycles: the first load waits in the held register and
+    // the second, finding it busy, takes the MRF port
+    wb_stall = 1;
+    add(LSU_LW, 1, '1, line_words(15, 0, 4));
+    expect_path(1, 0);
+    repeat (40) @(posedge clk);
+    add(LSU_LW, 2, '1, line_words(16, 0, 4));
+    expect_path(0, 1);
+    repeat (30) @(posedge clk);
+    wb_stall = 0;
+    drain("held register busy");
+    if (dut.tags_used != '0) fail("return tags still in use after the held loads");
+
+    // A held result whose CTA is killed while it waits completes without data
+    wb_stall = 1;
+    add(LSU_LW, 1, '1, line_words(17, 0, 4));
+    kill_key = new_key;
+    repeat (40) @(posedge clk);
+    if (!dut.u_return.held_busy) fail("kill case: no result in the held register");
+    manual_kill = 1;
+    repeat (3) @(posedge clk);
+    wb_stall = 0;
+    repeat (20) @(posedge clk);
+    if (recs[kill_key].completions != 1 || recs[kill_key].got_mask != '0) begin
+      fail($sformatf("killed held result completed %0d times and wrote lanes %h", recs[kill_key].completions,
+                     recs[kill_key].got_mask));
+    end
+    drain("held result killed");
+    revive = 1;
+    repeat (2) @(posedge clk);
+
+    // More single-line loads back to back than there are tags, from four warps, with a
+    // store, a FENCE and a two-line load among them
+    held_results = 0;
+    draining_responses = 0;
+    for (int k = 0; k < 80; k++) begin
+      add(LSU_LW, k % 4, '1, line_words(20 + k % 16, 0, 4));
+      if (k == 20) add(LSU_SW, 5, '1, line_words(40, 0, 4));
+      if (k == 40) add(LSU_FENCE, 6, '1, '0);
+      if (k == 60) add(LSU_LW, 7, '1, line_words(41, 32, 4));
+    end
+    drain("held stream");
+    if (dut.tags_used != '0) fail("return tags still in use after the held stream");
+    $display("held stream: %0d of 80 single-line loads returned by write-back, %0d responses in a draining cycle",
+             held_results, draining_responses);
+    if (held_results == 0) fail("no load of the stream returned by write-back");
 
     // Faults: misaligned, shared window, global window, each with the lowest lane
     kill_on_fault = 0;

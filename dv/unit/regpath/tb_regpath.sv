@@ -36,6 +36,7 @@ module tb_regpath;
     int group;
     int start_delay;
     int beat_gap;
+    int held;
   } tinst_t;
 
   typedef struct {
@@ -45,6 +46,7 @@ module tb_regpath;
     int index;
     bit killed;
     bit dispatched;
+    bit held;
     int next_beat;
     bit [31:0] exp[3][THREADS];
     bit def[3][THREADS];
@@ -159,6 +161,7 @@ module tb_regpath;
   bit burst_same_bank;
   bit burst_fill;
   int issue_pct;
+  int held_pct = 50;
   int burst_rd[TW];
   int budget[TW];
   int cycle;
@@ -238,6 +241,7 @@ module tb_regpath;
     ti.group = 0;
     ti.start_delay = 0;
     ti.beat_gap = -1;
+    ti.held = -1;
     case (ti.kind)
       K_ALU, K_DIV: ti.en[2] = 1'b0;
       K_FMA: begin
@@ -283,6 +287,7 @@ module tb_regpath;
     ti.group = 0;
     ti.start_delay = 0;
     ti.beat_gap = -1;
+    ti.held = -1;
     return ti;
   endfunction
 
@@ -579,7 +584,12 @@ module tb_regpath;
       job.key = key;
       job.due = cycle +
         ((recs[key].ti.latency > 0) ? recs[key].ti.latency : latency_of(recs[key].ti.kind));
-      if (recs[key].ti.kind == K_GLD) lsu_data_jobs.push_back(job);
+      // A held global load returns its data through wb_lsu, the others through the LSU's
+      // MRF port followed by a completion without data
+      if (recs[key].ti.kind == K_GLD) begin
+        recs[key].held = (recs[key].ti.held >= 0) ? recs[key].ti.held[0] : int'($urandom % 100) < held_pct;
+      end
+      if (recs[key].ti.kind == K_GLD && !recs[key].held) lsu_data_jobs.push_back(job);
       else done_jobs[u].push_back(job);
     end
   endtask
@@ -599,8 +609,11 @@ module tb_regpath;
     warp_t wp;
     lane_data_t d;
     mask_t m;
+    bit global_load;
     wp = warp_t'(rc.warp);
     m  = rc.ti.mask;
+    global_load = rc.ti.kind == K_GLD && rc.held;
+    if (global_load) wr_en = wr_en && !rc.killed && !killed[rc.warp] && m[beat*LANES+:LANES] != '0;
     for (int l = 0; l < n_lanes; l++) begin
       int t;
       t = beat * LANES + l;
@@ -615,6 +628,7 @@ module tb_regpath;
         wb_alu.rd <= reg_t'(rc.ti.rd);
         wb_alu.rd_en <= rc.ti.rd_en;
         wb_alu.wr_en <= wr_en;
+        wb_alu.global_load <= 1'b0;
         wb_alu.fma_acc <= 1'b0;
         wb_alu.beat <= beat_t'(beat);
         wb_alu.last <= last;
@@ -630,6 +644,7 @@ module tb_regpath;
         wb_fpu.rd <= reg_t'(rc.ti.rd);
         wb_fpu.rd_en <= rc.ti.rd_en;
         wb_fpu.wr_en <= wr_en;
+        wb_fpu.global_load <= 1'b0;
         wb_fpu.fma_acc <= rc.ti.kind == K_FMA;
         wb_fpu.beat <= beat_t'(beat);
         wb_fpu.last <= last;
@@ -645,6 +660,7 @@ module tb_regpath;
         wb_div.rd <= reg_t'(rc.ti.rd);
         wb_div.rd_en <= rc.ti.rd_en;
         wb_div.wr_en <= wr_en;
+        wb_div.global_load <= 1'b0;
         wb_div.fma_acc <= 1'b0;
         wb_div.beat <= beat_t'(beat);
         wb_div.last <= last;
@@ -661,6 +677,7 @@ module tb_regpath;
         wb_lsu.rd_en <= rc.ti.rd_en;
         wb_lsu.wr_en <= wr_en;
         wb_lsu.fma_acc <= 1'b0;
+        wb_lsu.global_load <= global_load;
         wb_lsu.beat <= beat_t'(beat);
         wb_lsu.last <= last;
         wb_lsu.data <= d;
@@ -671,7 +688,7 @@ module tb_regpath;
   endtask
 
   function automatic bit has_data(rec_t rc);
-    return rc.ti.rd_en && rc.ti.kind != K_GLD && rc.ti.kind != K_ST && rc.ti.kind != K_DEAD;
+    return rc.ti.rd_en && (rc.ti.kind != K_GLD || rc.held) && rc.ti.kind != K_ST && rc.ti.kind != K_DEAD;
   endfunction
 
   // Begin sending an instruction's result on its port
@@ -800,6 +817,58 @@ module tb_regpath;
     return 1'b0;
   endfunction
 
+  // A result written straight to the MRF keeps the load cause exactly when it is
+  // global-load data, so the probes count it with the loads
+  longint load_cause_writes;
+
+  task automatic check_cause(bit push, warp_t warp, seq_t seq, mrfwr_cause_e cause);
+    int key;
+    bit held;
+    if (!push || !(cause inside {MRFWR_PARTIAL, MRFWR_UNCACHED, MRFWR_ACCUM, MRFWR_LOAD})) return;
+    key = key_of(int'(warp), int'(seq));
+    held = recs.exists(key) && recs[key].ti.kind == K_GLD && recs[key].held;
+    if (cause == MRFWR_LOAD) load_cause_writes++;
+    if (held != (cause == MRFWR_LOAD)) begin
+      fail($sformatf("warp %0d seq %0d written to the MRF with cause %s", warp, seq, cause.name()));
+    end
+  endtask
+
+  // Where global-load data goes at W
+  longint gl_hit, gl_alloc, gl_alloc_dirty, gl_flushing, gl_no_slot, gl_direct;
+  int gl_flush_index;
+
+  always @(posedge clk) begin
+    if (rst_n && wb_lsu.valid && wb_lsu.ready && wb_lsu.global_load && u_rfc.w_write[U_LSU]) begin
+      bit own_flush;
+      bit owned;
+      own_flush = 1'b0;
+      owned = 1'b0;
+      for (int s = 0; s < RFC_SLOTS; s++) begin
+        if (u_rfc.owner_valid[s] && u_rfc.owner[s] == wb_lsu.warp) begin
+          owned = 1'b1;
+          if (u_rfc.flush_busy && u_rfc.flush_slot == rfc_slot_t'(s)) own_flush = 1'b1;
+        end
+      end
+      case (u_rfc.w_kind[U_LSU])
+        aby_rfc_pkg::WB_HIT: gl_hit++;
+        aby_rfc_pkg::WB_ALLOC: begin
+          gl_alloc++;
+          if (u_rfc.w_victim_valid[U_LSU] && u_rfc.w_victim_dirty[U_LSU]) gl_alloc_dirty++;
+        end
+        default: begin
+          if (own_flush) begin
+            gl_flushing++;
+            gl_flush_index = int'(u_rfc.flush_index);
+          end else if (!owned) begin
+            gl_no_slot++;
+          end else begin
+            gl_direct++;
+          end
+        end
+      endcase
+    end
+  end
+
   // Per-cycle engine
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -846,6 +915,8 @@ module tb_regpath;
         stat_drained += drained;
         if (drained > stat_peak) stat_peak = drained;
       end
+      check_cause(mrfwr_rfc0.valid && mrfwr_rfc0.ready, mrfwr_rfc0.warp, mrfwr_rfc0.seq, mrfwr_rfc0.cause);
+      check_cause(mrfwr_rfc1.valid && mrfwr_rfc1.ready, mrfwr_rfc1.warp, mrfwr_rfc1.seq, mrfwr_rfc1.cause);
       if (mrfwr_rfc0.valid && !mrfwr_rfc0.ready) fail("rfc0 write raised without ready");
       if (mrfwr_rfc1.valid && !mrfwr_rfc1.ready) fail("rfc1 write raised without ready");
 
@@ -1969,6 +2040,219 @@ module tb_regpath;
     expect_delta("MRF writes of the flush (x6, x7)", cnt_writes, writes, 2);
   endtask
 
+  // Global-load data that the LSU returns through wb_lsu. A load is held back
+  // with a long latency and released when the case wants its data at W.
+  localparam int HOLD = 1_000_000;
+
+  function automatic tinst_t held_load(int rd, bit [31:0] mask);
+    tinst_t ti;
+    ti = make_inst(K_GLD, rd, 0, -1, -1, mask);
+    ti.held = 1;
+    ti.latency = HOLD;
+    return ti;
+  endfunction
+
+  function automatic int held_key(int w);
+    foreach (recs[k]) begin
+      if (recs[k].warp == w && recs[k].ti.kind == K_GLD && recs[k].held && recs[k].dispatched) return k;
+    end
+    return -1;
+  endfunction
+
+  // Issue what the warp has queued and wait until only its held load is in flight
+  task automatic settle(int w);
+    int start;
+    start = cycle;
+    while (prog[w].size() != 0 || frozen[w] || held_key(w) < 0 || inflight[w] > 1) begin
+      @(posedge clk);
+      if (cycle - start > 20000) $fatal(1, "held load of warp %0d never settled", w);
+    end
+  endtask
+
+  task automatic release_load(int w);
+    int key;
+    key = held_key(w);
+    foreach (done_jobs[U_LSU][i]) begin
+      if (done_jobs[U_LSU][i].key == key) done_jobs[U_LSU][i].due = cycle;
+    end
+  endtask
+
+  task automatic expect_count(string what, longint now, longint was, longint low);
+    if (now - was < low)
+      fail($sformatf("global-load writes: %s moved by %0d, expected at least %0d", what, now - was, low));
+  endtask
+
+  // Directed, design review G1: global-load data at W follows rule 1. It
+  // allocates with a dirty victim, allocates under a partial mask, goes to the
+  // MRF with the load cause while its slot is flushed or gone, and allocates in
+  // the new slot of a warp promoted again before the data returns.
+  task automatic directed_load_write();
+    int w;
+    int v;
+    longint alloc_dirty, allocs, hits, flushing, no_slot, load_writes;
+    w = 4;
+    v = 5;
+    flush_all();
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    for (int r = 1; r <= RFC_ENTRIES; r++) prog[w].push_back(make_inst(K_ALU, r, r - 1, -1, -1, '1));
+    run_program(w);
+    drain();
+
+    alloc_dirty = gl_alloc_dirty;
+    hits = gl_hit;
+    load_writes = load_cause_writes;
+    prog[w].push_back(held_load(9, '1));
+    settle(w);
+    release_load(w);
+    drain();
+    expect_count("allocations with a dirty victim", gl_alloc_dirty, alloc_dirty, 1);
+    if (BEATS > 1) expect_count("second-beat hits", gl_hit, hits, 1);
+    if (load_cause_writes != load_writes) fail("cached global-load data was also written to the MRF");
+    if (!rfc_holds(w, 9)) fail("global-load data did not allocate x9");
+    if (rfc_holds(w, 1)) fail("the FIFO victim x1 is still cached");
+    prog[w].push_back(make_inst(K_ALU, 10, 9, -1, -1, '1));
+    run_program(w);
+
+    allocs = gl_alloc;
+    prog[w].push_back(held_load(11, 32'h00ff_0f0f));
+    settle(w);
+    release_load(w);
+    drain();
+    expect_count("partial-mask allocations", gl_alloc, allocs, 1);
+    if (!rfc_holds(w, 11)) fail("partial global-load data did not allocate x11");
+    prog[w].push_back(make_inst(K_FPU, 12, 11, 9, -1, 32'h00ff_0f0f));
+    prog[w].push_back(make_inst(K_ALU, 13, 11, -1, -1, '1));
+    run_program(w);
+    drain();
+
+    // Data during the warp's flush, then for the warp without a slot. The slot
+    // holds two entries, so the walker leaves queue room while it steps over
+    // the empty ones, also in the small build.
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 1, 13, -1, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 2, 12, -1, -1, '1));
+    run_program(w);
+    drain();
+    flushing = gl_flushing;
+    load_writes = load_cause_writes;
+    prog[w].push_back(held_load(14, '1));
+    settle(w);
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    while (!(u_rfc.flush_busy && u_rfc.owner[u_rfc.flush_slot] == warp_t'(w))) @(posedge clk);
+    release_load(w);
+    drain();
+    expect_count("writes during the flush", gl_flushing, flushing, 1);
+    expect_count("load-cause MRF writes during the flush", load_cause_writes, load_writes, 1);
+
+    no_slot = gl_no_slot;
+    load_writes = load_cause_writes;
+    prog[w].push_back(held_load(15, '1));
+    settle(w);
+    release_load(w);
+    drain();
+    expect_count("writes without a slot", gl_no_slot, no_slot, 1);
+    expect_count("load-cause MRF writes without a slot", load_cause_writes, load_writes, BEATS);
+
+    // Demoted with the load in flight, its old slot taken by warp v, then promoted
+    // again before the data returns
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    prog[w].push_back(held_load(8, '1));
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    settle(w);
+    prog[v].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    prog[v].push_back(make_inst(K_ALU, 8, 0, -1, -1, '1));
+    run_program(v);
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    settle(w);
+    allocs = gl_alloc;
+    release_load(w);
+    drain();
+    expect_count("allocations in the new slot", gl_alloc, allocs, 1);
+    if (!rfc_holds(w, 8)) fail("global-load data missed the warp's new slot");
+    prog[w].push_back(make_inst(K_ALU, 7, 8, 14, 15, '1));
+    prog[v].push_back(make_inst(K_ALU, 7, 8, -1, -1, '1));
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    prog[v].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    run_program(w);
+    run_program(v);
+    drain();
+  endtask
+
+  // Directed, design review G4: a held result reaches W at every step of its
+  // warp's flush. The release is swept from a few cycles before the flush
+  // request to after it, so the data lands before the walker starts, at each
+  // walker index and after the slot is freed. The slot holds three entries. In
+  // the small build a step that writes an entry takes both queue places, so
+  // there the data can land only at the three empty steps.
+  task automatic directed_held_flush();
+    int w;
+    bit [RFC_ENTRIES-1:0] seen;
+    longint flushing;
+    w = 4;
+    seen = '0;
+    flush_all();
+    for (int offset = -4; offset < RFC_ENTRIES + 6; offset++) begin
+      prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+      for (int r = 1; r <= 3; r++) prog[w].push_back(make_inst(K_ALU, r, r + 1, -1, -1, '1));
+      prog[w].push_back(held_load(9, '1));
+      settle(w);
+      flushing = gl_flushing;
+      if (offset < 0) begin
+        release_load(w);
+        repeat (-offset) @(posedge clk);
+        prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+      end else begin
+        prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+        repeat (offset) @(posedge clk);
+        release_load(w);
+      end
+      drain();
+      if (gl_flushing != flushing) seen[gl_flush_index] = 1'b1;
+      prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+      prog[w].push_back(make_inst(K_ALU, 10, 9, 1, 2, '1));
+      prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+      run_program(w);
+      drain();
+    end
+    $display("held flush: walker indices seen 0b%b", seen);
+    if (BEATS == 1 && seen != '1) fail($sformatf("held results reached only walker indices 0b%b", seen));
+    if (BEATS > 1 && seen[RFC_ENTRIES-1:3] != '1) fail($sformatf("held results reached only walker indices 0b%b", seen));
+  endtask
+
+  // Directed, design review G5 (small build): the first beat of a held result
+  // allocates, then the warp is flushed before its second beat, which arrives
+  // during the walk, after the slot is freed, or after a promotion into a new
+  // slot
+  task automatic directed_held_beats_flush();
+    int w;
+    int key;
+    w = 4;
+    if (BEATS == 1) return;
+    flush_all();
+    for (int variant = 0; variant < 3; variant++) begin
+      tinst_t ti;
+      prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+      for (int r = 1; r <= 4; r++) prog[w].push_back(make_inst(K_ALU, r, r + 2, -1, -1, '1));
+      ti = held_load(9, '1);
+      ti.beat_gap = (variant == 0) ? 4 : 60;
+      prog[w].push_back(ti);
+      settle(w);
+      key = held_key(w);
+      release_load(w);
+      while (!(port_busy[U_LSU] && port_key[U_LSU] == key && port_beat[U_LSU] == 1)) @(posedge clk);
+      prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+      if (variant == 2) prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+      drain();
+      if (variant != 2) prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+      prog[w].push_back(make_inst(K_ALU, 10, 9, 3, -1, '1));
+      prog[w].push_back(make_inst(K_FPU, 11, 9, 10, -1, '1));
+      prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+      run_program(w);
+      drain();
+    end
+  endtask
+
   // Two results a cycle under bypass, every unit ready. We report the
   // write-back stalls and the rate at which the write queue drains.
   task automatic run_burst(string phase, int per_warp, int src_pct, int regs, bit same_bank);
@@ -2118,6 +2402,9 @@ module tb_regpath;
     directed_push_stage();
     directed_kill_reuse();
     directed_pinned_wait();
+    directed_load_write();
+    directed_held_flush();
+    directed_held_beats_flush();
     flush_all();
     check_mrf();
     report_counters("directed");
@@ -2218,6 +2505,8 @@ module tb_regpath;
 
     $display("cycles with a register queued twice %0d, with a read waiting on the queue %0d",
              cover_pairs, cover_blocked);
+    $display("global-load data at W: %0d allocations (%0d with a dirty victim), %0d hits, %0d during a flush, %0d without a slot, %0d other direct, %0d load-cause MRF writes",
+             gl_alloc, gl_alloc_dirty, gl_hit, gl_flushing, gl_no_slot, gl_direct, load_cause_writes);
     if (wq.busy != '0) fail("write queue busy at the end");
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS regpath (%0d lanes, %0d warps, %0d cycles)", LANES, TW, cycle);

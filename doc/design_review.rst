@@ -546,17 +546,17 @@ rows G2 to G13 are the faults and notes of that review, in its order.
      - ``LW x0, 0(x6)`` on one line would leave as held data with ``wr_en`` set, and W would write it into warp register 0, which holds the thread indices.
      - critical
      - Q marks a load as single only when it has a destination, a held beat sets ``wr_en`` only with ``rd_en``, and ``aby_lsu_checker`` asserts that no write-back beat has ``wr_en`` without ``rd_en``.
-     - ``dv/unit/lsu`` phase ``destination x0`` (no data on either path), both builds; top-level case ``load_x0`` (two LW x0 and an FLW and LW of the same line, then every thread index read again), both builds
+     - ``dv/unit/lsu`` phase ``destination x0`` (no data on either path), both builds; top-level case ``held_load_x0`` (two LW x0 and an FLW and LW of the same line, then every thread index read again), both builds
    * - G4
      - A warp is demoted, or exits, with a held load in flight, and the data reaches W while the warp's slot is being flushed. ``aby_rfc_checker``'s rule that no result arrives during its warp's flush fires, and dropping the rule would hide a real scheduler fault for every other result.
      - major
      - The rule now exempts only global-load data on the load-store port, and the specification states that such data is the one long result that may reach the slot, matched against the owner and flush state of its own cycle. The formal harness is unchanged, so its global writer still sends data only on the load-store unit's MRF port, and the register-path proof is still not decided (see the README).
-     - ``dv/unit/regpath`` directed case ``directed_held_flush`` (the release swept from before the flush request to after the slot is freed, which must land at every walker index), both builds. A release while another slot's flush holds the request back is not written, because the testbench never overlaps flushes
+     - ``dv/unit/regpath`` directed case ``directed_held_flush`` (a slot of three entries, the release swept from before the flush request to after the slot is freed), both builds. The data must land at every walker index in the large build, and at the three empty steps in the small build, where a step that writes an entry takes both queue places. A release while another slot's flush holds the request back is not written, because the testbench never overlaps flushes
    * - G5
-     - Small build: the first beat of a held ``LW x5`` allocates entry e, which stays pending, and the warp's flush starts before the second beat. The walker writes e back with the first beat's threads, and the second beat goes to the queue, to a freed slot, or misses in a new one.
-     - minor
-     - None needed in the queue order, but the plan did not say it. A held result keeps write-back from its first beat to its last (``aby_lsu_checker`` asserts it), and ``aby_rfc_checker`` asserts that a slot leaves its flush with no valid or pending entry.
-     - ``dv/unit/regpath`` directed case ``directed_held_beats_flush`` (second beat during the walk, after the slot is freed, and after a promotion into a new slot, each followed by reads of x5), small build
+     - Small build: the first beat of a held ``LW x5`` allocates entry e, which stays pending, and the warp's flush starts before the second beat. The walker writes e back with the first beat's threads, and the second beat goes to the queue on its own. The queue keeps the order, but the MRF counts a register write only at its first beat, so the second beat's write is not counted, and the top-level counter cross-check of ``barrier_rounds_limit4`` failed on it.
+     - major
+     - The RFC accepts a write-back flush only when the slot has no pending entry, so the second beat hits first. It needs no queue room, and a held result keeps write-back from its first beat to its last (``aby_lsu_checker`` asserts it), so the wait is short. ``aby_rfc_checker`` asserts that a write-back flush never walks a pending entry and that a slot leaves its flush empty. A drop does not wait.
+     - ``dv/unit/regpath`` directed case ``directed_held_beats_flush`` (flush requested after the first beat, second beat 4 and 40 cycles later, which must hit before the flush starts, then reads of x9), small build; top-level ``barrier_rounds_limit4``, small build
    * - G6
      - If the capture compared the response mask with the tag's mask, or refilled the register in the cycle it drains, ``wb_lsu.ready`` and a 64-way mux would reach the response stage and ``mrfwr_lsu``, which lie behind the RFC's failing write-queue paths.
      - major
@@ -570,8 +570,8 @@ rows G2 to G13 are the faults and notes of that review, in its order.
    * - G8
      - W would label held data as uncached, partial or evicted, so the probes' per-cause tables would move load writes elsewhere. A small-build beat without active lanes would also be written as an empty MRF write.
      - major
-     - ``aby_wb_if`` has a ``global_load`` bit, low on every other unit, and W gives the MRF writes it makes for such data the cause ``MRFWR_LOAD``. A held beat sets ``wr_en`` only when it has active lanes. ``aby_rfc_checker`` asserts the cause.
-     - ``dv/unit/regpath`` cause check on every direct MRF write; ``dv/unit/lsu`` phase ``held upper half`` and a check that no global-load beat without lanes is written; ``make measure`` reports total MRF reads and writes against the bypass run
+     - ``aby_wb_if`` has a ``global_load`` bit, low on every other unit, and W gives the MRF writes it makes for such data the cause ``MRFWR_LOAD``. ``aby_rfc_checker`` asserts the cause. An empty first beat is still sent with ``wr_en`` set, as every other unit's results are, because skipping it leaves the second beat as a register write that the MRF counter misses.
+     - ``dv/unit/regpath`` cause check on every direct MRF write; ``dv/unit/lsu`` phase ``held upper half``; the counter cross-check of every top-level test; ``make measure`` reports total MRF reads and writes against the bypass run
    * - G9
      - Held results of warps without a slot or under bypass cannot allocate, yet would move from the load-store unit's MRF port to the RFC's, and change the bypass reference run of target 1.
      - minor

@@ -193,7 +193,10 @@ Slots (``aby_slot_if``)
   a slot writes back its dirty live entries (``flush_drop`` low) or drops
   them (``flush_drop`` high, for a killed warp), frees the slot and pulses
   ``flush_done``. The scheduler only flushes a slot whose warp has no
-  short-latency work in flight (see the scheduler section).
+  short-latency work in flight (see the scheduler section). ``flush_ready``
+  is low while a flush runs, and for a write-back flush also while the
+  slot holds an entry whose later beats are still to come, which only a
+  held global load in the small build can leave.
 
 SIMT control (``aby_simt_if``, ``aby_branch_if``, ``aby_redirect_if``)
   The integer lanes send every control instruction (branches, JAL, JALR, SSY,
@@ -751,8 +754,8 @@ register was empty at the start of the cycle is extracted into that
 register instead of entering the response stage, and the tag's line count
 falls as it would at the stage's last beat. The tag then completes through
 the completion register as usual, and that completion carries the held
-data. It leaves on write-back in ``BEATS`` beats with ``wr_en`` set for a
-beat that has active lanes and a live warp, and its last beat is the
+data. It leaves on write-back in ``BEATS`` beats with ``wr_en`` set while
+its warp is live, and its last beat is the
 completion with ``done_long``. The register is free again after that beat.
 Any other response, including a single one that finds the register busy or
 draining, takes the response stage, so nothing waits for the register. The
@@ -1060,9 +1063,13 @@ Global-load data from the held result follows the rows for results. Rule 4
 has removed its destination's entry at issue, and the scoreboard keeps every
 other writer of the register away until it completes, so its first beat
 always allocates or goes to the queue. Only its second beat in the small
-build can hit, on the entry its first beat allocated. A warp that is
-demoted between the two beats has that entry written back with the first
-beat's threads, and the second beat goes to the queue behind it.
+build can hit, on the entry its first beat allocated. Its warp can be
+demoted between the two beats, because the load is long work, so the RFC
+accepts a write-back flush only when the slot has no entry waiting for a
+later beat. The second beat hits without needing queue room, so the wait
+is a few cycles. Walking the slot earlier would send the register to the
+MRF as two writes, and the MRF counts a register write at its first beat
+only.
 
 Issue slot 0 of the large build takes no FMA, so its lane has no read port
 for a third source. The only three-source instruction it takes is AMOCAS,

@@ -404,8 +404,7 @@ module aby_lsu
       wb.rd    = done_head.rd;
       wb.rd_en = done_head.rd_en;
       wb.rd_fp = done_head.rd_fp;
-      wb.wr_en = done_held && done_head.rd_en && !ctx.warp_killed[done_head.warp]
-          && (|done_head.mask[int'(global_beat)*LANES+:LANES]);
+      wb.wr_en = done_held && done_head.rd_en && !ctx.warp_killed[done_head.warp];
       wb.global_load = done_held;
       wb.beat  = done_held ? global_beat : beat_t'(BEATS - 1);
       wb.last  = !done_held || (global_beat == beat_t'(BEATS - 1));

@@ -28,7 +28,6 @@ module aby_lsu_checker
     input logic  done_rd_en,
     input logic  wb_global_load,
     input beat_t global_beat,
-    input logic  beat_lanes,
     input logic  wb_rd_en
 );
 
@@ -77,8 +76,7 @@ module aby_lsu_checker
   // A held global result writes its data unless its warp is killed, marks
   // every beat as global-load data, and keeps write-back until its last beat
   assert property (@(posedge clk) disable iff (!rst_n)
-    pick_global && done_held |-> wb_valid && wb_global_load
-      && wb_wr_en == (done_rd_en && !wb_killed && beat_lanes))
+    pick_global && done_held |-> wb_valid && wb_global_load && wb_wr_en == (done_rd_en && !wb_killed))
   else $error("held global result without its data");
 
   // Nothing is written to x0, whose warp register holds the thread indices
@@ -120,6 +118,5 @@ bind aby_lsu aby_lsu_checker u_checker (
     .done_rd_en   (done_head.rd_en),
     .wb_global_load(wb.global_load),
     .global_beat  (global_beat),
-    .beat_lanes   (|done_head.mask[int'(global_beat)*LANES+:LANES]),
     .wb_rd_en     (wb.rd_en)
 );

@@ -168,6 +168,7 @@ module aby_rfc
       .rst_n      (rst_n),
       .slot       (slot),
       .flush_step (flush_step),
+      .pending    (pending),
       .owner_valid(owner_valid),
       .owner      (owner),
       .flush_busy (flush_busy),

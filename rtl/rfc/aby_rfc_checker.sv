@@ -47,6 +47,7 @@ module aby_rfc_checker
     input rfc_entry_mask_t [RFC_SLOTS-1:0]                       valid,
     input rfc_entry_mask_t [RFC_SLOTS-1:0]                       pending,
     input logic                                                  flush_done,
+    input logic                                                  flush_drop_now,
     input rfc_slot_t                                             flush_done_slot,
     input logic            [RFC_WRITES-1:0][1:0]                 wr_port,
     input mrfwr_cause_e    [RFC_WRITES-1:0]                      wr_cause,
@@ -168,7 +169,12 @@ module aby_rfc_checker
     w_valid[LSU_PORT] && lsu_global_load && w_kind[LSU_PORT] == WB_HIT |-> lsu_beat != '0)
   else $error("aby_rfc: global-load data of warp %0d hit an entry at its first beat", w_warp[LSU_PORT]);
 
-  // A slot leaves a flush empty, with no entry still waiting for a later beat
+  // A write-back flush never walks a slot with an entry still waiting for a
+  // later beat, and a slot leaves a flush empty
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_busy && !flush_drop_now |-> pending[flush_slot] == '0)
+  else $error("aby_rfc: slot %0d flushed between the beats of a result", flush_slot);
+
   assert property (@(posedge clk) disable iff (!rst_n)
     flush_done |-> valid[flush_done_slot] == '0 && pending[flush_done_slot] == '0)
   else $error("aby_rfc: slot %0d left its flush with entries", flush_done_slot);
@@ -330,6 +336,7 @@ bind aby_rfc aby_rfc_checker u_checker (
     .valid           (valid),
     .pending         (pending),
     .flush_done      (slot.flush_done),
+    .flush_drop_now  (flush_drop),
     .flush_done_slot (slot.flush_done_slot),
     .wr_port         (wr_port),
     .wr_cause        (wr_cause),

@@ -490,7 +490,6 @@ module tb_lsu;
             wb_data_beats++;
             if (recs[key].has_global) recs[key].via_wb = 1;
             if (!wb.rd_en) fail("write-back of data without a destination");
-            if (wb.global_load && wb.mask[int'(wb.beat)*LANES+:LANES] == '0) fail("global-load beat without lanes written");
             if (ctx.warp_killed[wb.warp]) fail("write-back of a killed warp");
             for (int l = 0; l < LANES; l++) begin
               int t;

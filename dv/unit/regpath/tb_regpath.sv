@@ -613,7 +613,7 @@ module tb_regpath;
     wp = warp_t'(rc.warp);
     m  = rc.ti.mask;
     global_load = rc.ti.kind == K_GLD && rc.held;
-    if (global_load) wr_en = wr_en && !rc.killed && !killed[rc.warp] && m[beat*LANES+:LANES] != '0;
+    if (global_load) wr_en = wr_en && !rc.killed && !killed[rc.warp];
     for (int l = 0; l < n_lanes; l++) begin
       int t;
       t = beat * LANES + l;
@@ -835,7 +835,7 @@ module tb_regpath;
 
   // Where global-load data goes at W
   longint gl_hit, gl_alloc, gl_alloc_dirty, gl_flushing, gl_no_slot, gl_direct;
-  int gl_flush_index;
+  bit [RFC_ENTRIES-1:0] gl_flush_seen;
 
   always @(posedge clk) begin
     if (rst_n && wb_lsu.valid && wb_lsu.ready && wb_lsu.global_load && u_rfc.w_write[U_LSU]) begin
@@ -858,7 +858,7 @@ module tb_regpath;
         default: begin
           if (own_flush) begin
             gl_flushing++;
-            gl_flush_index = int'(u_rfc.flush_index);
+            gl_flush_seen[u_rfc.flush_index] = 1'b1;
           end else if (!owned) begin
             gl_no_slot++;
           end else begin
@@ -2188,16 +2188,14 @@ module tb_regpath;
   task automatic directed_held_flush();
     int w;
     bit [RFC_ENTRIES-1:0] seen;
-    longint flushing;
     w = 4;
-    seen = '0;
     flush_all();
-    for (int offset = -4; offset < RFC_ENTRIES + 6; offset++) begin
+    gl_flush_seen = '0;
+    for (int offset = -4; offset < int'(RFC_ENTRIES) + 6; offset++) begin
       prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
       for (int r = 1; r <= 3; r++) prog[w].push_back(make_inst(K_ALU, r, r + 1, -1, -1, '1));
       prog[w].push_back(held_load(9, '1));
       settle(w);
-      flushing = gl_flushing;
       if (offset < 0) begin
         release_load(w);
         repeat (-offset) @(posedge clk);
@@ -2208,43 +2206,59 @@ module tb_regpath;
         release_load(w);
       end
       drain();
-      if (gl_flushing != flushing) seen[gl_flush_index] = 1'b1;
       prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
       prog[w].push_back(make_inst(K_ALU, 10, 9, 1, 2, '1));
       prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
       run_program(w);
       drain();
     end
+    seen = gl_flush_seen;
     $display("held flush: walker indices seen 0b%b", seen);
     if (BEATS == 1 && seen != '1) fail($sformatf("held results reached only walker indices 0b%b", seen));
     if (BEATS > 1 && seen[RFC_ENTRIES-1:3] != '1) fail($sformatf("held results reached only walker indices 0b%b", seen));
   endtask
 
   // Directed, design review G5 (small build): the first beat of a held result
-  // allocates, then the warp is flushed before its second beat, which arrives
-  // during the walk, after the slot is freed, or after a promotion into a new
-  // slot
+  // allocates, and the warp's flush is requested before the second beat. The
+  // RFC holds the request back until the second beat has hit the entry, so the
+  // register is never split into two MRF writes.
+  int flush_refused;
+
+  always @(posedge clk) begin
+    if (rst_n && slot.flush_valid && !slot.flush_ready) flush_refused++;
+  end
+
   task automatic directed_held_beats_flush();
     int w;
     int key;
+    int refused;
+    longint hits, flushing, no_slot, direct;
     w = 4;
     if (BEATS == 1) return;
     flush_all();
-    for (int variant = 0; variant < 3; variant++) begin
+    for (int gap = 4; gap <= 40; gap += 36) begin
       tinst_t ti;
       prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
       for (int r = 1; r <= 4; r++) prog[w].push_back(make_inst(K_ALU, r, r + 2, -1, -1, '1));
       ti = held_load(9, '1);
-      ti.beat_gap = (variant == 0) ? 4 : 60;
+      ti.beat_gap = gap;
       prog[w].push_back(ti);
       settle(w);
       key = held_key(w);
+      hits = gl_hit;
+      flushing = gl_flushing;
+      no_slot = gl_no_slot;
+      direct = gl_direct;
+      refused = flush_refused;
       release_load(w);
       while (!(port_busy[U_LSU] && port_key[U_LSU] == key && port_beat[U_LSU] == 1)) @(posedge clk);
       prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
-      if (variant == 2) prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
       drain();
-      if (variant != 2) prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+      expect_count("second-beat hits before the flush", gl_hit, hits, 1);
+      if (gl_flushing != flushing || gl_no_slot != no_slot || gl_direct != direct)
+        fail($sformatf("held result with a beat gap of %0d was written to the MRF", gap));
+      if (gap > 10) expect_count("cycles the flush request was held back", flush_refused, refused, gap / 2);
+      prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
       prog[w].push_back(make_inst(K_ALU, 10, 9, 3, -1, '1));
       prog[w].push_back(make_inst(K_FPU, 11, 9, 10, -1, '1));
       prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));

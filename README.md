@@ -80,7 +80,8 @@ build and is listed as a known failure.
   partial mask allocate, a read that needs other threads merges through the
   write queue), FIFO victims that never take an entry written in the same
   cycle, entries freed at their DEAD hint with elided-write counting,
-  demotion flush, bypass.
+  demotion flush, bypass, global-load data written at W like other results
+  when the load-store unit returns it through write-back.
 - Main register file: 32 (8) banks of four 256 x 32 macros, per-warp carve-out,
   written bits, one write queue searched by reads that retires one write per
   logical bank a cycle in per-register order, four collectors that
@@ -96,7 +97,10 @@ build and is listed as a known failure.
   (every two cycles in the small build) and reports its address checks
   exactly two cycles later, then an in-order shared queue and an in-order
   global queue, 64 return tags, a coalescer sending one line request a
-  cycle, stores done once the L1 has taken their lines, 64 KB (16 KB) shared
+  cycle, one held result register that returns a global load whose threads
+  share one line through write-back with its data (other global load and
+  atomic data goes to the MRF write queue), stores done once the L1 has
+  taken their lines, 64 KB (16 KB) shared
   memory in 32 (16) banks with broadcast and replay, shared atomics.
 - L1 and memory interface: 32 KB (8 KB) 4-way L1, 64 (16) MSHRs with merging,
   eight (four) line fill buffers, hits, merges, misses and store lines taken

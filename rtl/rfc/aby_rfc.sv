@@ -169,6 +169,7 @@ module aby_rfc
       .slot       (slot),
       .flush_step (flush_step),
       .pending    (pending),
+      .held_first (wb_lsu.valid && wb_lsu.global_load && !wb_lsu.last),
       .owner_valid(owner_valid),
       .owner      (owner),
       .flush_busy (flush_busy),

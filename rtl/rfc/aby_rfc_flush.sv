@@ -11,6 +11,7 @@ module aby_rfc_flush
            aby_slot_if.rfc                      slot,
     input  logic                                flush_step,
     input  logic           [RFC_SLOTS-1:0][ENTRIES-1:0] pending,
+    input  logic                                held_first,
     output logic           [RFC_SLOTS-1:0]      owner_valid,
     output warp_t          [RFC_SLOTS-1:0]      owner,
     output logic                                flush_busy,
@@ -52,10 +53,11 @@ module aby_rfc_flush
   end
 
   // A write-back flush waits while the slot has an entry whose later beats are
-  // still to come. Only a held global load can be between its beats then, and
-  // its second beat hits without queue room, so the wait is short. Starting the
-  // walk earlier would split the register into two MRF writes, and the MRF
-  // counts a register write only at its first beat.
-  assign slot.flush_ready = !flush_busy && (slot.flush_drop || pending[slot.flush_slot] == '0);
+  // still to come, and while a held global load offers its first beat, which
+  // could allocate in the accepting cycle. Only a held load can be between its
+  // beats then, and its second beat hits without queue room, so the wait is
+  // short. Starting the walk earlier would split the register into two MRF
+  // writes, and the MRF counts a register write only at its first beat.
+  assign slot.flush_ready = !flush_busy && (slot.flush_drop || (pending[slot.flush_slot] == '0 && !held_first));
 
 endmodule

@@ -409,6 +409,22 @@ on the small build (see below).
   two rows of one bank, so a collector is held about ten cycles, and a warp
   FMA holds the FP lanes for two cycles, so the figure cannot exceed 50%
   there.
+- The held result register of the load-store unit adds a register of 32
+  threads of data (1,024 flops in both builds) and one bit per return tag,
+  and the RFC's flush acceptance now reads the pending bits of the requested
+  slot and the load-store write-back port. No synthesis of `aby_lsu` or
+  `aby_rfc` has been run since (design-review row G6), so their slack after
+  the change is not measured. The capture decision and the write-back source
+  read only flops, and no path runs from `wb_lsu.ready` to `mrfwr_lsu`.
+- The register-path formal harness still sends global-load data only on the
+  load-store unit's MRF port, so held results are outside its environment
+  (design-review row G4). The register-path proof was not decided before this
+  change either.
+- Parts of the held path have no test: a held result that arrives while
+  another slot's flush holds its warp's flush request back (the register-path
+  testbench never overlaps flushes), a bound on how long a tagged completion
+  waits behind held results, and a count of the cycles in which W refuses
+  `wb_lsu` (design-review rows G4, G7 and G10).
 - `aby_rfc` misses 2,500 ps by 724.3 ps (`make synth SYN_SMALL=
   SYN_LARGE=aby_rfc`, large build, 1,230,899 cells, 66,177 flops) with its
   read split into R1 and R2 and its write-queue pushes given a registered

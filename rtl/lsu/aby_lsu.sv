@@ -302,7 +302,8 @@ module aby_lsu
   // bypass reference run is not changed by it.
   logic q_single;
 
-  assign q_single = q_load && !to_shared && q_inst.inst.uop.rd_en && global_push.first_last && !ctx.rfc_bypass;
+  assign q_single = q_load && !to_shared && q_inst.inst.uop.rd_en && global_push.first_last
+      && !ctx.rfc_bypass;
 
   aby_lsu_return u_return (
       .clk           (clk),

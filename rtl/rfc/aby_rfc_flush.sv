@@ -6,18 +6,18 @@ module aby_rfc_flush
     parameter int unsigned ENTRIES = RFC_ENTRIES,
     parameter int unsigned ENTRY_W = $clog2(RFC_ENTRIES)
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-           aby_slot_if.rfc                      slot,
-    input  logic                                flush_step,
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+           aby_slot_if.rfc                              slot,
+    input  logic                                        flush_step,
     input  logic           [RFC_SLOTS-1:0][ENTRIES-1:0] pending,
-    input  logic                                held_first,
-    output logic           [RFC_SLOTS-1:0]      owner_valid,
-    output warp_t          [RFC_SLOTS-1:0]      owner,
-    output logic                                flush_busy,
-    output rfc_slot_t                           flush_slot,
-    output logic                                flush_drop,
-    output logic           [  ENTRY_W-1:0]      flush_index
+    input  logic                                        held_first,
+    output logic           [RFC_SLOTS-1:0]              owner_valid,
+    output warp_t          [RFC_SLOTS-1:0]              owner,
+    output logic                                        flush_busy,
+    output rfc_slot_t                                   flush_slot,
+    output logic                                        flush_drop,
+    output logic           [  ENTRY_W-1:0]              flush_index
 );
 
   always_ff @(posedge clk) begin

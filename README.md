@@ -192,9 +192,9 @@ follow the first table.
 
 | result | figure | make target |
 |---|---|---|
-| unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
-| top-level tests against the reference model, both builds | 128 of 129 runs pass (65 large, 64 small), the random programs of seeds 1 to 8 among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 144 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make -f dv/top.mk` (and again in `make test`) |
-| random programs outside CI | large and small seeds 9 to 40 (with their generator weights, faults and bus errors among them, twelve programs carrying one), 64 of 64 runs of the SM pass against the model, on this tree's RTL before the checker rule of design-review row E5 was added; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=9-24`, `make random SEEDS=25-40` |
+| unit testbenches, both builds | 22 of 22 pass (11 units) on the tree before the held global-load path; on this tree `lsu` and `regpath`, the units whose testbenches it changes, pass on both builds, and the other units were not rerun | `make test` (in `.ci/run`), `make unit TEST=lsu`, `make unit TEST=regpath` |
+| top-level tests against the reference model, both builds | 130 of 131 runs pass (66 large, 65 small), the random programs of seeds 1 to 8 and `held_load_x0` among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 146 of its runs, the DEAD-hint liveness check of the six suite kernels among them. The run's closing summary counted only 100 results, because a `make random` in the same build folder cleared the results folder during it, but every run's own log gives the result above | `make -f dv/top.mk` (and again in `make test`) |
+| random programs outside CI | large and small seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.6% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent (its extra loop iteration indexes out of range) | `make mutants` |
@@ -221,29 +221,29 @@ backpressure, with the counters read back over AXI4-Lite. Target 1 compares
 the default run with the same run under RFC bypass, target 2 compares the
 default active limit (8, small build 4) with all warps active (48, small
 build 16), and target 3 is the FMA-issue counter over the cycle counter. The
-tree before this one's two changes (a collector dispatching in the cycle its
-last reads return, and issue behind a warp's unchecked memory instruction) is
-given in parentheses. `mbitonic` in the large build is 184,495 cycles against
-175,644, just over the 5% allowed.
+figures in parentheses are those of the tree before the held global-load path
+(design-review row G1), from the same make target. `mbitonic` in the large
+build is 182,799 cycles against 172,676, 5.9% over all-active where 5% is
+allowed.
 
 | kernel | build | MRF reads fall (35% aimed) | MRF writes fall (45% aimed) | cycles over all-active (5% at most) | FMA issue (85% aimed) |
 |---|---|---|---|---|---|
-| mbitonic | large | 37.6% (36.7%) | 35.6% (34.9%) | 5.04% (5.0%) | |
-| mhistogram | large | 51.0% (50.9%) | 33.8% (33.8%) | 13.0% (18.6%) | |
-| mreduction | large | 57.1% (57.2%) | 40.9% (40.9%) | 23.2% (22.4%) | |
-| msaxpy | large | 53.8% (54.6%) | 43.1% (43.4%) | 11.4% (11.6%) | |
-| msgemm | large | 36.7% (32.7%) | 22.8% (19.6%) | -0.1% (3.6%) | 40.7% (35.6%) |
-| msgemm4x4 | large | | | | 49.7% (43.5%) |
-| mstencil | large | 54.7% (52.7%) | 45.4% (44.2%) | 10.7% (12.6%) | |
-| suite | large | 40.9% (38.1%) | 29.8% (27.7%) | | |
-| mbitonic | small | 32.0% (31.4%) | 25.1% (24.1%) | 34.4% (37.7%) | |
-| mhistogram | small | 49.8% (48.5%) | 33.5% (33.1%) | 16.0% (19.6%) | |
-| mreduction | small | 54.2% (53.3%) | 37.6% (35.8%) | 40.2% (41.9%) | |
-| msaxpy | small | 45.5% (45.0%) | 42.0% (41.9%) | 30.5% (35.9%) | |
-| msgemm_small | small | 26.3% (23.2%) | 10.5% (10.1%) | 8.3% (15.4%) | 12.4% (11.8%) |
-| msgemm4x4_small | small | | | | 17.2% (16.2%) |
-| mstencil | small | 44.7% (44.9%) | 39.8% (39.6%) | 25.9% (29.4%) | |
-| suite | small | 31.4% (29.1%) | 19.0% (18.5%) | | |
+| mbitonic | large | 47.5% (37.6%) | 42.1% (35.6%) | 5.9% (5.04%) |  |
+| mhistogram | large | 55.5% (51.0%) | 34.5% (33.8%) | 20.6% (13.0%) |  |
+| mreduction | large | 58.7% (57.1%) | 44.2% (40.9%) | 22.9% (23.2%) |  |
+| msaxpy | large | 66.2% (53.8%) | 57.8% (43.1%) | 8.1% (11.4%) |  |
+| msgemm | large | 36.9% (36.7%) | 23.2% (22.8%) | -1.4% (-0.1%) | 40.8% (40.7%) |
+| msgemm4x4 | large |  |  |  | 49.4% (49.7%) |
+| mstencil | large | 60.8% (54.7%) | 52.7% (45.4%) | 10.5% (10.7%) |  |
+| suite | large | 43.7% (40.9%) | 33.1% (29.8%) | | |
+| mbitonic | small | 40.1% (32.0%) | 26.5% (25.1%) | 33.9% (34.4%) |  |
+| mhistogram | small | 55.2% (49.8%) | 34.6% (33.5%) | 15.1% (16.0%) |  |
+| mreduction | small | 56.3% (54.2%) | 40.3% (37.6%) | 40.1% (40.2%) |  |
+| msaxpy | small | 57.8% (45.5%) | 55.6% (42.0%) | 30.6% (30.5%) |  |
+| msgemm_small | small | 26.8% (26.3%) | 11.1% (10.5%) | 7.5% (8.3%) | 12.5% (12.4%) |
+| msgemm4x4_small | small |  |  |  | 17.1% (17.2%) |
+| mstencil | small | 53.0% (44.7%) | 49.5% (39.8%) | 25.0% (25.9%) |  |
+| suite | small | 34.1% (31.4%) | 21.7% (19.0%) | | |
 
 `msgemm` and `msgemm_small` fill every warp slot (48 and 16) at about 21
 registers a thread, so they use a 2 x 4 register tile and serve targets 1
@@ -255,8 +255,10 @@ and carry target 3, and they are left out of the suite totals.
 ### Where the cycles and MRF accesses go
 
 `make measure` also prints five tables from testbench probes that watch the
-scheduler's, the register path's and the MRF's interfaces. The figures below
-are from the same run as the targets. The probes keep their own copy of each
+scheduler's, the register path's and the MRF's interfaces. The MRF traffic
+table and the held-load table are from the same run as the targets. The
+FP-slot, issue-slot, control-latency and collector tables are from the run of
+the tree before the held global-load path and were not updated. The probes keep their own copy of each
 warp's scoreboard, control and address-check waits from those interfaces, so
 a wait they do not model (a CSR access, a FENCE, a demotion's drain) is
 counted as "other" or "not picked".
@@ -302,24 +304,57 @@ than SGEMM, against 0.5% to 10.0% at 16 active.
 MRF traffic by cause in the large build, default mode (warp-register writes
 by why they reach the MRF; reads by the cause of the thread's last MRF
 write). Under bypass every write other than load data and launch is a result
-of a warp without the RFC, and every read is a register never cached. The
+of a warp without the RFC, and every read is a register never cached.
+Global-load data that reaches W and is then written to the MRF (its warp has
+no slot or is being flushed) keeps the cause "load", so the load column holds
+every global-load write that reached the MRF. The
 small build's figures are printed too, but they count beats and are not
 compared with the counters, because a small-build register access takes one
 beat or two.
 
 | kernel | writes | load | launch | evict | flush | FMA accumulator | uncached | reads | never cached | evicted | flushed |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| `mbitonic` | 26,936 | 10,368 | 1,088 | 0 | 15,434 | 0 | 46 | 62,109 | 28,568 | 0 | 33,541 |
-| `mhistogram` | 4,366 | 1,140 | 256 | 22 | 2,893 | 0 | 55 | 4,561 | 1,943 | 1 | 2,617 |
-| `mreduction` | 17,563 | 2,176 | 1,024 | 959 | 13,211 | 0 | 193 | 26,894 | 3,812 | 114 | 22,968 |
-| `msaxpy` | 21,965 | 14,224 | 2,032 | 0 | 5,030 | 0 | 679 | 24,405 | 17,506 | 0 | 6,899 |
-| `msgemm` | 199,861 | 5,376 | 128 | 990 | 62,286 | 131,050 | 31 | 343,251 | 136,736 | 6,034 | 200,481 |
-| `msgemm4x4` | 194,049 | 4,864 | 64 | 1,322 | 56,719 | 131,037 | 43 | 352,941 | 136,098 | 6,411 | 210,432 |
-| `mstencil` | 24,901 | 12,932 | 1,024 | 2,474 | 8,168 | 0 | 303 | 27,454 | 16,238 | 1,789 | 9,427 |
+| `mbitonic` | 24,190 | 3,146 | 1,088 | 2,149 | 17,764 | 0 | 43 | 52,251 | 10,656 | 7,390 | 34,205 |
+| `mhistogram` | 4,323 | 704 | 256 | 55 | 3,272 | 0 | 36 | 4,143 | 1,085 | 33 | 3,025 |
+| `mreduction` | 16,581 | 1,174 | 1,024 | 958 | 13,232 | 0 | 193 | 25,891 | 2,879 | 116 | 22,896 |
+| `msaxpy` | 16,291 | 8,344 | 2,032 | 0 | 5,210 | 0 | 705 | 17,880 | 11,630 | 0 | 6,250 |
+| `msgemm` | 198,780 | 3,946 | 128 | 1,012 | 62,599 | 131,041 | 54 | 342,009 | 135,387 | 5,788 | 200,834 |
+| `msgemm4x4` | 194,055 | 3,635 | 64 | 2,328 | 56,949 | 131,029 | 50 | 354,131 | 134,863 | 8,711 | 210,557 |
+| `mstencil` | 21,549 | 6,969 | 1,024 | 4,463 | 8,827 | 0 | 266 | 23,743 | 8,601 | 4,961 | 10,181 |
 
 No partial-mask or R-stage spill writes were seen in these kernels, and no
 read found a partial entry. Reads are split by thread, so a warp read whose
 threads differ counts in parts.
+
+Against the tree before the held global-load path, load writes fell from
+10,368 to 3,146 in `mbitonic`, from 14,224 to 8,344 in `msaxpy` and from
+12,932 to 6,969 in `mstencil`. Part of the saving comes back as evictions
+and flushes, because a loaded value now takes an RFC entry: in `mbitonic`
+evictions rose from 0 to 2,149 and flush writes from 15,434 to 17,764, and
+in `mstencil` evictions rose from 2,474 to 4,463. A load captured while its
+warp has no slot, or whose warp is flushed before the data arrives, still
+writes the MRF.
+
+Global loads by how they returned, default active pool (probe line `held
+loads`). A load qualifies when its active threads sit on one line, and it is
+captured when the held result register is free as its line returns.
+
+| kernel | build | global loads | on one line | returned through write-back |
+|---|---|---|---|---|
+| `mbitonic` | large | 10,368 | 10,368 | 8,357 (80.6%) |
+| `mhistogram` | large | 1,076 | 1,076 | 932 (86.6%) |
+| `mreduction` | large | 2,176 | 2,176 | 2,001 (92.0%) |
+| `msaxpy` | large | 14,224 | 14,224 | 10,177 (71.5%) |
+| `msgemm` | large | 5,376 | 5,376 | 4,846 (90.1%) |
+| `msgemm4x4` | large | 4,864 | 4,864 | 4,184 (86.0%) |
+| `mstencil` | large | 11,168 | 9,404 | 7,102 (63.6%) |
+| `mbitonic` | small | 10,368 | 10,368 | 9,600 (92.6%) |
+| `mhistogram` | small | 1,076 | 1,076 | 993 (92.3%) |
+| `mreduction` | small | 2,176 | 2,176 | 2,090 (96.0%) |
+| `msaxpy` | small | 14,224 | 14,224 | 12,694 (89.2%) |
+| `msgemm_small` | small | 10,752 | 10,752 | 8,490 (79.0%) |
+| `msgemm4x4_small` | small | 6,848 | 6,848 | 5,385 (78.6%) |
+| `mstencil` | small | 11,168 | 9,404 | 8,625 (77.2%) |
 
 Control latency, cycles from a control instruction's issue to its warp's next
 issue (BAR and EXIT left out), default active pool.
@@ -373,33 +408,42 @@ a test, a probe or by reading, with its reason. Failing top-level tests would
 be listed in `dv/tests/known_failures.txt`, which holds `atomic_fp_issue`
 on the small build (see below).
 
-- Target 1 is met for reads in the large build's suite (40.9%) and missed for
-  writes (29.8% against 45%), and missed on both in the small build (31.4% and
-  19.0%). Of the large build's kernels only `mstencil` meets the write figure
-  (45.4%). The breakdown above puts most of the remaining MRF writes on
-  demotion flushes and, in SGEMM, on FMA accumulators, which rule 1 of the
-  register path writes around the RFC (131,050 of `msgemm`'s 199,861
-  writes). Global-load data is the third part and goes to the MRF by design.
-  No write policy was changed on this tree. The refinements the architecture
-  names (load data written to the RFC while its warp holds a slot, a read
-  miss filling the RFC) have not been built.
-- Target 2 is missed in the large build by `mbitonic` (5.04%, 184,495 cycles
-  against 175,644), `mhistogram` (13.0%), `mreduction` (23.2%), `msaxpy`
-  (11.4%) and `mstencil` (10.7%), and met by `msgemm` (-0.1%). All six
-  small-build kernels miss it (8.3% to 40.2%). Two attempts were made on this
-  tree: lazy barrier demotion with the static guess and same-cycle pickers,
-  then issue behind a warp's own unchecked memory instruction, which took
-  `mhistogram` from 18.6% to 13.0% and `mstencil` from 12.6% to 10.7% and
-  left the others within a point. The issue-slot probe puts the remaining
-  slot 0 losses at 8 active on busy units (5% to 18%) and on "other", waits
-  the probe does not model (7% to 15%, a CSR access, a FENCE or a demotion's
-  drain), and in `mreduction` on short waits (6.0%). Which of those the
-  all-active runs hide better has not been measured.
-- Target 3 is missed: `msgemm4x4` issues an FMA in 49.7% of cycles in the
-  large build and 17.2% in the small build, and `msgemm` in 40.7% and 12.4%.
+- Target 1 is met for reads in the large build's suite (43.7%) and missed
+  for writes (33.1% against 45%), and missed on both in the small build
+  (34.1% and 21.7%), by `make measure` on the sums of the six suite kernels.
+  Before the held global-load path the figures were 40.9% and 29.8% (large)
+  and 31.4% and 19.0% (small). In the large build `msaxpy` (57.8%) and
+  `mstencil` (52.7%) now meet the write figure and `mreduction` (44.2%) is
+  just under it. SGEMM decides the sums, because its 258,944 bypassed writes
+  are most of the large suite's 421,224. `msgemm` falls only 23.2%, because
+  131,041 of its 198,780 writes are FMA accumulators, which rule 1 of the
+  register path writes around the RFC, and 62,599 are demotion flushes. The
+  held path already returns 90.1% of `msgemm`'s global loads through
+  write-back and its load writes are down to 3,946, so what is left is
+  flushes and accumulators. The other refinement the architecture names, a
+  read miss filling the RFC from the collector, has not been built.
+- Target 2 is missed in the large build by `mbitonic` (5.9%, 182,799 cycles
+  against 172,676), `mhistogram` (20.6%), `mreduction` (22.9%), `msaxpy`
+  (8.1%) and `mstencil` (10.5%), and met by `msgemm` (-1.4%). All six
+  small-build kernels miss it (7.5% to 40.1%). The held global-load path
+  moved `mhistogram` from 13.0% to 20.6% and `msaxpy` from 11.4% to 8.1% and
+  left the others within a point, and why `mhistogram`'s default run slowed
+  has not been examined. Two attempts were made on this tree before it: lazy
+  barrier demotion with the static guess and same-cycle pickers, then issue
+  behind a warp's own unchecked memory instruction, which took `mhistogram`
+  from 18.6% to 13.0% and `mstencil` from 12.6% to 10.7%. On the tree before
+  the held path the issue-slot probe put the remaining slot 0 losses at 8
+  active on busy units (5% to 18%) and on "other", waits the probe does not
+  model (7% to 15%, a CSR access, a FENCE or a demotion's drain), and in
+  `mreduction` on short waits (6.0%). Which of those the all-active runs hide
+  better has not been measured.
+- Target 3 is missed: `msgemm4x4` issues an FMA in 49.4% of cycles in the
+  large build and 17.1% in the small build, and `msgemm` in 40.8% and 12.5%
+  (49.7%, 17.2%, 40.7% and 12.4% before the held global-load path).
   Two attempts were made on this tree: the load-store pipeline (24.0% to
   43.5%) and collectors that dispatch in the cycle their last reads return
-  (43.5% to 49.7%). The FP-slot probe puts the largest loss on operands not
+  (43.5% to 49.7%). On the tree before the held global-load path the FP-slot
+  probe put the largest loss on operands not
   collected (26.2% of cycles in `msgemm4x4`) and FP instructions ready but
   not picked (13.6%). Each collector is held 3.18 cycles an allocation, so
   the four collectors give at most about 1.26 allocations a cycle against

@@ -556,7 +556,7 @@ rows G2 to G13 are the faults and notes of that review, in its order.
      - Small build: the first beat of a held ``LW x5`` allocates entry e, which stays pending, and the warp's flush starts before the second beat. The walker writes e back with the first beat's threads, and the second beat goes to the queue on its own. The queue keeps the order, but the MRF counts a register write only at its first beat, so the second beat's write is not counted, and the top-level counter cross-check of ``barrier_rounds_limit4`` failed on it.
      - major
      - The RFC accepts a write-back flush only when the slot has no pending entry, so the second beat hits first. It needs no queue room, and a held result keeps write-back from its first beat to its last (``aby_lsu_checker`` asserts it), so the wait is short. ``aby_rfc_checker`` asserts that a write-back flush never walks a pending entry and that a slot leaves its flush empty. A drop does not wait.
-     - ``dv/unit/regpath`` directed case ``directed_held_beats_flush`` (flush requested after the first beat, second beat 4 and 40 cycles later, which must hit before the flush starts, then reads of x9), small build; top-level ``barrier_rounds_limit4``, small build
+     - ``dv/unit/regpath`` directed case ``directed_held_beats_flush`` (flush requested after the first beat, second beat 4 and 40 cycles later, which must hit before the flush starts, then reads of x9), small build; top-level ``barrier_rounds_limit4`` and ``held_load_x0``, small build, which failed the counter cross-check before the fix
    * - G6
      - If the capture compared the response mask with the tag's mask, or refilled the register in the cycle it drains, ``wb_lsu.ready`` and a 64-way mux would reach the response stage and ``mrfwr_lsu``, which lie behind the RFC's failing write-queue paths.
      - major
@@ -595,5 +595,5 @@ rows G2 to G13 are the faults and notes of that review, in its order.
    * - G13
      - One held register captures at most one load at a time, and a held allocation can evict a live value, so the gain may be small.
      - minor
-     - The README gives the per-kernel effect from ``make measure``.
-     - ``dv/unit/lsu`` phase ``held stream`` prints the share of loads captured; ``make measure`` on both builds
+     - The README gives the per-kernel effect from ``make measure`` and the share of global loads captured (63.6% to 96.0% by kernel). A second held register was not tried.
+     - ``make measure`` on both builds (probe line ``held loads``); ``dv/unit/lsu`` phase ``held stream`` prints the share of loads captured

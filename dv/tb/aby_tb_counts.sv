@@ -148,6 +148,12 @@ module aby_tb_counts
                          high));
   endfunction
 
+  // Load and atomic line requests that hit and missed in the L1, stores left out
+  function automatic void l1_loads(output longint hits, output longint misses);
+    misses = count[CNT_L1_MISSES];
+    hits = l1_requests - misses;
+  endfunction
+
   // The SM is idle while the host reads the counters, so only cycles and idle slots still move
   // and are compared with the count at the low-word read, give or take the read's own cycles.
   // An MRF read or write is one warp register in one bank access, which enables between one

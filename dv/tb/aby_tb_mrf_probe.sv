@@ -127,6 +127,10 @@ module aby_tb_mrf_probe
     end
   end
 
+  function automatic longint load_beats();
+    return write_beats[MRFWR_LOAD];
+  endfunction
+
   // Writes in beats and reads in threads are turned into warp registers, and their sums are
   // compared with the SM's own counters. Bank conflicts must match exactly.
   function automatic void report(input longint sm_reads, input longint sm_writes,

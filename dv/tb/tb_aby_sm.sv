@@ -152,6 +152,23 @@ module tb_aby_sm;
     $display("debug: %0d halts done", halts);
   endtask
 
+  // Load data that hits in the L1 while its warp holds an RFC slot is written to the RFC, so
+  // only a miss may write the MRF, once. A case that asks for this check must load one line
+  // per instruction, because a load split over two lines writes the MRF once per line.
+  function automatic void check_load_writes(input int hits_min);
+    longint hits;
+    longint misses;
+    longint beats;
+    u_dut.u_tb_counts.l1_loads(hits, misses);
+    beats = u_dut.u_mrf.u_tb_mrf_probe.load_beats();
+    $display("probe: l1 load hits %0d misses %0d, mrf load write beats %0d of %0d", hits, misses,
+             beats, BEATS);
+    if (hits < longint'(hits_min))
+      tb_error($sformatf("%0d L1 load hits, the case needs at least %0d", hits, hits_min));
+    if (beats > misses * BEATS)
+      tb_error($sformatf("%0d MRF write beats of load data for %0d L1 load misses", beats, misses));
+  endfunction
+
   initial begin
     string cfg;
     string elf;
@@ -166,6 +183,7 @@ module tb_aby_sm;
     int halts;
     int halt_at;
     int halt_every;
+    int load_hits_min;
     logic [31:0] value;
     logic [31:0] fault_pc;
     logic [31:0] fault_where;
@@ -250,6 +268,7 @@ module tb_aby_sm;
     u_dut.u_mrf.u_tb_mrf_probe.report(sm_count[CNT_MRF_READS], sm_count[CNT_MRF_WRITES],
                                       sm_count[CNT_BANK_CONFL]);
     u_dut.u_mrf.u_tb_coll_probe.report();
+    if ($value$plusargs("load_hits_min=%d", load_hits_min)) check_load_writes(load_hits_min);
     $display("measure: %s %s limit %0d bypass %0d mrf_reads %0d mrf_writes %0d cycles %0d issue_used %0d issue_idle %0d fma %0d",
              case_name, build_name, active_limit, rfc_bypass, counter[CNT_MRF_READS],
              counter[CNT_MRF_WRITES], counter[CNT_CYCLES], counter[CNT_ISSUE_USED],

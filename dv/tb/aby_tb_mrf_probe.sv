@@ -60,6 +60,15 @@ module aby_tb_mrf_probe
   longint debug_reads;
   longint conflicts;
 
+  // Registers that a case expects never to reach the MRF, and the first write of one
+  logic [63:0] quiet_regs;
+  longint quiet_writes;
+  string quiet_first;
+  initial begin
+    quiet_regs = '0;
+    void'($value$plusargs("mrf_quiet_regs=%h", quiet_regs));
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       foreach (last_cause[w, r, t]) last_cause[w][r][t] <= CAUSES;
@@ -69,6 +78,8 @@ module aby_tb_mrf_probe
       write_grants <= 0;
       debug_reads <= 0;
       conflicts <= 0;
+      quiet_writes <= 0;
+      quiet_first <= "";
     end else begin
       int losing;
       int granted;
@@ -109,6 +120,12 @@ module aby_tb_mrf_probe
       for (int p = 0; p < PORTS; p++) begin
         if (push[p]) begin
           pushed[push_cause[p]]++;
+          if (quiet_regs[push_rd[p]]) begin
+            quiet_writes <= quiet_writes + 1;
+            if (quiet_writes == 0)
+              quiet_first <= $sformatf("warp %0d register %0d beat %0d cause %s at %0t", push_warp[p],
+                                       push_rd[p], push_beat[p], CAUSE_NAME[push_cause[p]], $time);
+          end
 
           // The launch write of the hidden register starts the warp, so older causes go.
           // The first write of a register also stores the lanes its mask leaves off.
@@ -149,6 +166,12 @@ module aby_tb_mrf_probe
       line = {line, $sformatf(" %s=%.1f", READ_NAME[c], real'(read_threads[c]) / THREADS)};
     $display("%s total=%.1f debug=%0d", line, real'(read_beats) / BEATS, debug_reads);
     $display("probe: bank conflicts %0d", conflicts);
+    if (quiet_regs != 0) begin
+      $display("probe: mrf writes of registers 0x%016x: %0d", quiet_regs, quiet_writes);
+      if (quiet_writes != 0)
+        tb_error($sformatf("%0d MRF writes of registers the case keeps out of the MRF, the first %s",
+                           quiet_writes, quiet_first));
+    end
     if (sm_conflicts != conflicts)
       tb_error($sformatf("counter bank conflicts reads %0d, the testbench counted %0d losing requests",
                          sm_conflicts, conflicts));

@@ -29,9 +29,9 @@ _start:
 line:
   # first touch of the line
   add x13, x7, x8
-  lw x15, 0(x13)
-  add x14, x14, x15
-  dead x15, x13, x0, 0
+  lw x11, 0(x13)
+  add x14, x14, x11
+  dead x11, x13, x0, 0
 
   # lane orders 31 down to 1, then a word read by every lane
   li x12, 31

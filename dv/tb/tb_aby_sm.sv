@@ -268,12 +268,12 @@ module tb_aby_sm;
     u_dut.u_mrf.u_tb_mrf_probe.report(sm_count[CNT_MRF_READS], sm_count[CNT_MRF_WRITES],
                                       sm_count[CNT_BANK_CONFL]);
     u_dut.u_mrf.u_tb_coll_probe.report();
-    if ($value$plusargs("load_hits_min=%d", load_hits_min)) check_load_writes(load_hits_min);
     $display("measure: %s %s limit %0d bypass %0d mrf_reads %0d mrf_writes %0d cycles %0d issue_used %0d issue_idle %0d fma %0d",
              case_name, build_name, active_limit, rfc_bypass, counter[CNT_MRF_READS],
              counter[CNT_MRF_WRITES], counter[CNT_CYCLES], counter[CNT_ISSUE_USED],
              counter[CNT_ISSUE_IDLE], counter[CNT_FMA_ISSUE]);
     $display("l2: most reads outstanding %0d", u_l2.max_outstanding);
+    if ($value$plusargs("load_hits_min=%d", load_hits_min)) check_load_writes(load_hits_min);
 
     void'(tb_final_check());
     if (tb_errors() != 0) begin

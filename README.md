@@ -48,8 +48,7 @@ Every unit below is built and passes its own testbench on both builds, and
 the whole SM runs the kernel suite, the directed cases and the random
 programs on both builds against the reference model, both in `make test`.
 One directed case, `atomic_fp_issue`, fails its FP-stall bound on the small
-build, and `load_hit_dead` fails its bound on MRF load writes on both builds.
-Both are listed as known failures.
+build and is listed as a known failure.
 
 - Fetch and decode: 16 KB 4-way instruction cache with two data banks, two
   warps fetched a cycle, decoder for RV32IMF, Zicsr (`fcsr`, `frm`, `fflags`),
@@ -561,15 +560,6 @@ on the small build (see below).
   the load-store unit, the next instruction waits in R2 and stops every
   warp. With one atomic warp instead of four the longest stall is still 99
   cycles. The case is listed in `dv/tests/known_failures.txt`.
-- The case `load_hit_dead` fails on both builds. One warp reads four lines
-  with 498 loads that hit in the L1, each read by the next instruction and
-  then marked dead, and the case allows MRF writes of load data only for the
-  5 L1 misses. Every global load still writes its data through the MRF write
-  queue (rule 4 of the register path), so the MRF takes 503 load writes, 372
-  of them to x15 and x16, which only the hitting loads write. The case
-  passes once load data that returns while its warp holds an RFC slot is
-  written to the RFC at W, and it is listed in
-  `dv/tests/known_failures.txt` until then.
 - For a kernel with a faulting memory instruction, counters 2, 3, 6 and 13
   include up to two discarded instructions per fault, a number that depends
   on timing (design-review row E2). The testbench compares the counters

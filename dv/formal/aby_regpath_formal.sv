@@ -6,14 +6,15 @@
 module aby_regpath_formal
   import aby_pkg::*;
 #(
-    parameter int unsigned VALUE_W = 1
+    parameter int unsigned VALUE_W = 1,
+    parameter int unsigned REG_SEL_W = 3
 ) (
     input logic clk,
     input logic rst_n,
 
     // Choices fixed for a run
     input warp_t                    track_warp,
-    input reg_t                     track_reg,
+    input logic  [REG_SEL_W-1:0]    track_reg,
     input logic  [$clog2(THREADS)-1:0] track_thread,
     input logic                     bypass,
 
@@ -23,9 +24,9 @@ module aby_regpath_formal
     input mask_t       issue_mask,
     input unit_e       issue_unit,
     input logic  [2:0] issue_src_en,
-    input reg_t  [2:0] issue_src,
+    input logic  [2:0][REG_SEL_W-1:0] issue_src,
     input logic        issue_rd_en,
-    input reg_t        issue_rd,
+    input logic  [REG_SEL_W-1:0] issue_rd,
     input logic        issue_fma_acc,
     input logic        issue_dead,
     input logic        issue_global,
@@ -39,7 +40,7 @@ module aby_regpath_formal
     input logic       [3:0]                          exec_ready,
     input logic       [3:0]                          wb_valid,
     input warp_t      [3:0]                          wb_warp,
-    input reg_t       [3:0]                          wb_rd,
+    input logic       [3:0][REG_SEL_W-1:0]           wb_rd,
     input logic       [3:0]                          wb_rd_en,
     input logic       [3:0]                          wb_wr_en,
     input logic       [3:0]                          wb_fma_acc,
@@ -49,7 +50,7 @@ module aby_regpath_formal
     input logic       [3:0][LANES-1:0][VALUE_W-1:0] wb_value,
     input logic                                      load_valid,
     input warp_t                                     load_warp,
-    input reg_t                                      load_reg,
+    input logic       [REG_SEL_W-1:0]                load_reg,
     input beat_t                                     load_beat,
     input lane_mask_t                                load_mask,
     input logic       [LANES-1:0][VALUE_W-1:0]       load_value
@@ -57,7 +58,7 @@ module aby_regpath_formal
 
   localparam int unsigned UNITS = 4;
   localparam int unsigned SOURCES = 3;
-  localparam int unsigned REGS_USED = 8;
+  localparam int unsigned REGS_USED = 1 << REG_SEL_W;
   localparam int unsigned ROWS_PER_WARP = REGS_USED / MRF_BANKS * BEATS;
   localparam int unsigned HOLDERS = COLLECTORS + ISSUE_W;
   localparam int unsigned WQ_DEPTH = 8;
@@ -82,7 +83,7 @@ module aby_regpath_formal
   // Tracked warp, register and thread and the bypass bit are free inputs held
   // for the run, because read_slang ignores the anyconst attribute
   warp_t track_warp_q;
-  reg_t track_reg_q;
+  logic [REG_SEL_W-1:0] track_reg_q;
   logic [THREAD_W-1:0] track_thread_q;
   logic bypass_q;
 
@@ -110,10 +111,6 @@ module aby_regpath_formal
   assign track_bank = bank_t'(track_warp) + bank_t'(track_reg);
   assign track_row = row_t'(32'(track_warp) * ROWS_PER_WARP + (32'(track_reg) / MRF_BANKS) * BEATS)
                    | row_t'(track_beat);
-
-  always_comb begin
-    assume (32'(track_reg) < REGS_USED);
-  end
 
   // Design under proof
   aby_ctx_if ctx ();
@@ -214,12 +211,24 @@ module aby_regpath_formal
   lane_data_t [UNITS-1:0] wb_data;
   lane_data_t load_data;
 
+  // Only the tracked thread's writes carry a free value, and every other
+  // write carries zero. The register path never branches on data, so a read
+  // that returns a wrong value in some trace returns a zero in place of a one
+  // in the same trace with every other write set to zero.
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int p = 0; p < UNITS; p++) begin
-        wb_data[p][l] = 32'(wb_value[p][l]);
+        wb_data[p][l] = '0;
+        if (wb_warp[p] == track_warp && wb_rd[p] == track_reg && wb_beat[p] == track_beat
+            && l == int'(track_lane)) begin
+          wb_data[p][l] = 32'(wb_value[p][l]);
+        end
       end
-      load_data[l] = 32'(load_value[l]);
+      load_data[l] = '0;
+      if (load_warp == track_warp && load_reg == track_reg && load_beat == track_beat
+          && l == int'(track_lane)) begin
+        load_data[l] = 32'(load_value[l]);
+      end
     end
   end
 
@@ -231,7 +240,9 @@ module aby_regpath_formal
   always_comb begin
     {wb_lsu.valid, wb_div.valid, wb_fpu.valid, wb_alu.valid} = wb_valid;
     {wb_lsu.warp, wb_div.warp, wb_fpu.warp, wb_alu.warp} = wb_warp;
-    {wb_lsu.rd, wb_div.rd, wb_fpu.rd, wb_alu.rd} = wb_rd;
+    {wb_lsu.rd, wb_div.rd, wb_fpu.rd, wb_alu.rd} = {
+      reg_t'(wb_rd[3]), reg_t'(wb_rd[2]), reg_t'(wb_rd[1]), reg_t'(wb_rd[0])
+    };
     {wb_lsu.rd_en, wb_div.rd_en, wb_fpu.rd_en, wb_alu.rd_en} = wb_rd_en;
     {wb_lsu.wr_en, wb_div.wr_en, wb_fpu.wr_en, wb_alu.wr_en} = wb_wr_en;
     {wb_lsu.fma_acc, wb_div.fma_acc, wb_fpu.fma_acc, wb_alu.fma_acc} = wb_fma_acc;
@@ -377,8 +388,6 @@ module aby_regpath_formal
 
   function automatic logic shape_ok(issue_t inst);
     return inst.mask != '0 && inst.uop.unit inside {UNIT_ALU, UNIT_FPU, UNIT_DIV, UNIT_LSU}
-        && 32'(inst.uop.rs1) < REGS_USED && 32'(inst.uop.rs2) < REGS_USED
-        && 32'(inst.uop.rs3) < REGS_USED && 32'(inst.uop.rd) < REGS_USED
         && (!inst.uop.fma_acc || (inst.uop.unit == UNIT_FPU && inst.uop.rs3_en
                                   && inst.uop.rs3 == inst.uop.rd && inst.uop.rd_en))
         && (!inst.uop.dead || (inst.uop.unit == UNIT_ALU && !inst.uop.rd_en));
@@ -386,8 +395,8 @@ module aby_regpath_formal
 
   // Tracked writer: the one instruction in flight that writes the tracked
   // register. Its results come beat by beat on its own port after the beat
-  // was dispatched, and a global load sends its data to the write queue and
-  // then completes without a write.
+  // was dispatched. A global load either does the same on the load-store port
+  // or sends its data to the write queue and then completes without a write.
   logic writer_busy;
   unit_e writer_unit;
   mask_t writer_mask;
@@ -395,6 +404,7 @@ module aby_regpath_formal
   logic writer_global;
   logic [1:0] writer_sent;
   logic [1:0] writer_written;
+  logic writer_by_load;
 
   wire issue_track = issue_inst.warp == track_warp;
   wire issue_writer = issue_track && writes_reg(issue_inst, track_reg);
@@ -423,6 +433,7 @@ module aby_regpath_formal
       writer_busy <= 1'b0;
       writer_sent <= '0;
       writer_written <= '0;
+      writer_by_load <= 1'b0;
     end else begin
       if (issue_fire && issue_writer) begin
         writer_busy <= 1'b1;
@@ -432,12 +443,16 @@ module aby_regpath_formal
         writer_global <= issue_inst.uop.is_global_wr;
         writer_sent <= '0;
         writer_written <= '0;
+        writer_by_load <= 1'b0;
       end else begin
         if (|exec_writer) begin
           writer_sent <= writer_sent + 1'b1;
         end
         if ((|(wb_writer & wb_fire & wb_wr_en)) || (load_fire && load_writer)) begin
           writer_written <= writer_written + 1'b1;
+        end
+        if (load_fire && load_writer) begin
+          writer_by_load <= 1'b1;
         end
         if (writer_done) begin
           writer_busy <= 1'b0;
@@ -514,21 +529,18 @@ module aby_regpath_formal
       // Every register lies in the warp's allocation, and the scoreboard
       // allows one writer of a register in flight
       for (int p = 0; p < UNITS; p++) begin
-        assume (!wb_valid[p] || 32'(wb_rd[p]) < REGS_USED);
         for (int q = 0; q < p; q++) begin
           assume (!(wb_valid[p] && wb_valid[q] && wb_warp[p] == wb_warp[q] && wb_rd[p] == wb_rd[q]));
         end
       end
-      assume (!load_valid || 32'(load_reg) < REGS_USED);
 
       // Only the writer writes the tracked register, beat by beat after the
-      // beat was dispatched, with its own mask, and a global load completes
-      // after its data
+      // beat was dispatched, with its own mask
       for (int p = 0; p < UNITS; p++) begin
         if (wb_writer[p]) begin
           assume (writer_busy && int'(writer_unit) == p && wb_beat[p] == beat_t'(writer_written));
           assume (wb_fma_acc[p] == writer_fma && wb_mask[p] == writer_mask);
-          if (writer_global) begin
+          if (writer_by_load) begin
             assume (!wb_wr_en[p] && wb_last[p] && 32'(writer_written) == BEATS);
           end else begin
             assume (wb_wr_en[p] && 32'(writer_sent) > 32'(writer_written));
@@ -542,6 +554,7 @@ module aby_regpath_formal
       end
       if (load_writer) begin
         assume (writer_busy && writer_global && load_beat == beat_t'(writer_written));
+        assume (writer_written == '0 || writer_by_load);
         assume (32'(writer_sent) > 32'(writer_written));
         assume (load_mask == beat_mask_slice(writer_mask, load_beat));
       end

@@ -276,8 +276,8 @@ and its test.
    * - L25
      - The coherence proof's holder value property fails in the capture cycle, and no lemma covers an entry invalidated between the select and the read.
      - major
-     - The capture state, a lemma for it and a value property go into the coherence harness in the same change.
-     - ``make formal`` coherence tasks
+     - The coherence harness now compares every dispatched operand at the unit ports with a shadow of the tracked thread's latest write, so it has no holder value property and needs no lemma for the capture cycle.
+     - ``read_returns_latest`` in the ``regpath`` tasks of ``make formal`` (not decided, see the README's known issues) and ``aby_mrf_coherence_checker`` in every top-level test
    * - L26
      - A port that had no victim is held for one cycle, but in that cycle it can still be refused for want of a write-queue place, so the shortage returns.
      - minor

@@ -463,13 +463,17 @@ on the small build (see below).
   synthesis pass runs with `-nofsm`.
 - Register coherence is not proved, bounded or unbounded, and no `regpath`
   task is in `make formal`. The harness in `dv/formal` observes the RFC and
-  the MRF at their ports only. Within the 15 minutes a task may take,
-  `regpath:bmc` finds no counterexample in the first 7 cycles, which is too
-  short for a value to be written and read back, and `regpath:reach_full`
-  shows only that the write queue cannot be full in the first 8 cycles.
-  `regpath:prove` (`abc pdr`) leaves 8 of its 12 outputs undecided at the
-  time limit. The property is checked in simulation by
-  `aby_mrf_coherence_checker` in every top-level test.
+  the MRF at their ports only, and after it was made smaller (three-bit
+  register numbers, values only on the tracked thread's writes) the model
+  still has 1,707 flops and 36,700 AND gates. Within the 15 minutes a task
+  may take, `regpath:bmc` finds no counterexample in the first 7 cycles,
+  which is too short for a value to be written and read back, and
+  `regpath:prove` (`abc pdr`) leaves all 12 `read_returns_latest` outputs
+  undecided at frame 6. A bounded run of the full-queue reach point shows
+  only that the write queue cannot be full in the first 9 cycles. The
+  property is checked in simulation by `aby_mrf_coherence_checker` in every
+  top-level test, and `dv/formal/README.rst` describes a proof in two parts
+  as the next step.
 - The load-store unit reserves a global-queue place and a return tag for every
   instruction it takes, so global atomics that hold the L1 also hold back
   shared accesses of other warps at acceptance (review row Q4). The delay

@@ -40,3 +40,4 @@ rtl/mrf/aby_mrf_wq.sv
 rtl/mrf/aby_mrf.sv
 dv/formal/aby_sched_formal.sv
 dv/formal/aby_regpath_formal.sv
+dv/formal/aby_mrfpath_formal.sv

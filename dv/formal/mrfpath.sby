@@ -1,0 +1,26 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 12
+
+[engines]
+prove: abc pdr
+bmc: abc bmc3
+
+[script]
+read_slang --top aby_mrfpath_formal -f files.f
+prep -top aby_mrfpath_formal
+flatten
+memory_map -formal
+opt -full
+techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+files.f

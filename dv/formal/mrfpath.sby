@@ -6,6 +6,7 @@ bmc
 prove: mode prove
 bmc: mode bmc
 bmc: depth 12
+aigsmt none
 
 [engines]
 prove: abc pdr

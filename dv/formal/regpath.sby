@@ -12,6 +12,7 @@ bmc: depth 30
 reach: mode bmc
 reach: depth 30
 reach: expect fail
+aigsmt none
 
 [engines]
 prove: abc pdr

@@ -134,9 +134,9 @@ synth-table:
 	  status=$$?; cat $(SYN_DIR)/TABLE.txt; exit $$status
 
 # Placement and routing with the stock flow (outside CI), one top at a time. The
-# default is the whole SM in its layout configuration (rtl/cfg/layout); a unit of
-# the large build goes through as PNR_BUILD=large PNR_TOP=aby_div. PNR_TIME_LIMIT
-# (seconds) and PNR_MEMORY_GB stop a run that grows past them.
+# default is the whole SM in its layout configuration (rtl/cfg/layout), and a unit
+# goes through on its own as PNR_TOP=aby_div. PNR_TIME_LIMIT (seconds) and
+# PNR_MEMORY_GB stop a run that grows past them.
 PNR_BUILD ?= layout
 PNR_TOP   ?= aby_sm
 PNR_DIR   := $(BUILD_DIR)/pnr
@@ -146,7 +146,8 @@ pnr:
 
 pnr-table:
 	python3 syn/pnr_table.py $(PNR_DIR)/$(PNR_BUILD)/$(PNR_TOP)/reports/asap7/$(PNR_BUILD)_$(PNR_TOP)/base \
-	  $(PNR_DIR)/$(PNR_BUILD)/$(PNR_TOP)/logs/asap7/$(PNR_BUILD)_$(PNR_TOP)/base
+	  $(PNR_DIR)/$(PNR_BUILD)/$(PNR_TOP)/logs/asap7/$(PNR_BUILD)_$(PNR_TOP)/base \
+	  $(PNR_DIR)/$(PNR_BUILD)/$(PNR_TOP)/pnr_status.txt
 
 # Gate-level runs of a synthesized aby_sm (after make synth): one top-level case
 # against the model's final memory in Verilator, and reset from unknown state in

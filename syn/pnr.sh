@@ -76,4 +76,4 @@ for stage in $stages; do
 done
 
 python3 "$root/syn/pnr_table.py" "$run_dir/reports/asap7/${build}_$top/base" \
-  "$run_dir/logs/asap7/${build}_$top/base" | tee "$run_dir/pnr_table.txt"
+  "$run_dir/logs/asap7/${build}_$top/base" "$status_file" | tee "$run_dir/pnr_table.txt"

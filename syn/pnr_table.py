@@ -66,11 +66,32 @@ def load_power(report_dir):
     return power
 
 
+def load_status(path):
+    """Run time and peak memory of a run that reached the end of its finish stage."""
+    if not os.path.exists(path):
+        raise SystemExit(f"FAIL pnr table: no status file {path}")
+    with open(path, encoding="utf-8") as handle:
+        lines = [line.strip() for line in handle if line.strip()]
+    peak_gb = 0.0
+    elapsed = None
+    finished = False
+    for line in lines[1:]:
+        fields = line.replace(",", "").split()
+        if fields[0] != "DONE" or fields[2] != "peak" or fields[4] != "GB" or fields[6] != "s":
+            raise SystemExit(f"FAIL pnr table: the run did not finish ({line})")
+        peak_gb = max(peak_gb, float(fields[3]))
+        elapsed = int(fields[5])
+        finished = fields[1] == "finish:"
+    if not finished:
+        raise SystemExit(f"FAIL pnr table: no finish stage in {path}")
+    return elapsed, peak_gb
+
+
 def main():
-    if len(sys.argv) != 3:
-        print("usage: pnr_table.py REPORT_DIR LOG_DIR", file=sys.stderr)
+    if len(sys.argv) not in (3, 4):
+        print("usage: pnr_table.py REPORT_DIR LOG_DIR [STATUS_FILE]", file=sys.stderr)
         return 2
-    report_dir, log_dir = sys.argv[1:]
+    report_dir, log_dir = sys.argv[1:3]
     metrics = load_metrics(log_dir)
     corners = load_corners(report_dir)
 
@@ -100,6 +121,10 @@ def main():
         if scene not in power:
             raise SystemExit(f"FAIL pnr table: no total power at {scene} in 6_finish.rpt")
         rows.append((f"power at {scene} (mW)", f"{1000 * power[scene]:.2f}"))
+    if len(sys.argv) == 4:
+        elapsed, peak_gb = load_status(sys.argv[3])
+        rows.append(("run time (s)", f"{elapsed:,}"))
+        rows.append(("peak memory (GB)", f"{peak_gb:.1f}"))
 
     width = max(len(name) for name, _ in rows)
     print(f"| {'result':<{width}} | figure |")

@@ -153,11 +153,13 @@ configuration and SDC, with placement and routing settings added, setup timed
 at the WC corner and hold at the BC corner. Each run has a wall-clock and a
 memory limit (`PNR_TIME_LIMIT`, `PNR_MEMORY_GB`) and records in
 `pnr_status.txt` the stage it reached, its peak memory and what stopped it.
-`make pnr-table` reads the flow's reports into one table (area, utilization,
-macros, setup WNS and TNS, hold WNS, DRC count, power) and fails on a missing
-section. `PNR_BUILD=layout` selects `rtl/cfg/layout`, the whole SM at 4
-threads on 2 lanes, 4 warps and 2 RFC slots, and `PNR_BUILD=small` the whole
-small build.
+`make pnr-table` reads the flow's reports and the run's status into one
+table (area, utilization, macros, setup WNS and TNS, hold WNS, DRC count,
+power, run time, peak memory) and fails on a missing section or a run that
+did not finish. `PNR_BUILD=small` selects the whole small build,
+`PNR_BUILD=layout` the reduced configuration of `rtl/cfg/layout` and
+`PNR_BUILD=narrow` the smaller one of `rtl/cfg/narrow` (see Layout of the
+units under Measured results).
 
 `make gate-sim` runs the small build's netlist. Yosys first replaces every
 cell with its logic (`dv/gate/aby_gate_expand.tcl`), because Verilator 5.052
@@ -208,7 +210,7 @@ follow the first table.
 | synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -724.3 ps (1,230,899; 66,177; 0), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +657.2 ps (598,199; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
 | synthesis of the whole small build | 2,408,503 cells and 303,012 um2 after the flow's synthesis step (2 h 13 min, 5.4 GB peak, on the tree before the changes listed under Features that this tree adds); its timing run was stopped after 65 minutes at 10.7 GB | `make pnr PNR_BUILD=small` (its synthesis step) |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
-| layout, `aby_div` at 2 of its 8 lanes (11,303 cells after synthesis) | routed with no DRC violations: 1,456.9 um2, 13,201 standard cells, 33.2% utilization, setup WNS +598.9 ps (TNS 0) at WC, hold WNS +46.2 ps at BC, power 2.87 mW at WC and 4.60 mW at BC; 2,940 s in all on two threads, 5.5 GB peak | `make pnr PNR_BUILD=layout PNR_TOP=aby_div`, then `make pnr-table` |
+| layout of the large build unit by unit, at reduced parameters | `aby_sched` and `aby_div` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=layout PNR_TOP=<unit>`, then `make pnr-table` |
 | `.ci/run` on a clean clone, 8 cores | passed in 1,857 s on a quiet machine: lint and elaboration 208 s, `make test` 980 s with `make formal` beside it, then `make mutants`; not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
 
 The targets were measured by `make measure` on the measurement cases of
@@ -362,6 +364,52 @@ R2 offered an instruction that found no free collector.
 | `msgemm_small` | small | 0.32 | 8.25 | 2.68 | 2.42 | 0.37 | 297,938 |
 | `mstencil` | small | 0.24 | 5.61 | 1.75 | 0.54 | 0.22 | 5,059 |
 
+### Layout of the units
+
+The large build is laid out unit by unit, each unit on its own with its
+interface ports flattened as in `make synth`. None of them fits a run here
+at full size. After synthesis they range from 51,092 cells (`aby_div`) to
+1,230,899 (`aby_rfc`), while a 10,425-cell unit took just over an hour and
+4.6 GB to route. Each unit is therefore built from the same RTL with smaller
+parameters. `rtl/cfg/layout` has 4 threads on 2 lanes, 4 warps, 2 RFC slots,
+2 MRF banks of 32 rows, one issue slot, 2 CTAs, one SFU lane and 2 divider
+lanes, a 2 KB L1 with 4 MSHRs and 2 fill buffers, and 1 KB of shared memory.
+`rtl/cfg/narrow` is the same on one lane and 2 warps. We use it for units
+whose detailed routing at 2 lanes grew past the 8 GB a run may take here.
+
+The cell counts below are after the flow's synthesis step
+(`make pnr` runs it first, and `syn/synth.sh build/synth <configuration>
+<unit>` alone gives the same count).
+
+| unit | large build | `layout` | `narrow` |
+|---|---|---|---|
+| `aby_sched` | 173,134 | 10,425 | |
+| `aby_div` | 51,092 | 11,303 | |
+| `aby_simt` | 133,288 | 21,000 | 11,886 |
+| `aby_alu` | 320,396 | 22,276 | 11,965 |
+| `aby_ctrl` | 66,335 | 29,456 | |
+| `aby_fetch` | 172,113 | 42,303 | |
+| `aby_rfc` | 1,230,899 | 44,571 | |
+| `aby_fpu` | 752,085 | 54,701 | |
+| `aby_mrf` | 851,296 | 99,818 | |
+| `aby_lsu` | 598,199 | 129,758 | |
+| `aby_l1d` | 685,793 | 276,064 | |
+
+Some units shrink far less than the lanes and warps. The instruction cache
+has a fixed 16 KB (16 macros in every configuration), and every line path of
+the load-store unit and the L1 is 128 bytes wide whatever the lane count.
+The load-store unit's return path alone is 44,772 cells in `layout`, and the
+L1's atomic unit 82,221.
+
+Each routed unit is given below. Setup is timed at WC and hold at BC, and the
+run time covers synthesis through the finish stage with 3 threads (2 for
+`aby_div`).
+
+| unit | configuration | area (um2) | standard cells | utilization | macros | setup WNS / TNS (ps) | hold WNS (ps) | DRC violations | power WC / BC (mW) | run time (s) | peak memory (GB) | make target |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `aby_sched` | `layout` (10,425 cells) | 1,491.9 | 12,761 | 34.0% | 0 | +178.5 / 0 | +40.2 | 0 | 1.27 / 2.02 | 3,866 | 4.6 | `make pnr PNR_BUILD=layout PNR_TOP=aby_sched`, then `make pnr-table` with the same settings |
+| `aby_div` | `layout` (11,303 cells) | 1,456.9 | 13,201 | 33.2% | 0 | +598.9 / 0 | +46.2 | 0 | 2.87 / 4.60 | 2,940 | 5.5 | `make pnr PNR_BUILD=layout PNR_TOP=aby_div`, then `make pnr-table` with the same settings |
+
 ## Known issues
 
 Each line is a missed target, a feature not yet built or a weakness found by
@@ -443,19 +491,23 @@ on the small build (see below).
   Icarus build of the reduced SM's netlist was killed for memory, and the
   reduced configuration's 4-thread warps do not fit the testbench and model,
   which assume 32 threads.
-- `make pnr` has routed only `aby_div`, at 2 of its 8 lanes in the layout
-  configuration. The whole small build stopped after synthesis (design-review
-  row D5). The reduced whole SM (`rtl/cfg/layout`, 4 threads on 2 lanes, 4
-  warps) is still 690,366 cells, because the L1, the instruction cache and the
-  128-byte line paths do not shrink with lanes or warps. Its run stopped in
-  the floorplan's repair step after 2,926 s at the earlier 40% utilization,
-  and it has not been run at the current floorplan settings. No other unit has
-  been laid out, at full or reduced size, because at about 18 GB per 60,000
-  cells the full units do not fit this machine. Two earlier runs of `aby_div`
-  at 40% utilization and a placement density of 0.60 did not finish (one
-  spent 1,105 s in global routing and over an hour in detailed routing), so
-  the flow now places at 30% and 0.45 and stops detailed routing after 24
-  passes; the routed run above needed 6.
+- `make pnr` has routed `aby_sched` and `aby_div` of the large build's 11
+  units, both in `rtl/cfg/layout`, and no unit at full size. `aby_simt` in
+  `rtl/cfg/layout` (21,000 cells) was stopped by hand in its first detailed
+  routing pass after 1,832 s, at 6.2 GB and growing, because the machine was
+  down to 2 GB free with a second run beside it. Its second attempt runs in
+  `rtl/cfg/narrow`, where `aby_alu` also runs, because at 22,276 cells in
+  `rtl/cfg/layout` it would have grown past the same limit.
+- The whole small build stopped after synthesis (design-review row D5). The
+  reduced whole SM (`rtl/cfg/layout`) is still 690,366 cells, because the L1,
+  the instruction cache and the 128-byte line paths do not shrink with lanes
+  or warps. Its run stopped in the floorplan's repair step after 2,926 s at
+  the earlier 40% utilization, and it has not been run at the current
+  floorplan settings. Two earlier runs of `aby_div` at 40% utilization and a
+  placement density of 0.60 did not finish (one spent 1,105 s in global
+  routing and over an hour in detailed routing), so the flow now places at
+  30% and 0.45 and stops detailed routing after 24 passes. The routed
+  `aby_div` needed 6 and `aby_sched` 5.
 - Do not pass `-t` in `YOSYS_FLAGS` to `make synth`: the flow reads module
   lists back from Yosys output, and the timestamps make it fail with "module
   not found".

@@ -210,7 +210,7 @@ follow the first table.
 | synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -724.3 ps (1,230,899; 66,177; 0), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +657.2 ps (598,199; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
 | synthesis of the whole small build | 2,408,503 cells and 303,012 um2 after the flow's synthesis step (2 h 13 min, 5.4 GB peak, on the tree before the changes listed under Features that this tree adds); its timing run was stopped after 65 minutes at 10.7 GB | `make pnr PNR_BUILD=small` (its synthesis step) |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
-| layout of the large build unit by unit, at reduced parameters | `aby_sched` and `aby_div` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=layout PNR_TOP=<unit>`, then `make pnr-table` |
+| layout of the large build unit by unit, at reduced parameters | `aby_sched`, `aby_div` and `aby_simt` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` |
 | `.ci/run` on a clean clone, 8 cores | passed in 1,857 s on a quiet machine: lint and elaboration 208 s, `make test` 980 s with `make formal` beside it, then `make mutants`; not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
 
 The targets were measured by `make measure` on the measurement cases of
@@ -387,19 +387,21 @@ The cell counts below are after the flow's synthesis step
 | `aby_div` | 51,092 | 11,303 | |
 | `aby_simt` | 133,288 | 21,000 | 11,886 |
 | `aby_alu` | 320,396 | 22,276 | 11,965 |
-| `aby_ctrl` | 66,335 | 29,456 | |
-| `aby_fetch` | 172,113 | 42,303 | |
-| `aby_rfc` | 1,230,899 | 44,571 | |
-| `aby_fpu` | 752,085 | 54,701 | |
+| `aby_ctrl` | 66,335 | 29,456 | 29,205 |
+| `aby_fetch` | 172,113 | 42,303 | 36,503 |
+| `aby_rfc` | 1,230,899 | 44,571 | 42,292 |
+| `aby_fpu` | 752,085 | 54,701 | 39,571 |
 | `aby_mrf` | 851,296 | 99,818 | |
-| `aby_lsu` | 598,199 | 129,758 | |
+| `aby_lsu` | 598,199 | 129,758 | 128,527 |
 | `aby_l1d` | 685,793 | 276,064 | |
 
 Some units shrink far less than the lanes and warps. The instruction cache
 has a fixed 16 KB (16 macros in every configuration), and every line path of
 the load-store unit and the L1 is 128 bytes wide whatever the lane count.
 The load-store unit's return path alone is 44,772 cells in `layout`, and the
-L1's atomic unit 82,221.
+L1's atomic unit 82,221. `aby_mrf` does not synthesize in `narrow`, because
+the slang frontend stops on a construct it does not implement at one MRF
+lane a bank. `aby_l1d` was not synthesized in `narrow`.
 
 Each routed unit is given below. Setup is timed at WC and hold at BC, and the
 run time covers synthesis through the finish stage with 3 threads (2 for
@@ -408,6 +410,7 @@ run time covers synthesis through the finish stage with 3 threads (2 for
 | unit | configuration | area (um2) | standard cells | utilization | macros | setup WNS / TNS (ps) | hold WNS (ps) | DRC violations | power WC / BC (mW) | run time (s) | peak memory (GB) | make target |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | `aby_sched` | `layout` (10,425 cells) | 1,491.9 | 12,761 | 34.0% | 0 | +178.5 / 0 | +40.2 | 0 | 1.27 / 2.02 | 3,866 | 4.6 | `make pnr PNR_BUILD=layout PNR_TOP=aby_sched`, then `make pnr-table` with the same settings |
+| `aby_simt` | `narrow` (11,886 cells) | 1,636.8 | 12,959 | 31.9% | 0 | +524.3 / 0 | +45.2 | 0 | 1.94 / 3.07 | 2,808 | 4.7 | `make pnr PNR_BUILD=narrow PNR_TOP=aby_simt`, then `make pnr-table` with the same settings |
 | `aby_div` | `layout` (11,303 cells) | 1,456.9 | 13,201 | 33.2% | 0 | +598.9 / 0 | +46.2 | 0 | 2.87 / 4.60 | 2,940 | 5.5 | `make pnr PNR_BUILD=layout PNR_TOP=aby_div`, then `make pnr-table` with the same settings |
 
 ## Known issues
@@ -491,13 +494,30 @@ on the small build (see below).
   Icarus build of the reduced SM's netlist was killed for memory, and the
   reduced configuration's 4-thread warps do not fit the testbench and model,
   which assume 32 threads.
-- `make pnr` has routed `aby_sched` and `aby_div` of the large build's 11
-  units, both in `rtl/cfg/layout`, and no unit at full size. `aby_simt` in
-  `rtl/cfg/layout` (21,000 cells) was stopped by hand in its first detailed
-  routing pass after 1,832 s, at 6.2 GB and growing, because the machine was
-  down to 2 GB free with a second run beside it. Its second attempt runs in
-  `rtl/cfg/narrow`, where `aby_alu` also runs, because at 22,276 cells in
-  `rtl/cfg/layout` it would have grown past the same limit.
+- `make pnr` has routed 3 of the large build's 11 units, all at reduced
+  parameters and none at full size: `aby_sched` and `aby_div` in
+  `rtl/cfg/layout` and `aby_simt` in `rtl/cfg/narrow` (see Layout of the
+  units). The other units did not route.
+  - `aby_simt` in `rtl/cfg/layout` (21,000 cells) was stopped by hand in its
+    first detailed routing pass after 1,832 s. It had reached 6.2 GB and was
+    still growing, and the machine was down to 2 GB free with a second run
+    beside it. After global routing it had 22,683 standard cells at 31.8%
+    utilization, with a worst setup slack of +275.7 ps and hold of +52.4 ps
+    in the flow's metrics. Its second attempt in `rtl/cfg/narrow` routed.
+  - `aby_alu` in `rtl/cfg/narrow` (11,965 cells) was stopped by hand at the
+    start of detailed routing after 655 s, to leave one run on a machine
+    with less than 10 GB free. After global routing it had 13,435 standard
+    cells at 32.1% utilization, a worst setup slack of +636.8 ps and hold of
+    +30.3 ps. It was not run at 2 lanes (22,276 cells), because `aby_simt`
+    at that size had grown past 6 GB in its first routing pass.
+  - `aby_ctrl`, `aby_fetch`, `aby_rfc`, `aby_fpu`, `aby_mrf`, `aby_lsu` and
+    `aby_l1d` were not run. In their smaller configuration they are 29,205
+    to 276,064 cells. The routed units took 47 to 64 minutes and 4.6 to
+    5.5 GB for 11,000 to 13,000 cells, so each of these would need several
+    hours and most likely more than the 8 GB a run may take here. No time
+    was left for them after the units above. The line paths of the
+    load-store unit and the L1 do not shrink with the parameters, which
+    keeps those two above 128,000 cells in any configuration here.
 - The whole small build stopped after synthesis (design-review row D5). The
   reduced whole SM (`rtl/cfg/layout`) is still 690,366 cells, because the L1,
   the instruction cache and the 128-byte line paths do not shrink with lanes
@@ -507,7 +527,7 @@ on the small build (see below).
   placement density of 0.60 did not finish (one spent 1,105 s in global
   routing and over an hour in detailed routing), so the flow now places at
   30% and 0.45 and stops detailed routing after 24 passes. The routed
-  `aby_div` needed 6 and `aby_sched` 5.
+  `aby_div` needed 6, `aby_sched` 5 and `aby_simt` 4.
 - Do not pass `-t` in `YOSYS_FLAGS` to `make synth`: the flow reads module
   lists back from Yosys output, and the timestamps make it fail with "module
   not found".

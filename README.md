@@ -513,11 +513,11 @@ on the small build (see below).
   - `aby_ctrl`, `aby_fetch`, `aby_rfc`, `aby_fpu`, `aby_mrf`, `aby_lsu` and
     `aby_l1d` were not run. In their smaller configuration they are 29,205
     to 276,064 cells. The routed units took 47 to 64 minutes and 4.6 to
-    5.5 GB for 11,000 to 13,000 cells, so each of these would need several
+    5.5 GB for 10,000 to 12,000 cells after synthesis, so each of these would need several
     hours and most likely more than the 8 GB a run may take here. No time
     was left for them after the units above. The line paths of the
     load-store unit and the L1 do not shrink with the parameters, which
-    keeps those two above 128,000 cells in any configuration here.
+    keeps the load-store unit at 128,527 cells even on one lane.
 - The whole small build stopped after synthesis (design-review row D5). The
   reduced whole SM (`rtl/cfg/layout`) is still 690,366 cells, because the L1,
   the instruction cache and the 128-byte line paths do not shrink with lanes

@@ -374,14 +374,16 @@ at full size. After synthesis they range from 51,092 cells (`aby_div`) to
 parameters. `rtl/cfg/layout` has 4 threads on 2 lanes, 4 warps, 2 RFC slots,
 2 MRF banks of 32 rows, one issue slot, 2 CTAs, one SFU lane and 2 divider
 lanes, a 2 KB L1 with 4 MSHRs and 2 fill buffers, and 1 KB of shared memory.
-`rtl/cfg/narrow` is the same on one lane and 2 warps. We use it for units
-whose detailed routing at 2 lanes grew past the 8 GB a run may take here.
+`rtl/cfg/narrow` is the same on one lane and 2 warps, with one divider lane
+and one MRF lane a bank. We use it for units whose detailed routing at 2
+lanes would outgrow the 8 GB a run may take here (`aby_simt` at 2 lanes
+reached 6.2 GB halfway through its first pass).
 
 The cell counts below are after the flow's synthesis step
-(`make pnr` runs it first, and `syn/synth.sh build/synth <configuration>
-<unit>` alone gives the same count).
+(`make pnr` runs it first, and `SYN_TIMING=0 syn/synth.sh build/synth
+<configuration> <unit>` runs it alone).
 
-| unit | large build | `layout` | `narrow` |
+| unit | large build (cells) | `layout` (cells) | `narrow` (cells) |
 |---|---|---|---|
 | `aby_sched` | 173,134 | 10,425 | |
 | `aby_div` | 51,092 | 11,303 | |

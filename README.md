@@ -627,7 +627,7 @@ on the small build (see below).
 | folder | contents |
 |---|---|
 | `rtl/` | RTL, one folder per unit, `aby_large.f`, `aby_small.f` and `aby_checkers.f` file lists |
-| `rtl/cfg/` | configuration packages of the two builds, of the reduced layout configuration and of the formal proofs |
+| `rtl/cfg/` | configuration packages of the two builds, of the two reduced layout configurations and of the formal proofs |
 | `dv/unit/` | unit testbenches |
 | `dv/tb/`, `dv/model/` | top-level testbench with its probes, and the C reference model over DPI |
 | `dv/gen/` | random program generator and the DEAD-hint liveness check |

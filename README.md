@@ -376,8 +376,9 @@ parameters. `rtl/cfg/layout` has 4 threads on 2 lanes, 4 warps, 2 RFC slots,
 lanes, a 2 KB L1 with 4 MSHRs and 2 fill buffers, and 1 KB of shared memory.
 `rtl/cfg/narrow` is the same on one lane and 2 warps, with one divider lane
 and one MRF lane a bank. We use it for units whose detailed routing at 2
-lanes would outgrow the 8 GB a run may take here (`aby_simt` at 2 lanes
-reached 6.2 GB halfway through its first pass).
+lanes would outgrow the 8 GB a run may take here. `aby_simt` at 2 lanes
+reached 6.2 GB halfway through its first pass, and `aby_ctrl` at 29,456
+cells passed 8 GB in its first pass.
 
 The cell counts below are after the flow's synthesis step
 (`make pnr` runs it first, and `SYN_TIMING=0 syn/synth.sh build/synth
@@ -512,12 +513,19 @@ on the small build (see below).
     cells at 32.1% utilization, a worst setup slack of +636.8 ps and hold of
     +30.3 ps. It was not run at 2 lanes (22,276 cells), because `aby_simt`
     at that size had grown past 6 GB in its first routing pass.
-  - `aby_ctrl`, `aby_fetch`, `aby_rfc`, `aby_fpu`, `aby_mrf`, `aby_lsu` and
-    `aby_l1d` were not run. In their smaller configuration they are 29,205
-    to 276,064 cells. The routed units took 47 to 64 minutes and 4.6 to
-    5.5 GB for 10,000 to 12,000 cells after synthesis, so each of these would need several
-    hours and most likely more than the 8 GB a run may take here. No time
-    was left for them after the units above. The line paths of the
+  - `aby_ctrl` in `rtl/cfg/layout` (29,456 cells) was stopped by its 8 GB
+    memory limit 40% of the way through its first detailed routing pass,
+    after 1,628 s at 8.1 GB. After global routing it had 33,768 standard
+    cells at 32.7% utilization, a worst setup slack of +636.8 ps and hold of
+    +46.1 ps. `rtl/cfg/narrow` hardly shrinks it (29,205 cells), and no
+    second attempt was made before the deadline.
+  - `aby_fetch`, `aby_rfc`, `aby_fpu`, `aby_mrf`, `aby_lsu` and `aby_l1d`
+    were not run. In their smaller configuration they are 36,503 to 276,064
+    cells. The routed units took 47 to 64 minutes and 4.6 to 5.5 GB for
+    10,000 to 12,000 cells after synthesis, and `aby_ctrl` passed 8 GB at
+    29,456, so each of these would need several hours and more than the
+    8 GB a run may take here. No time was left for them after the units
+    above. The line paths of the
     load-store unit and the L1 do not shrink with the parameters, which
     keeps the load-store unit at 128,527 cells even on one lane.
 - The whole small build stopped after synthesis (design-review row D5). The

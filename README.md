@@ -500,7 +500,7 @@ on the small build (see below).
 - `make pnr` has routed 3 of the large build's 11 units, all at reduced
   parameters and none at full size: `aby_sched` and `aby_div` in
   `rtl/cfg/layout` and `aby_simt` in `rtl/cfg/narrow` (see Layout of the
-  units). The other units did not route.
+  units). The other attempts did not route.
   - `aby_simt` in `rtl/cfg/layout` (21,000 cells) was stopped by hand in its
     first detailed routing pass after 1,832 s. It had reached 6.2 GB and was
     still growing, and the machine was down to 2 GB free with a second run
@@ -525,9 +525,9 @@ on the small build (see below).
     10,000 to 12,000 cells after synthesis, and `aby_ctrl` passed 8 GB at
     29,456, so each of these would need several hours and more than the
     8 GB a run may take here. No time was left for them after the units
-    above. The line paths of the
-    load-store unit and the L1 do not shrink with the parameters, which
-    keeps the load-store unit at 128,527 cells even on one lane.
+    above. The line paths of the load-store unit and the L1 do not shrink
+    with the parameters, which keeps the load-store unit at 128,527 cells
+    even on one lane.
 - The whole small build stopped after synthesis (design-review row D5). The
   reduced whole SM (`rtl/cfg/layout`) is still 690,366 cells, because the L1,
   the instruction cache and the 128-byte line paths do not shrink with lanes

@@ -550,7 +550,7 @@ rows G2 to G13 are the faults and notes of that review, in its order.
    * - G4
      - A warp is demoted, or exits, with a held load in flight, and the data reaches W while the warp's slot is being flushed. ``aby_rfc_checker``'s rule that no result arrives during its warp's flush fires, and dropping the rule would hide a real scheduler fault for every other result.
      - major
-     - The rule now exempts only global-load data on the load-store port, and the specification states that such data is the one long result that may reach the slot, matched against the owner and flush state of its own cycle. The formal harness is unchanged, so its global writer still sends data only on the load-store unit's MRF port, and the register-path proof is still not decided (see the README).
+     - The rule now exempts only global-load data on the load-store port, and the specification states that such data is the one long result that may reach the slot, matched against the owner and flush state of its own cycle. The formal harness lets a tracked global load deliver its data either as load-store write-back beats or through the load-store unit's MRF port, but the register-path proof is still not decided (see the README).
      - ``dv/unit/regpath`` directed case ``directed_held_flush`` (a slot of three entries, the release swept from before the flush request to after the slot is freed), both builds. The data must land at every walker index in the large build, and at the three empty steps in the small build, where a step that writes an entry takes both queue places. A release while another slot's flush holds the request back is not written, because the testbench never overlaps flushes
    * - G5
      - Small build: the first beat of a held ``LW x5`` allocates entry e, which stays pending, and the warp's flush starts before the second beat. The walker writes e back with the first beat's threads, and the second beat goes to the queue on its own. The queue keeps the order, but the MRF counts a register write only at its first beat, so the second beat's write is not counted, and the top-level counter cross-check of ``barrier_rounds_limit4`` failed on it.

@@ -514,10 +514,6 @@ on the small build (see below).
   `aby_rfc` has been run since (design-review row G6), so their slack after
   the change is not measured. The capture decision and the write-back source
   read only flops, and no path runs from `wb_lsu.ready` to `mrfwr_lsu`.
-- The register-path formal harness still sends global-load data only on the
-  load-store unit's MRF port, so held results are outside its environment
-  (design-review row G4). The register-path proof was not decided before this
-  change either.
 - Parts of the held path have no test: a held result that arrives while
   another slot's flush holds its warp's flush request back (the register-path
   testbench never overlaps flushes), a bound on how long a tagged completion
@@ -610,8 +606,10 @@ on the small build (see below).
 - Register coherence is not proved, bounded or unbounded, and no `regpath`
   task is in `make formal`. The harness in `dv/formal` observes the RFC and
   the MRF at their ports only, and after it was made smaller (three-bit
-  register numbers, values only on the tracked thread's writes) the model
-  still has 1,707 flops and 36,700 AND gates. Within the 15 minutes a task
+  register numbers, values only on the tracked thread's writes, and a tracked
+  global load that writes either through the load-store write-back port or
+  through the load-store unit's MRF port) the model still has 1,707 flops
+  and 36,700 AND gates. Within the 15 minutes a task
   may take, `regpath:bmc` finds no counterexample in the first 7 cycles,
   which is too short for a value to be written and read back, and
   `regpath:prove` (`abc pdr`) leaves all 12 `read_returns_latest` outputs

@@ -44,6 +44,7 @@ module aby_regpath_formal
     input logic       [3:0]                          wb_rd_en,
     input logic       [3:0]                          wb_wr_en,
     input logic       [3:0]                          wb_fma_acc,
+    input logic                                      wb_lsu_global,
     input beat_t      [3:0]                          wb_beat,
     input logic       [3:0]                          wb_last,
     input mask_t      [3:0]                          wb_mask,
@@ -253,7 +254,8 @@ module aby_regpath_formal
     {wb_lsu.seq, wb_div.seq, wb_fpu.seq, wb_alu.seq} = '0;
     {wb_lsu.pc, wb_div.pc, wb_fpu.pc, wb_alu.pc} = '0;
     {wb_lsu.rd_fp, wb_div.rd_fp, wb_fpu.rd_fp, wb_alu.rd_fp} = '0;
-    {wb_lsu.global_load, wb_div.global_load, wb_fpu.global_load, wb_alu.global_load} = '0;
+    {wb_div.global_load, wb_fpu.global_load, wb_alu.global_load} = '0;
+    wb_lsu.global_load = wb_lsu_global;
     mrfwr_lsu.valid = load_valid;
     mrfwr_lsu.warp = load_warp;
     mrfwr_lsu.rd = load_reg;
@@ -533,6 +535,13 @@ module aby_regpath_formal
         for (int q = 0; q < p; q++) begin
           assume (!(wb_valid[p] && wb_valid[q] && wb_warp[p] == wb_warp[q] && wb_rd[p] == wb_rd[q]));
         end
+      end
+
+      // Global-load data on the load-store port is marked as such, and the
+      // tracked register's writer marks it exactly when it is a held load
+      assume (!wb_lsu_global || (wb_valid[3] && wb_wr_en[3]));
+      if (wb_writer[3]) begin
+        assume (wb_lsu_global == (writer_global && wb_wr_en[3]));
       end
 
       // Only the writer writes the tracked register, beat by beat after the

@@ -150,36 +150,51 @@ pnr-table:
 
 # Gate-level runs of a synthesized aby_sm (after make synth): one top-level case
 # against the model's final memory in Verilator, and reset from unknown state in
-# Icarus. GATE_NETLIST picks the netlist, by default the small build's. Both
-# tools take the netlist with every cell replaced by its logic, and flops,
+# Icarus. GATE_NETLIST picks the netlist, by default the small build's.
+# dv/gate/aby_gate_expand.py rewrites every standard cell as its logic, with the
+# combinational functions read from the platform's Liberty files and the flops,
 # latches and clock gates from dv/gate/aby_gate_cells.v, because the platform's
-# sequential models do not simulate in either tool.
+# own cell models simulate in neither tool. Icarus gets every cell as a UDP
+# instead (dv/gate/aby_gate_primitives.v for the sequential ones), which it
+# compiles in a third of the time and under half the memory of the assignments.
 GATE_DIR     ?= $(BUILD_DIR)/gate
 GATE_NETLIST ?= $(SYN_DIR)/small/aby_sm/results/asap7/small_aby_sm/base/1_2_yosys.v
 GATE_CASE    ?= saxpy
 GATE_TOP_DIR := $(BUILD_DIR)/small/top
-GATE_LIBRARY := dv/gate/aby_gate_cells.v dv/gate/fakeram7_256x32.v
-# A netlist of 170,000 cells gives about 38 MB of C++, which is compiled unoptimized.
+GATE_JOBS    ?= $(JOBS)
+GATE_LIBERTY  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GATE_EXPAND   = python3 dv/gate/aby_gate_expand.py --liberty-dir $(GATE_LIBERTY) --cells dv/gate/aby_gate_cells.v
+GATE_SOURCES := dv/gate/aby_gate_expand.py dv/gate/aby_gate_cells.v
+GATE_TIME    := /usr/bin/time -f "%e %M"
 # Yosys writes a wide port connection as one concatenation on one line, which can
-# pass the preprocessor's default limit of 40,000 tokens.
+# pass the preprocessor's default limit of 40,000 tokens. The C++ is compiled
+# unoptimized in many small groups, because one group of a large netlist takes
+# gcc longer than all the others put together.
 GATE_VERILATOR_FLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style \
-                        --x-assign unique --x-initial unique -j $(JOBS) -O1 \
-                        --preproc-token-limit 2000000 \
+                        --x-assign unique --x-initial unique -j $(GATE_JOBS) -O1 \
+                        --preproc-token-limit 2000000 --output-groups 64 \
                         -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 gate-sim: gate-reset gate-saxpy
 
 gate-check-inputs:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL gate: FLOW_HOME must point at the OpenROAD flow"; exit 1; }
 	@test -f $(GATE_NETLIST) || { echo "FAIL gate: no netlist $(GATE_NETLIST), run make synth"; exit 1; }
-	@for f in $(GATE_LIBRARY); do test -f $$f || { echo "FAIL gate: no cell models $$f"; exit 1; }; done
 
-$(GATE_DIR)/aby_sm_expanded.v: $(GATE_NETLIST) dv/gate/aby_gate_expand.tcl dv/gate/aby_gate_cells.v
+# Each step prints its wall-clock time and peak memory
+$(GATE_DIR)/aby_sm_expanded.v: $(GATE_NETLIST) $(GATE_SOURCES)
 	@mkdir -p $(GATE_DIR)
-	@start=$$(date +%s); \
-	NETLIST=$(GATE_NETLIST) TOP=aby_sm OUTPUT=$@.tmp TMPDIR=/tmp $(YOSYS) -q -l $(GATE_DIR)/expand.log \
-	  -c dv/gate/aby_gate_expand.tcl > /dev/null 2>&1 || \
-	  { grep -E "ERROR" $(GATE_DIR)/expand.log; echo "FAIL gate: netlist not expanded"; exit 1; }; \
-	echo "gate: cells expanded in $$(( $$(date +%s) - start )) s"
+	@$(GATE_TIME) -o $(GATE_DIR)/expand.time $(GATE_EXPAND) $(GATE_NETLIST) $@.tmp > $(GATE_DIR)/expand.log 2>&1 || \
+	  { tail -n 5 $(GATE_DIR)/expand.log; echo "FAIL gate: netlist not expanded"; exit 1; }
+	@set -- $$(tail -n 1 $(GATE_DIR)/expand.time); t=$$1; m=$$2; echo "gate: cells expanded in $$t s, $$((m / 1024)) MB peak"
+	@mv $@.tmp $@
+
+$(GATE_DIR)/aby_sm_udp.v: $(GATE_NETLIST) $(GATE_SOURCES)
+	@mkdir -p $(GATE_DIR)
+	@$(GATE_TIME) -o $(GATE_DIR)/udp.time $(GATE_EXPAND) --primitives $(GATE_DIR)/aby_sm_udp_cells.v \
+	  $(GATE_NETLIST) $@.tmp > $(GATE_DIR)/udp.log 2>&1 || \
+	  { tail -n 5 $(GATE_DIR)/udp.log; echo "FAIL gate: netlist not written as UDPs"; exit 1; }
+	@set -- $$(tail -n 1 $(GATE_DIR)/udp.time); t=$$1; m=$$2; echo "gate: cells written as UDPs in $$t s, $$((m / 1024)) MB peak"
 	@mv $@.tmp $@
 
 gate-saxpy: gate-check-inputs $(GATE_DIR)/aby_sm_expanded.v
@@ -187,35 +202,34 @@ gate-saxpy: gate-check-inputs $(GATE_DIR)/aby_sm_expanded.v
 	  $(GATE_TOP_DIR)/libabymodel.a $(GATE_TOP_DIR)/cases/$(GATE_CASE).elf
 	@mkdir -p $(GATE_DIR)/$(GATE_CASE)
 	$(CC) -O2 -Wall -Wextra -Idv/model -c dv/gate/aby_gate_dpi.c -o $(GATE_DIR)/$(GATE_CASE)/aby_gate_dpi.o
-	@start=$$(date +%s); \
+	@$(GATE_TIME) -o $(GATE_DIR)/$(GATE_CASE)/build.time \
 	$(VERILATOR) $(GATE_VERILATOR_FLAGS) -Iinclude -Idv/tb \
 	  rtl/cfg/small/aby_cfg_pkg.sv rtl/common/aby_pkg.sv $(GATE_DIR)/aby_sm_expanded.v dv/gate/fakeram7_256x32.v \
 	  dv/tb/aby_tb_pkg.sv dv/tb/aby_tb_l2.sv dv/tb/aby_tb_host.sv dv/gate/tb_aby_gate.sv \
 	  $(abspath $(GATE_DIR)/$(GATE_CASE)/aby_gate_dpi.o $(GATE_TOP_DIR)/libabymodel.a) -LDFLAGS -lm \
 	  --top-module tb_aby_gate -Mdir $(GATE_DIR)/$(GATE_CASE)/obj > $(GATE_DIR)/$(GATE_CASE)/build.log 2>&1 || \
-	  { grep -E "%Error" $(GATE_DIR)/$(GATE_CASE)/build.log | head -n 20; echo "FAIL gate-saxpy: does not build"; exit 1; }; \
-	echo "gate-saxpy: simulator built in $$(( $$(date +%s) - start )) s"
+	  { grep -E "%Error" $(GATE_DIR)/$(GATE_CASE)/build.log | head -n 20; echo "FAIL gate-saxpy: does not build"; exit 1; }
+	@set -- $$(tail -n 1 $(GATE_DIR)/$(GATE_CASE)/build.time); t=$$1; m=$$2; \
+	  echo "gate-saxpy: simulator built in $$t s, $$((m / 1024)) MB peak in its largest process"
 	@cp $(GATE_TOP_DIR)/cases/$(GATE_CASE).elf $(GATE_TOP_DIR)/cases/$(GATE_CASE).cfg $(GATE_DIR)/$(GATE_CASE)/
-	@cd $(GATE_DIR)/$(GATE_CASE) && start=$$(date +%s); \
-	./obj/Vtb_aby_gate +case=$(GATE_CASE).cfg +elf=$(GATE_CASE).elf +verilator+rand+reset+2 \
+	@cd $(GATE_DIR)/$(GATE_CASE) && $(GATE_TIME) -o run.time \
+	  ./obj/Vtb_aby_gate +case=$(GATE_CASE).cfg +elf=$(GATE_CASE).elf +verilator+rand+reset+2 \
 	  > sim.log 2>&1; status=$$?; \
-	echo "gate-saxpy: $(GATE_CASE) ran in $$(( $$(date +%s) - start )) s"; \
-	[ $$status -eq 0 ] && grep "^PASS" sim.log || { tail -n 20 sim.log; echo "FAIL gate-saxpy"; exit 1; }
+	  set -- $$(tail -n 1 run.time); t=$$1; m=$$2; echo "gate-saxpy: $(GATE_CASE) ran in $$t s, $$((m / 1024)) MB peak"; \
+	  [ $$status -eq 0 ] && grep "^PASS" sim.log || { tail -n 20 sim.log; echo "FAIL gate-saxpy"; exit 1; }
 
-# Icarus compiles the platform's cell models at about 10 KB a cell and the
-# expanded netlist at about 6 KB (aby_div in rtl/cfg/layout, 11,303 cells), so
-# the expanded netlist is the one that fits a reduced whole SM.
-gate-reset: gate-check-inputs $(GATE_DIR)/aby_sm_expanded.v
+gate-reset: gate-check-inputs $(GATE_DIR)/aby_sm_udp.v
 	@mkdir -p $(GATE_DIR)/reset
-	@start=$$(date +%s); \
-	iverilog -g2012 -o $(GATE_DIR)/reset/sim -s tb_aby_gate_reset $(GATE_DIR)/aby_sm_expanded.v \
-	  dv/gate/fakeram7_256x32.v dv/gate/tb_aby_gate_reset.v > $(GATE_DIR)/reset/build.log 2>&1 || \
-	  { grep -iE "error" $(GATE_DIR)/reset/build.log | head -n 20; echo "FAIL gate-reset: does not build"; exit 1; }; \
-	echo "gate-reset: simulator built in $$(( $$(date +%s) - start )) s"
-	@cd $(GATE_DIR)/reset && start=$$(date +%s); \
-	vvp -n sim > sim.log 2>&1; status=$$?; \
-	echo "gate-reset: ran in $$(( $$(date +%s) - start )) s"; \
-	[ $$status -eq 0 ] && grep "^PASS" sim.log || { tail -n 20 sim.log; echo "FAIL gate-reset"; exit 1; }
+	@$(GATE_TIME) -o $(GATE_DIR)/reset/build.time \
+	iverilog -g2012 -o $(GATE_DIR)/reset/sim -s tb_aby_gate_reset dv/gate/aby_gate_primitives.v \
+	  $(GATE_DIR)/aby_sm_udp_cells.v $(GATE_DIR)/aby_sm_udp.v dv/gate/fakeram7_256x32.v \
+	  dv/gate/tb_aby_gate_reset.v > $(GATE_DIR)/reset/build.log 2>&1 || \
+	  { grep -iE "error" $(GATE_DIR)/reset/build.log | head -n 20; echo "FAIL gate-reset: does not build"; exit 1; }
+	@set -- $$(tail -n 1 $(GATE_DIR)/reset/build.time); t=$$1; m=$$2; \
+	  echo "gate-reset: simulator built in $$t s, $$((m / 1024)) MB peak"
+	@cd $(GATE_DIR)/reset && $(GATE_TIME) -o run.time vvp -n sim > sim.log 2>&1; status=$$?; \
+	  set -- $$(tail -n 1 run.time); t=$$1; m=$$2; echo "gate-reset: ran in $$t s, $$((m / 1024)) MB peak"; \
+	  [ $$status -eq 0 ] && grep "^PASS" sim.log || { tail -n 20 sim.log; echo "FAIL gate-reset"; exit 1; }
 
 # Model checking of the L1's same-line ordering and MSHR rules (outside CI)
 MODELS := $(wildcard dv/model_check/*.m)

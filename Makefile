@@ -16,7 +16,8 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
                        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(SIM_EXTRA)
 
 .PHONY: all lint elab test test-unit test-top isa-check random measure unit model mutants lane-timing formal \
-        coverage synth synth-table pnr pnr-table gate-sim gate-check-inputs gate-saxpy gate-reset clean
+        coverage synth synth-table pnr pnr-table gate-sim gate-cells gate-check-inputs gate-saxpy \
+        gate-reset clean
 
 all: lint elab test
 
@@ -175,7 +176,14 @@ GATE_VERILATOR_FLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style \
                         --preproc-token-limit 2000000 --output-groups 64 \
                         -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
-gate-sim: gate-reset gate-saxpy
+gate-sim: gate-cells gate-reset gate-saxpy
+
+# Every cell rewrite against Yosys's reading of the Liberty files, and the UDPs
+# against the assignments over 0, 1 and x, in about three minutes
+gate-cells:
+	@test -n "$(FLOW_HOME)" || { echo "FAIL gate: FLOW_HOME must point at the OpenROAD flow"; exit 1; }
+	@TMPDIR=/tmp python3 dv/gate/aby_gate_cells_check.py --liberty-dir $(GATE_LIBERTY) --cells dv/gate/aby_gate_cells.v \
+	  --primitives dv/gate/aby_gate_primitives.v $(GATE_DIR)/cells
 
 gate-check-inputs:
 	@test -n "$(FLOW_HOME)" || { echo "FAIL gate: FLOW_HOME must point at the OpenROAD flow"; exit 1; }

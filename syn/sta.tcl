@@ -36,11 +36,20 @@ foreach inst [get_cells -hierarchical *] {
 # because ABC chains them on wide nets. We do the same, then buffer the ports
 # and the wide nets (reset among them) by gain. There is no placement, so the
 # slack has no wire delay in it.
+#
+# STA_REPAIR=0 keeps ABC's buffers and only buffers the ports. The whole small
+# build is timed that way, because its repair step ran for over an hour past
+# 10 GB without finishing.
+set repair [expr {![info exists ::env(STA_REPAIR)] || $::env(STA_REPAIR) != 0}]
 initialize_floorplan -utilization 30 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-remove_buffers
-buffer_ports
-repair_design -pre_placement -buffer_gain 4.0
+if {$repair} {
+  remove_buffers
+  buffer_ports
+  repair_design -pre_placement -buffer_gain 4.0
+} else {
+  buffer_ports
+}
 
 set fh [open $report w]
 puts $fh "=== summary"
@@ -49,6 +58,7 @@ puts $fh "top $top"
 puts $fh "cells $cells"
 puts $fh "flops $flops"
 puts $fh "macros $macros"
+puts $fh "buffering [expr {$repair ? {repaired} : {ports}}]"
 puts $fh [format "worst_setup_slack %.1f" [sta::worst_slack -max]]
 puts $fh [format "worst_hold_slack %.1f" [sta::worst_slack -min]]
 

@@ -21,13 +21,17 @@ for file in "$FLOW_HOME"/scripts/*; do
 done
 ln -sfn "$root/syn/abc_fast.script" "$scripts/abc_area.script"
 
-# Synthesis step of the stock flow
-make -C "$run_dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
-  BUILD="$build" SYN_TOP="$top" WORK_HOME="$run_dir" NUM_CORES="${NUM_CORES:-2}" \
-  SCRIPTS_DIR="$scripts" synth >"$run_dir/synth.log" 2>&1 ||
-  { tail -n 30 "$run_dir/synth.log"; echo "FAIL synth $top ($build)"; exit 1; }
-
+# Synthesis step of the stock flow. SYN_REUSE=1 takes the netlist of an earlier
+# run as it is, to time it again.
 results=$run_dir/results/asap7/${build}_$top/base
+if [ "${SYN_REUSE:-0}" = 1 ] && [ -f "$results/1_2_yosys.v" ]; then
+  echo "synth $top ($build): netlist of the earlier run reused"
+else
+  make -C "$run_dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
+    BUILD="$build" SYN_TOP="$top" WORK_HOME="$run_dir" NUM_CORES="${NUM_CORES:-2}" \
+    SCRIPTS_DIR="$scripts" synth >"$run_dir/synth.log" 2>&1 ||
+    { tail -n 30 "$run_dir/synth.log"; echo "FAIL synth $top ($build)"; exit 1; }
+fi
 python3 "$root/syn/check_memories.py" "$results/mem.json"
 cp "$run_dir/reports/asap7/${build}_$top/base/synth_stat.txt" "$run_dir/synth_stat.txt"
 

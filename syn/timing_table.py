@@ -8,6 +8,9 @@ import sys
 CELL_LIMIT = 40000
 SUMMARY_KEYS = ("build", "top", "cells", "flops", "macros", "worst_setup_slack",
                 "worst_hold_slack")
+# A report of STA_REPAIR=0 says "buffering ports", one of the stock steps "buffering repaired"
+# or nothing
+OPTIONAL_KEYS = ("buffering",)
 SECTIONS = ("summary", "paths", "end")
 BOUNDARY_TOPS = ("aby_sm", "aby_lsu_l1d")
 
@@ -46,7 +49,7 @@ def read_report(path, wanted):
     summary = {"report": path, "written": stamp.strftime("%Y-%m-%d %H:%M")}
     for number, line in sections["summary"]:
         fields = line.split()
-        if len(fields) != 2 or fields[0] not in SUMMARY_KEYS:
+        if len(fields) != 2 or fields[0] not in SUMMARY_KEYS + OPTIONAL_KEYS:
             raise ReportError(f"{path}:{number}: unexpected summary line '{line}'")
         summary[fields[0]] = fields[1]
     for key in SUMMARY_KEYS:
@@ -131,6 +134,8 @@ def main():
         unit = summary["top"]
         if summary["cells"] > CELL_LIMIT:
             unit += " (over 40,000 cells)"
+        if summary.get("buffering") == "ports":
+            unit += " (ABC's buffers kept, ports buffered, no repair)"
         print(f"| {summary['build']} | {unit} | {summary['cells']:,} | {summary['flops']:,} "
               f"| {summary['macros']} | {summary['worst_setup_slack']:.1f} "
               f"| {summary['worst_hold_slack']:.1f} | {summary['written']} |")

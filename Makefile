@@ -169,11 +169,15 @@ GATE_SOURCES := dv/gate/aby_gate_expand.py dv/gate/aby_gate_cells.v
 GATE_TIME    := /usr/bin/time -f "%e %M"
 # Yosys writes a wide port connection as one concatenation on one line, which can
 # pass the preprocessor's default limit of 40,000 tokens. The C++ is compiled
-# unoptimized in many small groups, because one group of a large netlist takes
-# gcc longer than all the others put together.
+# unoptimized and in many groups, so that the compilers run in parallel and each
+# stays small. Modules of at least GATE_BLOCK_CELLS cells become hierarchical
+# blocks, which Verilator compiles one by one and links, so no one process holds
+# the whole netlist. GATE_BLOCK_CELLS=0 gives one model.
+GATE_BLOCK_CELLS ?= 20000
 GATE_VERILATOR_FLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style \
                         --x-assign unique --x-initial unique -j $(GATE_JOBS) -O1 \
                         --preproc-token-limit 2000000 --output-groups 64 \
+                        $(if $(filter-out 0,$(GATE_BLOCK_CELLS)),--hierarchical) \
                         -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 gate-sim: gate-cells gate-reset gate-saxpy
@@ -192,7 +196,8 @@ gate-check-inputs:
 # Each step prints its wall-clock time and peak memory
 $(GATE_DIR)/aby_sm_expanded.v: $(GATE_NETLIST) $(GATE_SOURCES)
 	@mkdir -p $(GATE_DIR)
-	@$(GATE_TIME) -o $(GATE_DIR)/expand.time $(GATE_EXPAND) $(GATE_NETLIST) $@.tmp > $(GATE_DIR)/expand.log 2>&1 || \
+	@$(GATE_TIME) -o $(GATE_DIR)/expand.time $(GATE_EXPAND) --block-cells $(GATE_BLOCK_CELLS) \
+	  $(GATE_NETLIST) $@.tmp > $(GATE_DIR)/expand.log 2>&1 || \
 	  { tail -n 5 $(GATE_DIR)/expand.log; echo "FAIL gate: netlist not expanded"; exit 1; }
 	@set -- $$(tail -n 1 $(GATE_DIR)/expand.time); t=$$1; m=$$2; echo "gate: cells expanded in $$t s, $$((m / 1024)) MB peak"
 	@mv $@.tmp $@

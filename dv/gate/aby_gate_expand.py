@@ -14,6 +14,7 @@ LIBERTY_GROUPS = (
 )
 
 IDENTIFIER = re.compile(r"[A-Za-z_][A-Za-z0-9_]*")
+ESCAPED = re.compile(r"\\(\S+)\s")
 INSTANCE = re.compile(r"^\s+([A-Za-z_][A-Za-z0-9_]*)\s+(\\\S+ |[A-Za-z_$][A-Za-z0-9_$]*)\s*\($")
 CONNECTION = re.compile(r"^\s*\.([A-Za-z_][A-Za-z0-9_]*)\((.*)\),?$")
 
@@ -73,6 +74,13 @@ def read_cell_models(path):
     return models
 
 
+def plain_name(match):
+    """Escaped identifier as a plain one: every character but a letter or digit becomes
+    _ and its hex code, so two names never meet."""
+    text = re.sub(r"[^A-Za-z0-9]", lambda c: f"_{ord(c.group(0)):02x}", match.group(1))
+    return f"esc_{text}{match.group(0)[-1]}"
+
+
 def substitute(text, names):
     return IDENTIFIER.sub(lambda m: names.get(m.group(0), m.group(0)), text)
 
@@ -122,8 +130,12 @@ def sequential_primitive(cell):
 
 
 class Expander:
-    def __init__(self, functions, models, out, primitives=None):
+    def __init__(self, functions, models, out, primitives=None, block_cells=0):
         self.primitives = primitives
+        self.block_cells = block_cells
+        self.plain_names = block_cells > 0
+        self.module_cells = 0
+        self.blocks = 0
         self.defined = set()
         self.functions = functions
         self.models = models
@@ -226,13 +238,20 @@ class Expander:
 
     def run(self, netlist):
         pending = None
+        top_next = False
+        in_top = False
         for line in netlist:
+            if self.plain_names and "\\" in line:
+                line = ESCAPED.sub(plain_name, line)
             stripped = line.strip()
             if stripped.startswith("(*") and stripped.endswith("*)"):
+                if re.match(r"\(\*\s*top\s*=\s*1\s*\*\)", stripped):
+                    top_next = True
                 continue
             if pending:
                 cell, name, pins = pending
                 if stripped == ");":
+                    self.module_cells += 1
                     if cell in self.models:
                         self.sequential_cell(cell, name, pins)
                     else:
@@ -250,6 +269,14 @@ class Expander:
                 continue
             if match and match.group(1).endswith("_ASAP7_75t_R"):
                 sys.exit(f"aby_gate_expand: no model for {match.group(1)}")
+            if stripped.startswith("module "):
+                in_top = top_next
+                top_next = False
+                self.module_cells = 0
+            if (stripped == "endmodule" and self.block_cells and not in_top
+                    and self.module_cells >= self.block_cells):
+                self.out.write("  /*verilator hier_block*/\n")
+                self.blocks += 1
             self.out.write(line)
         if pending:
             sys.exit("aby_gate_expand: netlist ends inside an instance")
@@ -260,6 +287,7 @@ def main():
     parser.add_argument("--liberty-dir", required=True)
     parser.add_argument("--cells", required=True)
     parser.add_argument("--primitives")
+    parser.add_argument("--block-cells", type=int, default=0)
     parser.add_argument("netlist")
     parser.add_argument("output")
     args = parser.parse_args()
@@ -271,12 +299,12 @@ def main():
 
     primitives = open(args.primitives, "w") if args.primitives else None
     with open(args.netlist) as netlist, open(args.output, "w", buffering=1 << 20) as out:
-        expander = Expander(functions, models, out, primitives)
+        expander = Expander(functions, models, out, primitives, args.block_cells)
         expander.run(netlist)
     if primitives:
         primitives.close()
     print(f"aby_gate_expand: {expander.expanded} combinational and {expander.sequential} "
-          f"sequential cells expanded")
+          f"sequential cells expanded, {expander.blocks} modules marked as hierarchical blocks")
 
 
 if __name__ == "__main__":

@@ -138,7 +138,7 @@ make isa-check                       # single-thread kernels against qemu-riscv3
 make model                           # Murphi model of the L1's same-line ordering and MSHR rules
 make synth                           # ASAP7 synthesis and slow-corner timing, then make synth-table
 make pnr PNR_BUILD=layout PNR_TOP=aby_sm   # placement and routing with the stock flow, then make pnr-table
-make gate-sim                        # synthesized small build: saxpy, and reset from unknown state
+make gate-sim                        # synthesized small build: cell check, saxpy, reset from unknown state
 make lane-timing                     # slow-corner timing of the FP lane modules at 2.5 ns
 ```
 
@@ -147,6 +147,11 @@ configuration and one SDC (`syn/config.mk`, `syn/constraints.sdc`, a 2,500 ps
 clock and separate minimum and maximum delays on every port). The small build
 is synthesized whole and the large build unit by unit at full size, each unit
 with its interface ports flattened and 500 ps boundary delays.
+`STA_REPAIR=0` times a netlist without the repair step, keeping ABC's buffers
+and buffering only the ports, and its report and table row say so.
+`SYN_REUSE=1` times the netlist of an earlier run again without synthesizing
+it, for example `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1
+STA_REPAIR=0`.
 
 `make pnr` takes one top through the stock flow (`syn/pnr.sh`) from the same
 configuration and SDC, with placement and routing settings added, setup timed
@@ -159,13 +164,47 @@ section. `PNR_BUILD=layout` selects `rtl/cfg/layout`, the whole SM at 4
 threads on 2 lanes, 4 warps and 2 RFC slots, and `PNR_BUILD=small` the whole
 small build.
 
-`make gate-sim` runs the small build's netlist. Yosys first replaces every
-cell with its logic (`dv/gate/aby_gate_expand.tcl`), because Verilator 5.052
-takes time quadratic in the number of cell instances of a module, and the
-platform's flop, latch and clock-gate models are replaced by
-`dv/gate/aby_gate_cells.v`, because Verilator rejects their UDPs and their
-flops never load in Icarus. `gate-saxpy` compares the whole final memory with
-a reference-model run of the case, because a netlist has no retire monitor.
+`make gate-sim` runs the small build's netlist in three steps. `make
+gate-cells` checks the cell rewrites described below. `make gate-saxpy` runs
+one top-level case (`GATE_CASE`, saxpy by default) in Verilator and compares
+the whole final memory with a reference-model run of the case, because a
+netlist has no retire monitor. `make gate-reset` starts the netlist from
+unknown state in Icarus and checks that every control output is known from
+the last reset cycle on, for 33 cycles. Each step prints its wall-clock time
+and peak memory.
+
+Neither tool takes the platform's cell models (Verilator rejects their UDPs,
+and their flops never load in Icarus), so `dv/gate/aby_gate_expand.py`
+rewrites the netlist first. For Verilator every combinational cell becomes an
+assignment of its Liberty function and every flop, latch and clock gate the
+logic of `dv/gate/aby_gate_cells.v`. For Icarus every cell becomes a UDP
+instead, with the sequential ones from `dv/gate/aby_gate_primitives.v`. A
+combinational UDP lists the prime implicants of its output and of the
+output's complement, so it gives a known output wherever every completion of
+its unknown inputs agrees. That is less pessimistic than the assignment, and
+it is what a reset check needs. `make gate-cells` proves every assignment
+equal to Yosys's reading of the Liberty files and runs both forms of every
+cell side by side in Icarus, each combinational cell over all input vectors
+with up to two unknown inputs and the sequential cells over 4,000 random
+steps from unknown state.
+
+The rewrite runs in one pass over the netlist text. The Yosys script it
+replaces flattened the library cells in memory at about 12 KB a cell, which
+would be 29 GB for the whole small build. Verilator compiles the whole
+netlist as one model unless the rewrite marks the larger modules as
+hierarchical blocks (`GATE_BLOCK_CELLS`), which Verilator then compiles one
+by one and links. The measured costs are in the table below.
+
+| step, on `aby_sched` of the large build (173,134 cells) | time | peak memory |
+|---|---:|---:|
+| Yosys rewrite (the script replaced) | 78 s | 2.1 GB |
+| `aby_gate_expand.py`, assignments or UDPs | 5 s | 16 MB |
+| Icarus compile, assignments | 149 s | 1.2 GB |
+| Icarus compile, UDPs | 16 s | 0.58 GB |
+| `vvp` load, assignments | 16 s | 0.40 GB |
+| `vvp` load, UDPs | 6.5 s | 0.16 GB |
+| Verilator, one model, `-j 2` | 1,237 s | 1.4 GB in Verilator, 4.4 GB in one C++ compiler |
+HIERROW
 
 Spike is not served by any package here. `qemu-riscv32` from Debian's
 `qemu-user` is an RV32IMF implementation written independently of this
@@ -560,7 +599,7 @@ on the small build (see below).
 | `dv/tests/cases/` | kernels and test cases written for the project, with the measurement cases in `measure/` and the qemu cross-check programs in `isa/` |
 | `dv/formal/` | SymbiYosys harnesses and tasks |
 | `dv/coverage/` | coverage report script, cover points and exclusions |
-| `dv/gate/` | gate-level testbenches and the fakeram simulation model |
+| `dv/gate/` | netlist rewrite for simulation, its cell models and check, gate-level testbenches and the fakeram simulation model |
 | `dv/mutants/` | table of deliberate test bugs |
 | `dv/model_check/` | Murphi model of the L1 protocol |
 | `doc/` | specification (reStructuredText) |

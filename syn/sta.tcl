@@ -38,8 +38,8 @@ foreach inst [get_cells -hierarchical *] {
 # slack has no wire delay in it.
 #
 # STA_REPAIR=0 keeps ABC's buffers and only buffers the ports. The whole small
-# build is timed that way, because its repair step ran for over an hour past
-# 10 GB without finishing.
+# build is timed that way, because the stock steps ran on it for over an hour
+# past 10 GB without finishing.
 set repair [expr {![info exists ::env(STA_REPAIR)] || $::env(STA_REPAIR) != 0}]
 initialize_floorplan -utilization 30 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}

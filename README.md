@@ -204,7 +204,11 @@ by one and links. The measured costs are in the table below.
 | `vvp` load, assignments | 16 s | 0.40 GB |
 | `vvp` load, UDPs | 6.5 s | 0.16 GB |
 | Verilator, one model, `-j 2` | 1,237 s | 1.4 GB in Verilator, 4.4 GB in one C++ compiler |
-HIERROW
+| Verilator, blocks of 10,000 cells or more, `-j 2` | 516 s | 3.2 GB |
+
+On the small build's `aby_lsu_l1d` (1,024,520 cells) the rewrite took 15 s,
+the Icarus compile of the UDPs 55 s at 2.9 GB and the `vvp` load 17 s at
+0.77 GB.
 
 Spike is not served by any package here. `qemu-riscv32` from Debian's
 `qemu-user` is an RV32IMF implementation written independently of this
@@ -245,7 +249,9 @@ follow the first table.
 | L1 ordering model | 504,824 states, no error, no deadlock (tree before the eighth fill buffer, whose rules are unchanged) | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
 | synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -724.3 ps (1,230,899; 66,177; 0), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +657.2 ps (598,199; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
-| synthesis of the whole small build | 2,408,503 cells and 303,012 um2 after the flow's synthesis step (2 h 13 min, 5.4 GB peak, on the tree before the changes listed under Features that this tree adds); its timing run was stopped after 65 minutes at 10.7 GB | `make pnr PNR_BUILD=small` (its synthesis step) |
+| synthesis of the whole small build | no netlist of this tree yet (see the known issues); on the tree before, 2,408,503 cells and 303,012 um2 after the flow's synthesis step (2 h 13 min, 5.4 GB peak, `make pnr PNR_BUILD=small`), with its timing run stopped after 65 minutes at 10.7 GB | `make synth SYN_SMALL=aby_sm SYN_LARGE=` |
+| gate-level runs of the whole small build | not run, because there is no netlist of this tree | `make gate-saxpy`, `make gate-reset` |
+| cell rewrites for gate-level simulation | 169 combinational cells proved equal to Yosys's reading of the Liberty functions, and all 185 cells agree between the assignment and UDP forms (combinational cells over every vector with up to two unknown inputs, sequential cells over 4,000 random steps from unknown state) | `make gate-cells` |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
 | layout, `aby_div` at 2 of its 8 lanes (11,303 cells after synthesis) | routed with no DRC violations: 1,456.9 um2, 13,201 standard cells, 33.2% utilization, setup WNS +598.9 ps (TNS 0) at WC, hold WNS +46.2 ps at BC, power 2.87 mW at WC and 4.60 mW at BC; 2,940 s in all on two threads, 5.5 GB peak | `make pnr PNR_BUILD=layout PNR_TOP=aby_div`, then `make pnr-table` |
 | `.ci/run` on a clean clone, 8 cores | passed in 1,857 s on a quiet machine: lint and elaboration 208 s, `make test` 980 s with `make formal` beside it, then `make mutants`; not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
@@ -472,16 +478,23 @@ on the small build (see below).
   not finish on the register-path and L1 units in an hour. The slacks are
   somewhat pessimistic for it (about 9% more delay on an integer lane) and
   optimistic for the lack of placement, wire delay and clock skew.
-- The whole small build was synthesized (2,408,503 cells) on the tree before
-  this one's changes, but its timing run was stopped after 65 minutes at
-  10.7 GB to free the machine, so the paths across unit boundaries (the
-  load-store unit's line request through the L1's accept and back, dispatch,
-  write-back) are still timed only per unit. No gate-level run has been made
-  on an `aby_sm` netlist: `make gate-saxpy` cannot take a 2.4-million-cell
-  netlist through Verilator in the time a run has here, `make gate-reset`'s
-  Icarus build of the reduced SM's netlist was killed for memory, and the
-  reduced configuration's 4-thread warps do not fit the testbench and model,
-  which assume 32 threads.
+- The whole small build has not been synthesized on this tree. Its first run
+  was ended by the kernel's out-of-memory killer after 45 minutes at 4.8 GB,
+  while other jobs held most of the machine's 23 GB, and the second run
+  (2 h 13 min on the tree before) had not finished. So the paths across unit
+  boundaries (the load-store unit's line request through the L1's accept and
+  back, dispatch to the lanes, write-back to the RFC) are timed only per unit
+  and in `aby_lsu_l1d`, and no gate-level run has been made on an `aby_sm`
+  netlist. Scaled from the unit netlists under Build and run, the 2.4 million
+  cells of the tree before would take about 40 s to rewrite and about
+  3 minutes and 7 GB to compile for `make gate-reset`. The build of `make
+  gate-saxpy` has been measured only up to 173,134 cells (516 s on two jobs
+  with blocks), so its time on the whole SM is not known.
+- The stock timing step of `make synth` did not finish on the whole small
+  build of the tree before. The next run should time it with `make synth
+  SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_REPAIR=0`, which keeps ABC's
+  buffers and buffers only the ports. That figure lacks the repair step's
+  buffering and sizing of wide nets, besides placement and wire delay.
 - `make pnr` has routed only `aby_div`, at 2 of its 8 lanes in the layout
   configuration. The whole small build stopped after synthesis (design-review
   row D5). The reduced whole SM (`rtl/cfg/layout`, 4 threads on 2 lanes, 4

@@ -75,8 +75,8 @@ def read_cell_models(path):
 
 
 def plain_name(match):
-    """Escaped identifier as a plain one: every character but a letter or digit becomes
-    _ and its hex code, so two names never meet."""
+    """Escaped identifier as a plain one. Every character but a letter or digit becomes
+    _ and its hex code, so distinct names stay distinct."""
     text = re.sub(r"[^A-Za-z0-9]", lambda c: f"_{ord(c.group(0)):02x}", match.group(1))
     return f"esc_{text}{match.group(0)[-1]}"
 
@@ -133,6 +133,8 @@ class Expander:
     def __init__(self, functions, models, out, primitives=None, block_cells=0):
         self.primitives = primitives
         self.block_cells = block_cells
+        # Verilator writes the ports of a hierarchical block into a wrapper without
+        # their escapes, so a netlist with blocks gets plain names throughout
         self.plain_names = block_cells > 0
         self.module_cells = 0
         self.blocks = 0

@@ -203,8 +203,11 @@ by one and links. The measured costs are in the table below.
 | Icarus compile, UDPs | 16 s | 0.58 GB |
 | `vvp` load, assignments | 16 s | 0.40 GB |
 | `vvp` load, UDPs | 6.5 s | 0.16 GB |
-| Verilator, one model, `-j 2` | 1,237 s | 1.4 GB in Verilator, 4.4 GB in one C++ compiler |
-| Verilator, blocks of 10,000 cells or more, `-j 2` | 516 s | 3.2 GB |
+| Verilator, one model in two C++ groups, `-j 2` | 1,237 s | 1.4 GB in Verilator, 4.4 GB in one C++ compiler |
+| Verilator, blocks of 10,000 cells or more, 16 C++ groups, `-j 2` | 516 s | 3.2 GB |
+
+The block build of `aby_ctrl` (66,335 cells, three blocks) gave the same
+outputs as its one-model build over 3,000 cycles of random inputs.
 
 On the small build's `aby_lsu_l1d` (1,024,520 cells) the rewrite took 15 s,
 the Icarus compile of the UDPs 55 s at 2.9 GB and the `vvp` load 17 s at
@@ -485,7 +488,7 @@ on the small build (see below).
   boundaries (the load-store unit's line request through the L1's accept and
   back, dispatch to the lanes, write-back to the RFC) are timed only per unit
   and in `aby_lsu_l1d`, and no gate-level run has been made on an `aby_sm`
-  netlist. Scaled from the unit netlists under Build and run, the 2.4 million
+  netlist. Scaled from the unit netlists under Build and test, the 2.4 million
   cells of the tree before would take about 40 s to rewrite and about
   3 minutes and 7 GB to compile for `make gate-reset`. The build of `make
   gate-saxpy` has been measured only up to 173,134 cells (516 s on two jobs

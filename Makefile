@@ -17,7 +17,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 .PHONY: all lint elab test test-unit test-top isa-check random measure unit model mutants lane-timing formal \
         coverage synth synth-table pnr pnr-table gate-sim gate-cells gate-check-inputs gate-saxpy \
-        gate-reset clean
+        gate-reset gate-cost clean
 
 all: lint elab test
 
@@ -243,6 +243,17 @@ gate-reset: gate-check-inputs $(GATE_DIR)/aby_sm_udp.v
 	@cd $(GATE_DIR)/reset && $(GATE_TIME) -o run.time vvp -n sim > sim.log 2>&1; status=$$?; \
 	  set -- $$(tail -n 1 run.time); t=$$1; m=$$2; echo "gate-reset: ran in $$t s, $$((m / 1024)) MB peak"; \
 	  [ $$status -eq 0 ] && grep "^PASS" sim.log || { tail -n 20 sim.log; echo "FAIL gate-reset"; exit 1; }
+
+# Time and peak memory of every gate-level build step on any synthesized top,
+# without a testbench (make gate-cost GATE_NETLIST=<netlist> GATE_COST_TOP=aby_ctrl).
+# GATE_COMPARE=1 also builds one model and checks that it gives the same outputs
+# as the block build over random inputs.
+GATE_COST_TOP ?= aby_sm
+
+gate-cost: gate-check-inputs
+	@TMPDIR=/tmp python3 dv/gate/aby_gate_cost.py --liberty-dir $(GATE_LIBERTY) --netlist $(GATE_NETLIST) \
+	  --top $(GATE_COST_TOP) --block-cells $(GATE_BLOCK_CELLS) --verilator-flags '$(GATE_VERILATOR_FLAGS)' \
+	  $(if $(filter 1,$(GATE_COMPARE)),--compare) $(GATE_DIR)/cost_$(GATE_COST_TOP)
 
 # Model checking of the L1's same-line ordering and MSHR rules (outside CI)
 MODELS := $(wildcard dv/model_check/*.m)

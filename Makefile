@@ -171,8 +171,8 @@ GATE_TIME    := /usr/bin/time -f "%e %M"
 # pass the preprocessor's default limit of 40,000 tokens. The C++ is compiled
 # unoptimized and in many groups, so that the compilers run in parallel and each
 # stays small. Modules of at least GATE_BLOCK_CELLS cells become hierarchical
-# blocks, which Verilator compiles one by one and links, so no one process holds
-# the whole netlist. GATE_BLOCK_CELLS=0 gives one model.
+# blocks, which Verilator compiles one by one and links. Every Verilator process
+# still reads the whole netlist. GATE_BLOCK_CELLS=0 gives one model.
 GATE_BLOCK_CELLS ?= 20000
 GATE_VERILATOR_FLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style \
                         --x-assign unique --x-initial unique -j $(GATE_JOBS) -O1 \

@@ -190,28 +190,31 @@ steps from unknown state.
 
 The rewrite runs in one pass over the netlist text. The Yosys script it
 replaces flattened the library cells in memory at about 12 KB a cell, which
-would be 29 GB for the whole small build. Verilator compiles the whole
-netlist as one model unless the rewrite marks the larger modules as
-hierarchical blocks (`GATE_BLOCK_CELLS`), which Verilator then compiles one
-by one and links. The measured costs are in the table below.
+would be 29 GB for the whole small build. `GATE_BLOCK_CELLS` (20,000 by
+default) marks every module of at least that many cells as a hierarchical
+block, which Verilator compiles on its own and links, so the C++ compilers
+stay small. Verilator's first pass still reads the whole netlist.
+`make gate-cost` measures every build step on any synthesized top, and with
+`GATE_COMPARE=1` it also checks the block build against one model over 3,000
+cycles of random inputs. The figures below are wall-clock times and peak
+memory on the shared 8-core machine.
 
-| step, on `aby_sched` of the large build (173,134 cells) | time | peak memory |
-|---|---:|---:|
-| Yosys rewrite (the script replaced) | 78 s | 2.1 GB |
-| `aby_gate_expand.py`, assignments or UDPs | 5 s | 16 MB |
-| Icarus compile, assignments | 149 s | 1.2 GB |
-| Icarus compile, UDPs | 16 s | 0.58 GB |
-| `vvp` load, assignments | 16 s | 0.40 GB |
-| `vvp` load, UDPs | 6.5 s | 0.16 GB |
-| Verilator, one model in two C++ groups, `-j 2` | 1,237 s | 1.4 GB in Verilator, 4.4 GB in one C++ compiler |
-| Verilator, blocks of 10,000 cells or more, 16 C++ groups, `-j 2` | 516 s | 3.2 GB |
+| step | `aby_ctrl`, large (66,335 cells) | `aby_sched`, large (173,134 cells) | `aby_lsu_l1d`, small (1,024,520 cells) |
+|---|---:|---:|---:|
+| rewrite, either form | 5 s | 5 s | 23 to 32 s, 20 MB |
+| Icarus compile, UDPs | 3 s, 0.19 GB | 16 s, 0.58 GB | 93 s, 2.8 GB |
+| Icarus compile, assignments | | 149 s, 1.2 GB | |
+| `vvp` load, UDPs | 1 s, 0.05 GB | 6.5 s, 0.16 GB | 18 s, 0.74 GB |
+| Verilator build with blocks, `-j 2` | 195 s, 0.41 GB | 516 s, 3.2 GB | killed for memory after 225 s, first pass at 5.9 GB |
+| Verilator build as one model, `-j 2` | 136 s, 0.48 GB | 1,237 s, 4.4 GB | |
 
-The block build of `aby_ctrl` (66,335 cells, three blocks) gave the same
-outputs as its one-model build over 3,000 cycles of random inputs.
-
-On the small build's `aby_lsu_l1d` (1,024,520 cells) the rewrite took 15 s,
-the Icarus compile of the UDPs 55 s at 2.9 GB and the `vvp` load 17 s at
-0.77 GB.
+The `aby_ctrl` column is `make gate-cost GATE_COMPARE=1 GATE_BLOCK_CELLS=3000
+GATE_JOBS=2` on that unit's netlist, whose block build and one model agreed
+over the 3,000 cycles (97 distinct output values). The `aby_lsu_l1d` column
+is `make gate-cost GATE_JOBS=2`. The `aby_sched` column was measured by
+running the same commands by hand, with blocks of 10,000 cells and Verilator's
+default two C++ groups for the one model. The replaced Yosys script took 78 s
+and 2.1 GB on it.
 
 Spike is not served by any package here. `qemu-riscv32` from Debian's
 `qemu-user` is an RV32IMF implementation written independently of this
@@ -488,11 +491,17 @@ on the small build (see below).
   boundaries (the load-store unit's line request through the L1's accept and
   back, dispatch to the lanes, write-back to the RFC) are timed only per unit
   and in `aby_lsu_l1d`, and no gate-level run has been made on an `aby_sm`
-  netlist. Scaled from the unit netlists under Build and test, the 2.4 million
-  cells of the tree before would take about 40 s to rewrite and about
-  3 minutes and 7 GB to compile for `make gate-reset`. The build of `make
-  gate-saxpy` has been measured only up to 173,134 cells (516 s on two jobs
-  with blocks), so its time on the whole SM is not known.
+  netlist. Scaled from `aby_lsu_l1d` in the table under Build and test, the
+  2.4 million cells of the tree before would take about a minute to rewrite,
+  and `make gate-reset` about 4 minutes and 7 GB to compile and under 2 GB to
+  run. `make gate-saxpy` does not fit this machine yet. With blocks,
+  Verilator's first pass held 5.9 GB for the million cells of `aby_lsu_l1d`,
+  and each block's own Verilator process held about 4 GB whatever the
+  block's size (26,645 cells or 278,892), because every process reads the
+  whole netlist. The whole SM would need about 14 GB for the first pass and
+  as much again for each block in parallel. Writing each module to its own
+  file, so that each process reads only the modules it compiles, is the next
+  step.
 - The stock timing step of `make synth` did not finish on the whole small
   build of the tree before. The next run should time it with `make synth
   SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_REPAIR=0`, which keeps ABC's

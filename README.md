@@ -508,7 +508,14 @@ on the small build (see below).
   build of the tree before. The next run should time it with `make synth
   SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_REPAIR=0`, which keeps ABC's
   buffers and buffers only the ports. That figure lacks the repair step's
-  buffering and sizing of wide nets, besides placement and wire delay.
+  buffering and sizing of wide nets, besides placement and wire delay, and it
+  is pessimistic for it. On the netlist of `aby_lsu_l1d` the step took 334 s
+  at 6.4 GB and gave a worst setup slack of +329.9 ps against the stock
+  step's +642.6 ps, and crossing slacks of +470.5 ps (load-store unit to L1),
+  +918.8 ps (L1 to load-store unit) and +800.1 ps (through the L1's accept
+  and back) against +916.9, +1,012.8 and +1,064.7 ps. It was run by hand as
+  `syn/synth.sh` runs it. Scaled to the whole small build it would need
+  about 15 GB.
 - `make pnr` has routed only `aby_div`, at 2 of its 8 lanes in the layout
   configuration. The whole small build stopped after synthesis (design-review
   row D5). The reduced whole SM (`rtl/cfg/layout`, 4 threads on 2 lanes, 4

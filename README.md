@@ -194,8 +194,10 @@ would be 29 GB for the whole small build. `GATE_BLOCK_CELLS` (20,000 by
 default) marks every module of at least that many cells as a hierarchical
 block, which Verilator compiles on its own and links, so the C++ compilers
 stay small. Verilator's first pass still reads the whole netlist. The block
-build has been checked on unit netlists but not yet under the saxpy
-testbench, and `GATE_BLOCK_CELLS=0` builds one model.
+build has been checked on unit netlists, and the saxpy testbench builds and
+passes with blocks on the RTL of the small build (`aby_sched_age` as a block,
+built by hand with the `make gate-saxpy` flags), but not yet on a netlist.
+`GATE_BLOCK_CELLS=0` builds one model.
 `make gate-cost` measures every build step on any synthesized top, and with
 `GATE_COMPARE=1` it also checks the block build against one model over 3,000
 cycles of random inputs. The figures below are wall-clock times and peak

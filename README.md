@@ -259,8 +259,9 @@ follow the first table.
 | L1 ordering model | 504,824 states, no error, no deadlock (tree before the eighth fill buffer, whose rules are unchanged) | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
 | synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -724.3 ps (1,230,899; 66,177; 0), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +657.2 ps (598,199; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
-| synthesis of the whole small build | no netlist of this tree yet (see the known issues); on the tree before, 2,408,503 cells and 303,012 um2 after the flow's synthesis step (2 h 13 min, 5.4 GB peak, `make pnr PNR_BUILD=small`), with its timing run stopped after 65 minutes at 10.7 GB | `make synth SYN_SMALL=aby_sm SYN_LARGE=` |
-| gate-level runs of the whole small build | not run, because there is no netlist of this tree | `make gate-saxpy`, `make gate-reset` |
+| synthesis of the whole small build | 2,801,724 cells (190,607 flops, 204 clock gates, 82 fakeram macros) and 347,551 um2 after the flow's synthesis step, which took 1 h 01 min at 6.1 GB peak, then 2 min 14 s at 7.3 GB to write the flow's database; on the tree before, 2,408,503 cells and 303,012 um2 | `make synth SYN_SMALL=aby_sm SYN_LARGE=` |
+| reset of the whole small build's netlist from unknown state, in Icarus | passes: the 11 control outputs are known from the last reset cycle on for 33 cycles; rewrite as UDPs 28 s, compile 490 s at 8.1 GB, run 60 s at 2.2 GB | `make gate-reset` |
+| saxpy on the whole small build's netlist, in Verilator | not run, because the build does not fit this machine (see the known issues) | `make gate-saxpy` |
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to Yosys's reading of the Liberty functions, and all 185 cells agree between the assignment and UDP forms (combinational cells over every vector with up to two unknown inputs, sequential cells over 4,000 random steps from unknown state) | `make gate-cells` |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
 | layout, `aby_div` at 2 of its 8 lanes (11,303 cells after synthesis) | routed with no DRC violations: 1,456.9 um2, 13,201 standard cells, 33.2% utilization, setup WNS +598.9 ps (TNS 0) at WC, hold WNS +46.2 ps at BC, power 2.87 mW at WC and 4.60 mW at BC; 2,940 s in all on two threads, 5.5 GB peak | `make pnr PNR_BUILD=layout PNR_TOP=aby_div`, then `make pnr-table` |
@@ -488,22 +489,20 @@ on the small build (see below).
   not finish on the register-path and L1 units in an hour. The slacks are
   somewhat pessimistic for it (about 9% more delay on an integer lane) and
   optimistic for the lack of placement, wire delay and clock skew.
-- The whole small build has not been synthesized on this tree. Its first run
-  was ended by the kernel's out-of-memory killer after 45 minutes at 4.8 GB,
-  while other jobs held most of the machine's 23 GB, and the second run
-  (2 h 13 min on the tree before) had not finished. So the paths across unit
-  boundaries (the load-store unit's line request through the L1's accept and
-  back, dispatch to the lanes, write-back to the RFC) are timed only per unit
-  and in `aby_lsu_l1d`, and no gate-level run has been made on an `aby_sm`
-  netlist. Scaled from `aby_lsu_l1d` in the table under Build and test, the
-  2.4 million cells of the tree before would take about a minute to rewrite,
-  and `make gate-reset` about 4 minutes and 7 GB to compile and under 2 GB to
-  run. `make gate-saxpy` does not fit this machine yet. With blocks,
+- The first synthesis run of the whole small build on this tree was ended
+  by the kernel's out-of-memory killer after 45 minutes at 4.8 GB, while
+  other jobs held most of the machine's 23 GB. The second run finished (see
+  Measured results), but the paths across unit boundaries (the load-store
+  unit's line request through the L1's accept and back, dispatch to the
+  lanes, write-back to the RFC) and the gate-level runs are covered only as
+  the rows above say.
+- `make gate-saxpy` has not been run on the whole small build, because its
+  build does not fit this machine yet. With blocks,
   Verilator's first pass held 5.9 GB for the million cells of `aby_lsu_l1d`,
   and each block's own Verilator process held about 4 GB whatever the
   block's size (26,645 cells or 278,892), because every process reads the
-  whole netlist. The whole SM would need about 14 GB for the first pass and
-  as much again for each block in parallel. Writing each module to its own
+  whole netlist. The whole SM (2.8 million cells) would need about 16 GB for
+  the first pass and as much again for each block in parallel. Writing each module to its own
   file, so that each process reads only the modules it compiles, is the next
   step.
 - The stock timing step of `make synth` did not finish on the whole small

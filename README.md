@@ -497,14 +497,13 @@ on the small build (see below).
   lanes, write-back to the RFC) and the gate-level runs are covered only as
   the rows above say.
 - `make gate-saxpy` has not been run on the whole small build, because its
-  build does not fit this machine yet. With blocks,
-  Verilator's first pass held 5.9 GB for the million cells of `aby_lsu_l1d`,
-  and each block's own Verilator process held about 4 GB whatever the
-  block's size (26,645 cells or 278,892), because every process reads the
-  whole netlist. The whole SM (2.8 million cells) would need about 16 GB for
-  the first pass and as much again for each block in parallel. Writing each module to its own
-  file, so that each process reads only the modules it compiles, is the next
-  step.
+  build does not fit this machine yet. With blocks, Verilator's first pass
+  held 5.9 GB for the million cells of `aby_lsu_l1d`, and each block's own
+  Verilator process held about 4 GB whatever the block's size (26,645 cells
+  or 278,892), because every process reads the whole netlist. The whole SM
+  (2.8 million cells) would need about 16 GB for the first pass and as much
+  again for each block in parallel. Writing each module to its own file, so
+  that each process reads only the modules it compiles, is the next step.
 - The stock timing step of `make synth` did not finish on the whole small
   build of the tree before. The next run should time it with `make synth
   SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_REPAIR=0`, which keeps ABC's

@@ -190,7 +190,7 @@ steps from unknown state.
 
 The rewrite runs in one pass over the netlist text. The Yosys script it
 replaces flattened the library cells in memory at about 12 KB a cell, which
-would be 29 GB for the whole small build. `GATE_BLOCK_CELLS` (20,000 by
+would be 34 GB for the whole small build's 2.8 million cells. `GATE_BLOCK_CELLS` (20,000 by
 default) marks every module of at least that many cells as a hierarchical
 block, which Verilator compiles on its own and links, so the C++ compilers
 stay small. Verilator's first pass still reads the whole netlist. The block
@@ -198,24 +198,26 @@ build has been checked on unit netlists, and the saxpy testbench builds and
 passes with blocks on the RTL of the small build (`aby_sched_age` as a block,
 built by hand with the `make gate-saxpy` flags), but not yet on a netlist.
 `GATE_BLOCK_CELLS=0` builds one model.
+
 `make gate-cost` measures every build step on any synthesized top, and with
 `GATE_COMPARE=1` it also checks the block build against one model over 3,000
 cycles of random inputs. The figures below are wall-clock times and peak
 memory on the shared 8-core machine.
 
-| step | `aby_ctrl`, large (66,335 cells) | `aby_sched`, large (173,134 cells) | `aby_lsu_l1d`, small (1,024,520 cells) |
-|---|---:|---:|---:|
-| rewrite, either form | 5 s | 5 s | 23 to 32 s, 20 MB |
-| Icarus compile, UDPs | 3 s, 0.19 GB | 16 s, 0.58 GB | 93 s, 2.8 GB |
-| Icarus compile, assignments | | 149 s, 1.2 GB | |
-| `vvp` load, UDPs | 1 s, 0.05 GB | 6.5 s, 0.16 GB | 18 s, 0.74 GB |
-| Verilator build with blocks, `-j 2` | 195 s, 0.41 GB | 516 s, 3.2 GB | killed for memory after 225 s, first pass at 5.9 GB |
-| Verilator build as one model, `-j 2` | 136 s, 0.48 GB | 1,237 s, 4.4 GB | |
+| step | `aby_ctrl`, large (66,335 cells) | `aby_sched`, large (173,134 cells) | `aby_lsu_l1d`, small (1,024,520 cells) | `aby_sm`, small (2,801,724 cells) |
+|---|---:|---:|---:|---:|
+| rewrite, either form | 5 s | 5 s | 23 to 32 s, 20 MB | 28 s, 16 MB |
+| Icarus compile, UDPs | 3 s, 0.19 GB | 16 s, 0.58 GB | 93 s, 2.8 GB | 490 s, 8.1 GB |
+| Icarus compile, assignments | | 149 s, 1.2 GB | | |
+| `vvp` load, UDPs | 1 s, 0.05 GB | 6.5 s, 0.16 GB | 18 s, 0.74 GB | 60 s, 2.2 GB with the reset run |
+| Verilator build with blocks, `-j 2` | 195 s, 0.41 GB | 516 s, 3.2 GB | ended by the out-of-memory killer after 225 s, first pass at 5.9 GB | not run |
+| Verilator build as one model, `-j 2` | 136 s, 0.48 GB | 1,237 s, 4.4 GB | | |
 
 The `aby_ctrl` column is `make gate-cost GATE_COMPARE=1 GATE_BLOCK_CELLS=3000
 GATE_JOBS=2` on that unit's netlist, whose block build and one model agreed
 over the 3,000 cycles (97 distinct output values). The `aby_lsu_l1d` column
-is `make gate-cost GATE_JOBS=2`. The `aby_sched` column was measured by
+is `make gate-cost GATE_JOBS=2`, and the `aby_sm` column is `make
+gate-reset`. The `aby_sched` column was measured by
 running the same commands by hand, with blocks of 10,000 cells and Verilator's
 default two C++ groups for the one model. The replaced Yosys script took 78 s
 and 2.1 GB on it.
@@ -260,6 +262,7 @@ follow the first table.
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
 | synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -724.3 ps (1,230,899; 66,177; 0), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +657.2 ps (598,199; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
 | synthesis of the whole small build | 2,801,724 cells (190,607 flops, 204 clock gates, 82 fakeram macros) and 347,551 um2 after the flow's synthesis step, which took 1 h 01 min at 6.1 GB peak, then 2 min 14 s at 7.3 GB to write the flow's database; on the tree before, 2,408,503 cells and 303,012 um2 | `make synth SYN_SMALL=aby_sm SYN_LARGE=` |
+| timing of the whole small build at 2,500 ps, slow corner, ports buffered only | not finished: OpenROAD was ended by the out-of-memory killer after about 10 minutes at 14.2 GB, in the first timing update after the ports were buffered | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_REPAIR=0` |
 | reset of the whole small build's netlist from unknown state, in Icarus | passes: the 11 control outputs are known from the last reset cycle on for 33 cycles; rewrite as UDPs 28 s, compile 490 s at 8.1 GB, run 60 s at 2.2 GB | `make gate-reset` |
 | saxpy on the whole small build's netlist, in Verilator | not run, because the build does not fit this machine (see the known issues) | `make gate-saxpy` |
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to Yosys's reading of the Liberty functions, and all 185 cells agree between the assignment and UDP forms (combinational cells over every vector with up to two unknown inputs, sequential cells over 4,000 random steps from unknown state) | `make gate-cells` |
@@ -489,13 +492,17 @@ on the small build (see below).
   not finish on the register-path and L1 units in an hour. The slacks are
   somewhat pessimistic for it (about 9% more delay on an integer lane) and
   optimistic for the lack of placement, wire delay and clock skew.
-- The first synthesis run of the whole small build on this tree was ended
-  by the kernel's out-of-memory killer after 45 minutes at 4.8 GB, while
-  other jobs held most of the machine's 23 GB. The second run finished (see
-  Measured results), but the paths across unit boundaries (the load-store
+- The paths across unit boundaries of the whole small build (the load-store
   unit's line request through the L1's accept and back, dispatch to the
-  lanes, write-back to the RFC) and the gate-level runs are covered only as
-  the rows above say.
+  lanes, write-back to the RFC) are still timed only per unit and in
+  `aby_lsu_l1d`. The stock timing step of the whole small build was stopped
+  at its start to leave the memory to `make gate-reset`, because on the tree
+  before it ran for over an hour past 10.7 GB without finishing. The
+  ports-only step (`STA_REPAIR=0`) then reached 14.2 GB in its first timing
+  update and was ended by the out-of-memory killer, so timing the whole SM
+  needs more memory than this shared machine had free. The first synthesis run of this tree
+  was also ended by the out-of-memory killer, after 45 minutes at 4.8 GB,
+  while other jobs held most of the machine's 23 GB.
 - `make gate-saxpy` has not been run on the whole small build, because its
   build does not fit this machine yet. With blocks, Verilator's first pass
   held 5.9 GB for the million cells of `aby_lsu_l1d`, and each block's own
@@ -504,18 +511,15 @@ on the small build (see below).
   (2.8 million cells) would need about 16 GB for the first pass and as much
   again for each block in parallel. Writing each module to its own file, so
   that each process reads only the modules it compiles, is the next step.
-- The stock timing step of `make synth` did not finish on the whole small
-  build of the tree before. The next run should time it with `make synth
-  SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_REPAIR=0`, which keeps ABC's
-  buffers and buffers only the ports. That figure lacks the repair step's
-  buffering and sizing of wide nets, besides placement and wire delay, and it
-  is pessimistic for it. On the netlist of `aby_lsu_l1d` the step took 334 s
-  at 6.4 GB and gave a worst setup slack of +329.9 ps against the stock
-  step's +642.6 ps, and crossing slacks of +470.5 ps (load-store unit to L1),
-  +918.8 ps (L1 to load-store unit) and +800.1 ps (through the L1's accept
-  and back) against +916.9, +1,012.8 and +1,064.7 ps. It was run by hand as
-  `syn/synth.sh` runs it. Scaled to the whole small build it would need
-  about 15 GB.
+- The ports-only timing step (`STA_REPAIR=0`) keeps ABC's buffers and
+  buffers only the ports, so it lacks the repair step's buffering and sizing
+  of wide nets, besides placement and wire delay, and it is pessimistic for
+  it. On the netlist of `aby_lsu_l1d` it took 334 s at 6.4 GB and gave a
+  worst setup slack of +329.9 ps against the stock step's +642.6 ps, and
+  crossing slacks of +470.5 ps (load-store unit to L1), +918.8 ps (L1 to
+  load-store unit) and +800.1 ps (through the L1's accept and back) against
+  +916.9, +1,012.8 and +1,064.7 ps. It was run by hand as `syn/synth.sh`
+  runs it.
 - `make pnr` has routed only `aby_div`, at 2 of its 8 lanes in the layout
   configuration. The whole small build stopped after synthesis (design-review
   row D5). The reduced whole SM (`rtl/cfg/layout`, 4 threads on 2 lanes, 4

@@ -37,9 +37,9 @@ foreach inst [get_cells -hierarchical *] {
 # and the wide nets (reset among them) by gain. There is no placement, so the
 # slack has no wire delay in it.
 #
-# STA_REPAIR=0 keeps ABC's buffers and only buffers the ports. The whole small
-# build is timed that way, because the stock steps ran on it for over an hour
-# past 10 GB without finishing.
+# STA_REPAIR=0 keeps ABC's buffers and only buffers the ports, for a netlist
+# too large for the repair step. The stock steps ran for over an hour past
+# 10 GB on the whole small build without finishing.
 set repair [expr {![info exists ::env(STA_REPAIR)] || $::env(STA_REPAIR) != 0}]
 initialize_floorplan -utilization 30 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}

@@ -192,9 +192,9 @@ The rewrite runs in one pass over the netlist text. The Yosys script it
 replaces flattened the library cells in memory at about 12 KB a cell, which
 would be 34 GB for the whole small build's 2.8 million cells.
 `GATE_BLOCK_CELLS` (20,000 by default) marks every module of at least that
-many cells as a hierarchical block, which Verilator compiles on its own and links, so the C++ compilers
-stay small. Verilator's first pass still reads the whole netlist. The block
-build has been checked on unit netlists, and the saxpy testbench builds and
+many cells as a hierarchical block, which Verilator compiles on its own and
+links, so the C++ compilers stay small. Verilator's first pass still reads
+the whole netlist. The block build has been checked on unit netlists, and the saxpy testbench builds and
 passes with blocks on the RTL of the small build (`aby_sched_age` as a block,
 built by hand with the `make gate-saxpy` flags), but not yet on a netlist.
 `GATE_BLOCK_CELLS=0` builds one model.

@@ -194,10 +194,10 @@ would be 34 GB for the whole small build's 2.8 million cells.
 `GATE_BLOCK_CELLS` (20,000 by default) marks every module of at least that
 many cells as a hierarchical block, which Verilator compiles on its own and
 links, so the C++ compilers stay small. Verilator's first pass still reads
-the whole netlist. The block build has been checked on unit netlists, and the saxpy testbench builds and
-passes with blocks on the RTL of the small build (`aby_sched_age` as a block,
-built by hand with the `make gate-saxpy` flags), but not yet on a netlist.
-`GATE_BLOCK_CELLS=0` builds one model.
+the whole netlist. The block build has been checked on unit netlists, and the
+saxpy testbench builds and passes with blocks on the RTL of the small build
+(`aby_sched_age` as a block, built by hand with the `make gate-saxpy` flags),
+but not yet on a netlist. `GATE_BLOCK_CELLS=0` builds one model.
 
 `make gate-cost` measures every build step on any synthesized top, and with
 `GATE_COMPARE=1` it also checks the block build against one model over 3,000
@@ -217,10 +217,9 @@ The `aby_ctrl` column is `make gate-cost GATE_COMPARE=1 GATE_BLOCK_CELLS=3000
 GATE_JOBS=2` on that unit's netlist, whose block build and one model agreed
 over the 3,000 cycles (97 distinct output values). The `aby_lsu_l1d` column
 is `make gate-cost GATE_JOBS=2`, and the `aby_sm` column is `make
-gate-reset`. The `aby_sched` column was measured by
-running the same commands by hand, with blocks of 10,000 cells and Verilator's
-default two C++ groups for the one model. The replaced Yosys script took 78 s
-and 2.1 GB on it.
+gate-reset`. The `aby_sched` column was measured by running the same commands
+by hand, with blocks of 10,000 cells and Verilator's default two C++ groups
+for the one model. The replaced Yosys script took 78 s and 2.1 GB on it.
 
 Spike is not served by any package here. `qemu-riscv32` from Debian's
 `qemu-user` is an RV32IMF implementation written independently of this

@@ -512,6 +512,7 @@ run time covers synthesis through the finish stage with 3 threads (2 for
 | `aby_sched` | `layout` (10,425 cells) | 1,491.9 | 12,761 | 34.0% | 0 | +178.5 / 0 | +40.2 | 0 | 1.27 / 2.02 | 3,866 | 4.6 | `make pnr PNR_BUILD=layout PNR_TOP=aby_sched`, then `make pnr-table` with the same settings |
 | `aby_simt` | `narrow` (11,886 cells) | 1,636.8 | 12,959 | 31.9% | 0 | +524.3 / 0 | +45.2 | 0 | 1.94 / 3.07 | 2,808 | 4.7 | `make pnr PNR_BUILD=narrow PNR_TOP=aby_simt`, then `make pnr-table` with the same settings |
 | `aby_div` | `layout` (11,303 cells) | 1,456.9 | 13,201 | 33.2% | 0 | +598.9 / 0 | +46.2 | 0 | 2.87 / 4.60 | 2,940 | 5.5 | `make pnr PNR_BUILD=layout PNR_TOP=aby_div`, then `make pnr-table` with the same settings |
+| `aby_alu` | `narrow` (11,965 cells) | 1,547.8 | 13,435 | 32.1% | 0 | +682.4 / 0 | +31.2 | 0 | 3.13 / 5.16 | 1,638 (609 to global routing in a first run that was stopped at the start of detailed routing, then 1,029 for detailed routing and the finish stage on its result) | 4.6 | `make pnr PNR_BUILD=narrow PNR_TOP=aby_alu`, then `PNR_STAGES="route finish" make pnr PNR_BUILD=narrow PNR_TOP=aby_alu` and `make pnr-table` with the same settings |
 
 ## Known issues
 
@@ -633,22 +634,22 @@ on the small build (see below).
   load-store unit) and +800.1 ps (through the L1's accept and back) against
   +916.9, +1,012.8 and +1,064.7 ps. It was run by hand as `syn/synth.sh`
   runs it.
-- `make pnr` has routed 3 of the large build's 11 units, all at reduced
+- `make pnr` has routed 4 of the large build's 11 units, all at reduced
   parameters and none at full size: `aby_sched` and `aby_div` in
-  `rtl/cfg/layout` and `aby_simt` in `rtl/cfg/narrow` (see Layout of the
-  units). The other attempts did not route.
+  `rtl/cfg/layout` and `aby_simt` and `aby_alu` in `rtl/cfg/narrow` (see
+  Layout of the units). The other attempts did not route.
   - `aby_simt` in `rtl/cfg/layout` (21,000 cells) was stopped by hand in its
     first detailed routing pass after 1,832 s. It had reached 6.2 GB and was
     still growing, and the machine was down to 2 GB free with a second run
     beside it. After global routing it had 22,683 standard cells at 31.8%
     utilization, with a worst setup slack of +275.7 ps and hold of +52.4 ps
     in the flow's metrics. Its second attempt in `rtl/cfg/narrow` routed.
-  - `aby_alu` in `rtl/cfg/narrow` (11,965 cells) was stopped by hand at the
-    start of detailed routing after 655 s, to leave one run on a machine
-    with less than 10 GB free. After global routing it had 13,435 standard
-    cells at 32.1% utilization, a worst setup slack of +636.8 ps and hold of
-    +30.3 ps. It was not run at 2 lanes (22,276 cells), because `aby_simt`
-    at that size had grown past 6 GB in its first routing pass.
+  - `aby_alu` in `rtl/cfg/narrow` (11,965 cells) was first stopped by hand
+    at the start of detailed routing after 655 s, to leave one run on a
+    machine with less than 10 GB free, and its detailed routing and finish
+    stages were then run on that run's global routing (`PNR_STAGES`). It was
+    not run at 2 lanes (22,276 cells), because `aby_simt` at that size had
+    grown past 6 GB in its first routing pass.
   - `aby_ctrl` in `rtl/cfg/layout` (29,456 cells) was stopped by its 8 GB
     memory limit 40% of the way through its first detailed routing pass,
     after 1,628 s at 8.1 GB. After global routing it had 33,768 standard
@@ -673,7 +674,7 @@ on the small build (see below).
   placement density of 0.60 did not finish (one spent 1,105 s in global
   routing and over an hour in detailed routing), so the flow now places at
   30% and 0.45 and stops detailed routing after 24 passes. The routed
-  `aby_div` needed 6, `aby_sched` 5 and `aby_simt` 4.
+  `aby_div` needed 6, `aby_sched` 5, `aby_simt` 4 and `aby_alu` 4.
 - Do not pass `-t` in `YOSYS_FLAGS` to `make synth`: the flow reads module
   lists back from Yosys output, and the timestamps make it fail with "module
   not found".

@@ -561,7 +561,7 @@ rows G2 to G13 are the faults and notes of that review, in its order.
      - If the capture compared the response mask with the tag's mask, or refilled the register in the cycle it drains, ``wb_lsu.ready`` and a 64-way mux would reach the response stage and ``mrfwr_lsu``, which lie behind the RFC's failing write-queue paths.
      - major
      - Q stores whether a load qualifies as one tag bit, from its line split, so capture reads one flop and the register's busy flop, and a response in the draining cycle takes the MRF port. The write-back source is chosen from flops only. The RFC's own change is the cause of a direct write, which no logic in the MRF uses.
-     - ``dv/unit/lsu`` check that a response taken while the register is busy or draining never leaves by write-back (9 and 13 such responses in the large and small runs of ``held stream``, in which 39 and 36 of 80 single-line loads returned by write-back); no synthesis of ``aby_lsu`` or ``aby_rfc`` was run for this change
+     - ``dv/unit/lsu`` check that a response taken while the register is busy or draining never leaves by write-back (9 and 13 such responses in the large and small runs of ``held stream``, in which 39 and 36 of 80 single-line loads returned by write-back); ``make synth SYN_SMALL= SYN_LARGE=aby_rfc`` after the change, -731.8 ps against -724.3 ps before with the same worst paths (R2's hit entries to the write-queue ports), and no synthesis of ``aby_lsu``
    * - G7
      - Three sources share ``wb_lsu``, and a stream of held results could keep tagged completions waiting.
      - minor

@@ -978,6 +978,19 @@ module tb_l1d;
           end
         end
       end
+      // A load served by one line returns its data through write-back instead
+      if (wb.valid && wb.ready && wb.wr_en) begin
+        if (wb.warp == warp_t'(KILL_WARP)) begin
+          killed_writes++;
+        end else begin
+          for (int l = 0; l < LANES; l++) begin
+            if (wb.mask[int'(wb.beat)*LANES+l]) begin
+              live_data[int'(wb.beat)*LANES+l] = wb.data[l];
+              live_mask[int'(wb.beat)*LANES+l] = 1'b1;
+            end
+          end
+        end
+      end
       if (wb.valid && wb.ready && wb.last && wb.warp == warp_t'(LIVE_WARP)) live_completions++;
       if (lsu_fault.valid) fail("address fault in the kill test");
     end

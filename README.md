@@ -248,13 +248,13 @@ follow the first table.
 
 | result | figure | make target |
 |---|---|---|
-| unit testbenches, both builds | 22 of 22 pass (11 units) on the tree before the held global-load path; on this tree `lsu` and `regpath`, the units whose testbenches it changes, pass on both builds, and the other units were not rerun | `make test` (in `.ci/run`), `make unit TEST=lsu`, `make unit TEST=regpath` |
-| top-level tests against the reference model, both builds | 130 of 131 runs pass (66 large, 65 small), the random programs of seeds 1 to 8 and `held_load_x0` among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 146 of its runs, the DEAD-hint liveness check of the six suite kernels among them. The run's closing summary counted only 100 results, because a `make random` in the same build folder cleared the results folder during it, but every run's own log gives the result above | `make -f dv/top.mk` (and again in `make test`) |
-| random programs outside CI | large and small seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
+| unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
+| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make -f dv/top.mk` (in `make test`) |
+| random programs outside CI | large and small seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree, and seeds 41 to 56, 32 of 32 runs, on this tree's RTL before a commit that only reformats two RTL files; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
-| coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.6% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
+| coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.7% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent (its extra loop iteration indexes out of range) | `make mutants` |
-| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 130 s, 10 s and 65 s in the clean-clone run below; register coherence not proved, bounded or unbounded (no `regpath` task decided within 15 minutes, see the known issues) | `make formal` |
+| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 114 s, 10 s and 58 s in the clean-clone run below; register coherence not proved, bounded or unbounded (no `regpath` task decided within 15 minutes, see the known issues) | `make formal` |
 | SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
 | MRF write queue at two results a cycle under bypass | large 1.90 writes retired a cycle with no write-back stall | `make unit TEST=regpath` |
@@ -273,7 +273,7 @@ follow the first table.
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to Yosys's reading of the Liberty functions, and all 185 cells agree between the assignment and UDP forms (combinational cells over every vector with up to two unknown inputs, sequential cells over 4,000 random steps from unknown state) | `make gate-cells` |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
 | layout of the large build unit by unit, at reduced parameters | `aby_sched`, `aby_div` and `aby_simt` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` |
-| `.ci/run` on a clean clone, 8 cores | passed in 1,857 s on a quiet machine: lint and elaboration 208 s, `make test` 980 s with `make formal` beside it, then `make mutants`; not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | passed in 1,950 s on a quiet machine: lint and elaboration 177 s, `make test` 1,064 s with `make formal` beside it (both done at 1,241 s), then `make mutants`; not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
 
 The targets were measured by `make measure` on the measurement cases of
 `dv/tests/cases/measure`, each run against a fixed 200-cycle L2 with no
@@ -774,9 +774,9 @@ on the small build (see below).
 - Each top-level run has a 900 s wall-clock limit besides its cycle
   watchdog, so a heavily loaded host can fail a long case without a design
   fault.
-- `.ci/run` took 1,857 s on a quiet 8-core machine. It has not been run on a
-  2-core machine, where at two to three times as long it would take about 60
-  to 95 minutes, over 45 minutes but inside the 120-minute limit.
+- `.ci/run` took 1,950 s on a quiet 8-core machine. It has not been run on a
+  2-core machine, where at two to three times as long it would take about 65
+  to 98 minutes, over 45 minutes but inside the 120-minute limit.
 
 ## Layout
 

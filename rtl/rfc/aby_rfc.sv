@@ -27,7 +27,7 @@ module aby_rfc
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
   localparam int unsigned PORTS = RFC_PORTS;
-  localparam int unsigned LSU_PORT = 3;
+  localparam int unsigned LSU_PORT = int'(UNIT_LSU);
   localparam int unsigned SOURCES = RFC_SOURCES;
   localparam int unsigned WRITES = RFC_WRITES;
   localparam int unsigned WRITE_CNT_W = 2;

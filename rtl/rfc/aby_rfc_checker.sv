@@ -70,7 +70,7 @@ module aby_rfc_checker
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
   localparam int unsigned PORTS = RFC_PORTS;
-  localparam int unsigned LSU_PORT = 3;
+  localparam int unsigned LSU_PORT = int'(UNIT_LSU);
 
   // Write-queue ports are raised only with room, in port order
   assert property (@(posedge clk) disable iff (!rst_n)

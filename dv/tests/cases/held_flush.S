@@ -2,8 +2,9 @@
    missed load, so they are demoted and their slot is flushed. Odd warps run
    one-line loads that hit, each read at once, DEAD-hinted, loaded again and
    read twice, so their data returns through write-back while the even warps'
-   flushes run. Argument words: input (4 KB a warp), output (8 bytes a
-   thread), trips. */
+   flushes run. Warp regions start a line apart, so that they fall in
+   different sets of the small build's L1. Argument words: input (4 KB and a
+   line a warp), output (8 bytes a thread), trips. */
 #include "simt.inc"
   .section .text.start
   .globl _start
@@ -20,7 +21,9 @@ _start:
   add x8, x8, x9
   srli x7, x7, 5
   andi x3, x7, 1
+  slli x11, x7, 7
   slli x7, x7, 12
+  add x7, x7, x11
   lw x4, 0(x5)
   add x4, x4, x7
   slli x7, x6, 2
@@ -61,8 +64,8 @@ loader_trip:
   lw x10, 0(x4)
   add x9, x9, x10
   dead x10, x0, x0, 0
-  lw x11, 4(x4)
-  flw f1, 8(x4)
+  lw x11, 128(x4)
+  flw f1, 256(x4)
   lw x10, 0(x4)
   xor x9, x9, x11
   fmv.x.w x12, f1

@@ -47,8 +47,10 @@ set, the host interface and the design review are in `doc/`.
 Every unit below is built and passes its own testbench on both builds, and
 the whole SM runs the kernel suite, the directed cases and the random
 programs on both builds against the reference model, both in `make test`.
-One directed case, `atomic_fp_issue`, fails its FP-stall bound on the small
-build and is listed as a known failure.
+Some directed cases fail and are listed as known failures: `atomic_fp_issue`
+and three variants of it fail their FP-stall bound (two of the variants in
+the large build as well), and two load cases fail the small build's MRF
+write-counter check.
 
 - Fetch and decode: 16 KB 4-way instruction cache with two data banks, two
   warps fetched a cycle, decoder for RV32IMF, Zicsr (`fcsr`, `frm`, `fflags`),
@@ -249,8 +251,8 @@ follow the first table.
 | result | figure | make target |
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
-| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make -f dv/top.mk` (in `make test`) |
-| random programs outside CI | large and small seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree, and seeds 41 to 56, 32 of 32 runs, on this tree's RTL before a commit that only reformats two RTL files; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
+| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them. The 14 cases added after that run (`fp_issue_*`, `held_flush*`, `held_many*`, `held_kill_exit*`, `load_upper_beat*`, `bypass_load_upper_beat` and `load_line_split`) with the random programs of seeds 1 to 8: 37 of 44 runs of the SM pass, and the 7 that fail are listed (`fp_issue_bank_storm` and `fp_issue_scatter` on both builds, `fp_issue_atomic_one`, `bypass_load_upper_beat` and `load_line_split` on the small build); the model alone passes all 44 | `make -f dv/top.mk` (in `make test`); the added cases by `make -f dv/top.mk BUILDS="large small" TOP_TESTS="random_1 ... random_8 <cases>" MODEL_TESTS=<same>` |
+| random programs outside CI | large and small seeds 57 to 72 and 73 to 88, 64 of 64 runs of the SM pass against the model on this tree (the model alone 64 of 64); seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree, and seeds 41 to 56, 32 of 32 runs, on this tree's RTL before a commit that only reformats two RTL files; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=57-72`, `make random SEEDS=73-88`, `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.7% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent (its extra loop iteration indexes out of range) | `make mutants` |
@@ -517,9 +519,11 @@ run time covers synthesis through the finish stage with 3 threads (2 for
 ## Known issues
 
 Each line is a missed target, a feature not yet built or a weakness found by
-a test, a probe or by reading, with its reason. Failing top-level tests would
-be listed in `dv/tests/known_failures.txt`, which holds `atomic_fp_issue`
-on the small build (see below).
+a test, a probe or by reading, with its reason. Failing top-level tests are
+listed in `dv/tests/known_failures.txt`, which holds the FP-stall cases
+`atomic_fp_issue`, `fp_issue_atomic_one`, `fp_issue_bank_storm` and
+`fp_issue_scatter` and the MRF write-counter cases `bypass_load_upper_beat`
+and `load_line_split` (see below).
 
 - Target 1 is met for reads in the large build's suite (43.7%) and missed
   for writes (33.1% against 45%), and missed on both in the small build
@@ -725,7 +729,28 @@ on the small build (see below).
   issue lane, so when the collectors are full of instructions that wait for
   the load-store unit, the next instruction waits in R2 and stops every
   warp. With one atomic warp instead of four the longest stall is still 99
-  cycles. The case is listed in `dv/tests/known_failures.txt`.
+  cycles. The case is listed in `dv/tests/known_failures.txt`. Its variants
+  show the same stall with other memory work in the warps below warp 4.
+  `fp_issue_atomic_one` (one atomic warp) stops FP issue for 244 cycles in
+  the small build. With four warps whose shared accesses all conflict on
+  one bank (`fp_issue_bank_storm`) it stops for 117 cycles in the large
+  build and 180 in the small build, and with four warps storing to 32 lines
+  an instruction (`fp_issue_scatter`) for 1,674 and 1,464 cycles. So the
+  large build is not safe from it either once several warps wait for the
+  load-store unit: with two scattering warps the large build's longest stall
+  is 490 cycles, and with one it is 2. The failing runs are listed.
+  `fp_issue_atomic_one` passes in the large build, and
+  `fp_issue_atomic_data`, whose four atomic warps wait on their own
+  results, passes on both builds.
+- In the small build the MRF write counter does not count a load write that
+  arrives through the load-store unit's MRF port with all of its threads in
+  the second beat, although the MRF's RAMs take it. Values are right, but the
+  counter cross-check of `bypass_load_upper_beat` (threads 16 to 31 of a
+  divergent branch load, RFC bypassed) finds 33,024 RAM writes where 32
+  times the counter allows 29,184. A full-warp load with thread 31 alone on
+  a second line (`load_line_split`) also exceeds the bound. Both cases are
+  listed for the small build. With the RFC used, a load of one line takes
+  the held path, which sends its empty first beat, and passes.
 - For a kernel with a faulting memory instruction, counters 2, 3, 6 and 13
   include up to two discarded instructions per fault, a number that depends
   on timing (design-review row E2). The testbench compares the counters

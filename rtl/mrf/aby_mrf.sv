@@ -532,7 +532,11 @@ module aby_mrf
                                  (|beat_mask_slice(operand.inst[i].mask, beat_t'(b)));
         end
       end
-      accept_collector[i] = older_collector || (|accept_pend[i]);
+      // A memory instruction takes a collector even when it reads nothing, so
+      // that one the load-store unit refuses never holds the dispatch register
+      // that all-hit work of every warp needs.
+      accept_collector[i] = older_collector || (|accept_pend[i]) ||
+                            operand.inst[i].uop.unit == UNIT_LSU;
     end
   end
 

@@ -31,10 +31,13 @@ module aby_sched
   localparam int unsigned DONE_SUM_W = 3;
   localparam int unsigned BEHIND_LIMIT = 2;
   localparam int unsigned BEHIND_W = $clog2(BEHIND_LIMIT + 1);
+  localparam int unsigned MEM_BOUND_LIMIT = COLLECTORS - 1;
+  localparam int unsigned MEM_COUNT_W = $clog2(MEM_BOUND_LIMIT + 1);
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [WAIT_W-1:0] wait_t;
   typedef logic [BEHIND_W-1:0] behind_t;
+  typedef logic [MEM_COUNT_W-1:0] mem_count_t;
   typedef logic [$clog2(WARPS+1)-1:0] warp_count_t;
 
   typedef enum logic [1:0] {
@@ -64,6 +67,8 @@ module aby_sched
   logic      [  WARPS-1:0] ctrl_pending;
   logic      [  WARPS-1:0] check_pending;
   behind_t   [  WARPS-1:0] behind;
+  logic      [  WARPS-1:0] mem_open;
+  mem_count_t              mem_count;
   logic      [  WARPS-1:0] csr_pending;
   logic      [  WARPS-1:0] fence_pending;
   logic      [  WARPS-1:0] stopped;
@@ -113,12 +118,23 @@ module aby_sched
   logic [WARPS-1:0] demote_want;
   logic [WARPS-1:0] issue_open;
   logic [WARPS-1:0] check_blocks;
+  logic [WARPS-1:0] mem_bound;
+  logic [WARPS-1:0] mem_blocks;
+  logic [ISSUE_W-1:0] mem_room;
   logic [WARPS-1:0] can_issue;
   logic [WARPS-1:0] check_hit;
   logic [WARPS-1:0] illegal_head;
   logic             halting;
 
   assign halting = ctx.halt_req || halt_state != HALT_RUN;
+
+  // Room for memory-bound work, per issue lane. Lane 1 leaves a place for a
+  // pick of lane 0 in the same cycle, so two picks never pass the limit.
+  always_comb begin
+    for (int s = 0; s < ISSUE_W; s++) begin
+      mem_room[s] = 32'(mem_count) + s + 1 <= MEM_BOUND_LIMIT;
+    end
+  end
 
   always_comb begin
     for (int w = 0; w < WARPS; w++) begin
@@ -149,7 +165,17 @@ module aby_sched
       // every collector.
       check_blocks[w] = check_pending[w] && (ibuf.head[w].unit == UNIT_LSU || ibuf.head[w].is_ctrl
                                              || 32'(behind[w]) >= BEHIND_LIMIT);
-      can_issue[w] = issue_open[w] && !check_blocks[w] && !hazard[w];
+      // A memory instruction and the work behind its address check wait for
+      // the load-store unit in R and in the collectors, so only
+      // MEM_BOUND_LIMIT of them are in flight and the other warps always
+      // find a collector.
+      mem_bound[w] = ibuf.head[w].unit == UNIT_LSU || check_pending[w];
+      if (ISSUE_W > 1 && ibuf.head[w].unit == UNIT_FPU) begin
+        mem_blocks[w] = mem_bound[w] && !mem_room[ISSUE_W-1];
+      end else begin
+        mem_blocks[w] = mem_bound[w] && !mem_room[0];
+      end
+      can_issue[w] = issue_open[w] && !check_blocks[w] && !mem_blocks[w] && !hazard[w];
     end
   end
 
@@ -691,6 +717,7 @@ module aby_sched
         fence_pending[w] <= 1'b0;
         stopped[w] <= 1'b0;
         behind[w] <= '0;
+        mem_open[w] <= 1'b0;
         seq[w] <= '0;
       end else begin
         if (issue_ctrl[w]) begin
@@ -709,6 +736,12 @@ module aby_sched
           behind[w] <= '0;
         end else if (picked[w] && check_pending[w]) begin
           behind[w] <= behind[w] + 1'b1;
+        end
+
+        if (issue_lsu[w]) begin
+          mem_open[w] <= 1'b1;
+        end else if (check_hit[w]) begin
+          mem_open[w] <= 1'b0;
         end
 
         if (issue_csr[w]) begin
@@ -761,6 +794,48 @@ module aby_sched
           resident[w] <= resident[w] + 1'b1;
         end
       end
+    end
+  end
+
+  // Memory-bound work in flight: every memory instruction from its pick to
+  // its address check, and every instruction picked behind it. A check
+  // releases the instruction and the work behind it at once.
+  logic [ISSUE_W-1:0] mem_picked;
+  mem_count_t         mem_added;
+  logic               mem_release;
+  mem_count_t         mem_released;
+
+  always_comb begin
+    logic [WARPS-1:0] mem_pick;
+    for (int w = 0; w < WARPS; w++) begin
+      mem_pick[w] = picked[w] && (ibuf.head[w].unit == UNIT_LSU
+                                  || (check_pending[w] && !check_hit[w]));
+    end
+    if (ISSUE_W > 1) begin
+      mem_picked = '0;
+      for (int w = 0; w < WARPS; w++) begin
+        if (ibuf.head[w].unit == UNIT_FPU) begin
+          mem_picked[ISSUE_W-1] = mem_picked[ISSUE_W-1] | mem_pick[w];
+        end else begin
+          mem_picked[0] = mem_picked[0] | mem_pick[w];
+        end
+      end
+    end else begin
+      mem_picked = ISSUE_W'(|mem_pick);
+    end
+    mem_added = '0;
+    for (int s = 0; s < ISSUE_W; s++) begin
+      mem_added = mem_added + mem_count_t'(mem_picked[s]);
+    end
+    mem_release  = lsu.check_valid && mem_open[lsu.check_warp];
+    mem_released = mem_release ? mem_count_t'(behind[lsu.check_warp]) + 1'b1 : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_count <= '0;
+    end else begin
+      mem_count <= mem_count + mem_added - mem_released;
     end
   end
 

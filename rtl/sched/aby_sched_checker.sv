@@ -4,6 +4,8 @@ module aby_sched_checker
 #(
     parameter int unsigned COUNT_W = 7,
     parameter int unsigned BEHIND_LIMIT = 2,
+    parameter int unsigned MEM_BOUND_LIMIT = 3,
+    parameter int unsigned MEM_COUNT_W = 2,
     parameter int unsigned STARVE_CYCLES = 64
 ) (
     input logic                                        clk,
@@ -62,7 +64,8 @@ module aby_sched_checker
     input logic                                        kill_valid,
     input cta_t                                        kill_cta,
     input cta_t      [         WARPS-1:0]              warp_cta,
-    input logic      [         WARPS-1:0]              bar_wait
+    input logic      [         WARPS-1:0]              bar_wait,
+    input logic      [   MEM_COUNT_W-1:0]              mem_count
 );
 
   localparam logic [1:0] FREE = 2'd0;
@@ -458,6 +461,25 @@ module aby_sched_checker
     else $error("sched: warp %0d stopped discarding before its slot was launched again", w);
   end
 
+  // Memory-bound work in flight, summed from the counts above, stays within
+  // the limit and agrees with the scheduler's own count
+  int unsigned mem_bound_total;
+
+  always_comb begin
+    mem_bound_total = 0;
+    for (int w = 0; w < WARPS; w++) begin
+      mem_bound_total += 32'(unchecked[w]) + 32'(behind[w]);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) mem_bound_total <= MEM_BOUND_LIMIT)
+  else $error("sched: %0d memory-bound instructions in flight, limit %0d", mem_bound_total,
+              MEM_BOUND_LIMIT);
+
+  assert property (@(posedge clk) disable iff (!rst_n) mem_bound_total == 32'(mem_count))
+  else $error("sched: memory-bound count %0d, picks and checks give %0d", mem_count,
+              mem_bound_total);
+
   // Launch into a free slot, end only when drained
   assert property (@(posedge clk) disable iff (!rst_n) launch_valid |-> pool[launch_warp] == FREE)
   else $error("sched: launch of warp %0d that is not free", launch_warp);
@@ -514,6 +536,8 @@ endmodule
 bind aby_sched aby_sched_checker #(
     .COUNT_W      (COUNT_W),
     .BEHIND_LIMIT (BEHIND_LIMIT),
+    .MEM_BOUND_LIMIT(MEM_BOUND_LIMIT),
+    .MEM_COUNT_W  (MEM_COUNT_W),
     .STARVE_CYCLES(STARVE_CYCLES)
 ) u_checker (
     .clk            (clk),
@@ -572,6 +596,7 @@ bind aby_sched aby_sched_checker #(
     .kill_valid  (ctx.kill_valid),
     .kill_cta    (ctx.kill_cta),
     .warp_cta    (ctx.warp_cta),
-    .bar_wait    (simt.bar_wait)
+    .bar_wait    (simt.bar_wait),
+    .mem_count   (mem_count)
 );
 `endif

@@ -10,6 +10,7 @@ module tb_sched;
   localparam int unsigned SPIN_WARPS = aby_cfg_pkg::ACTIVE_DEFAULT + 1;
   localparam int unsigned SPIN_RELEASE = 20;
   localparam int unsigned BEHIND_LIMIT = 2;
+  localparam int unsigned MEM_BOUND_LIMIT = COLLECTORS - 1;
 
   typedef enum logic [2:0] {
     T_FREE,
@@ -109,6 +110,8 @@ module tb_sched;
   logic                   chained             [    WARPS];
   logic                   free_running        [    WARPS];
   logic                   mixed               [    WARPS];
+  logic                   mem_heavy           [    WARPS];
+  logic                   fp_only             [    WARPS];
   logic                   slow_once           [    WARPS];
   int                     idle_demoting       [    WARPS];
   logic        [REGS-1:0] busy                [    WARPS];
@@ -161,6 +164,9 @@ module tb_sched;
   int                     stat_faults;
   int                     stat_check_faults;
   int                     stat_behind;
+  int                     stat_mem_full;
+  int                     stat_fp_only;
+  logic                   slow_checks;
   int                     stat_halts;
   int                     stat_dual;
   int                     stat_ends;
@@ -186,6 +192,24 @@ module tb_sched;
   endfunction
 
   // Work that can still read or write the warp's RFC slot
+  // Memory-bound work in flight: memory instructions not yet checked and the
+  // instructions picked behind an unchecked one
+  function automatic int mem_bound_count();
+    int n;
+    n = 0;
+    foreach (outstanding[i]) if (outstanding[i].mem && !outstanding[i].checked) n++;
+    for (int w = 0; w < n_warps; w++) n += behind[w];
+    return n;
+  endfunction
+
+  // A memory instruction, or any instruction behind an unchecked one, is held
+  // back when it would take the count past the limit. The FP lane of the
+  // large build leaves one place for a pick of lane 0.
+  function automatic logic mem_held(int w, int s);
+    return (head_uop[w].unit == UNIT_LSU || check_wait[w])
+        && mem_bound_count() + s + 1 > int'(MEM_BOUND_LIMIT);
+  endfunction
+
   function automatic int short_of(int w);
     int n;
     n = 0;
@@ -272,6 +296,31 @@ module tb_sched;
         uop.rs1_en = 1'b1;
         uop.rd = reg_t'(5);
       end
+      return uop;
+    end
+    if (spinning[w] && mem_heavy[w]) begin
+      // A load followed by two FMAs, none depending on another
+      uop.rs1_en = 1'b0;
+      uop.rs2_en = 1'b0;
+      uop.rd_en  = 1'b1;
+      uop.rd     = reg_t'(2 + index % 10);
+      if (index % 3 == 0) begin
+        uop.unit = UNIT_LSU;
+        uop.op = 6'(LSU_LW);
+        uop.is_mem = 1'b1;
+      end else begin
+        uop.unit = UNIT_FPU;
+        uop.op = 6'(FPU_FMADD);
+      end
+      return uop;
+    end
+    if (spinning[w] && fp_only[w]) begin
+      uop.unit = UNIT_FPU;
+      uop.op = 6'(FPU_FMADD);
+      uop.rd = reg_t'(2 + index % 10);
+      uop.rs1_en = 1'b0;
+      uop.rs2_en = 1'b0;
+      uop.rd_en = 1'b1;
       return uop;
     end
     if (spinning[w] && chained[w]) begin
@@ -607,7 +656,7 @@ module tb_sched;
                   head_uop[w]
               ) & busy[w]) == '0 && !ctrl_wait[w]
               && (!check_wait[w] || (behind_ok(head_uop[w]) && behind[w] < BEHIND_LIMIT))
-              && !stopped[w] && serial_quiet[w] >= 3 &&
+              && !mem_held(w, s) && !stopped[w] && serial_quiet[w] >= 3 &&
                   !ctx.warp_killed[w] && !held && !(head_uop[w].is_csr && outstanding_of(
                   w
               ) != 0) && (ISSUE_W == 1 || (head_uop[w].unit == UNIT_FPU) == (s == 1))) begin
@@ -703,6 +752,20 @@ module tb_sched;
         if (spinning[w] && w == SPIN_WARPS - 1) spin_count++;
       end
     end
+    // The picks of this cycle, before its check, stay within the limit
+    begin
+      int mem_bound;
+      mem_bound = mem_bound_count();
+      if (mem_bound > int'(MEM_BOUND_LIMIT)) begin
+        fail($sformatf("%0d memory-bound instructions in flight, limit %0d", mem_bound,
+                       MEM_BOUND_LIMIT));
+      end
+      if (mem_bound == int'(MEM_BOUND_LIMIT)) stat_mem_full++;
+    end
+    for (int s = 0; s < ISSUE_W; s++) begin
+      if (picked_warp[s] >= 0 && fp_only[picked_warp[s]]) stat_fp_only++;
+    end
+
     if (ISSUE_W > 1 && picked_warp[0] >= 0 && picked_warp[ISSUE_W-1] >= 0) begin
       stat_dual++;
       if (picked_warp[0] == picked_warp[ISSUE_W-1]) fail("both slots took one warp");
@@ -740,6 +803,9 @@ module tb_sched;
           if (outstanding[i].tag == tag) begin
             outstanding[i].handed = 1'b1;
             outstanding[i].check_at = now + $urandom_range(2, 6);
+            if (slow_checks && outstanding[i].mem) begin
+              outstanding[i].check_at = now + $urandom_range(100, 300);
+            end
             outstanding[i].global_access = $urandom_range(0, 1) == 0 && !spinning[w];
             if (mixed[w]) outstanding[i].global_access = outstanding[i].rd == reg_t'(3);
             outstanding[i].mark_at = outstanding[i].check_at + $urandom_range(1, 10);
@@ -1259,6 +1325,8 @@ module tb_sched;
             chained[w] = 1'b0;
             free_running[w] = 1'b0;
             mixed[w] = 1'b0;
+            mem_heavy[w] = 1'b0;
+            fp_only[w] = 1'b0;
             stream_len[w] = fetch_index[w] + (head_present[w] ? 1 : 0);
           end
         end
@@ -1302,6 +1370,9 @@ module tb_sched;
     stat_faults = 0;
     stat_check_faults = 0;
     stat_behind = 0;
+    stat_mem_full = 0;
+    stat_fp_only = 0;
+    slow_checks = 1'b0;
     stat_halts = 0;
     stat_dual = 0;
     stat_ends = 0;
@@ -1314,6 +1385,8 @@ module tb_sched;
       chained[w] = 1'b0;
       free_running[w] = 1'b0;
       mixed[w] = 1'b0;
+      mem_heavy[w] = 1'b0;
+      fp_only[w] = 1'b0;
       slow_once[w] = 1'b0;
       idle_demoting[w] = 0;
       busy[w] = '0;
@@ -1445,6 +1518,30 @@ module tb_sched;
     for (int w = 0; w < n_warps; w++) free_running[w] = 1'b1;
     run_directed_phase("narrow", WARPS, n_warps, 10);
     ready_percent = 90;
+
+    // The load-store unit takes every memory instruction only after 100 to
+    // 300 cycles, while five warps stream loads with two FMAs behind each and
+    // three stream FMAs alone. Memory-bound work must stay within the
+    // collectors it may take, and the FP warps must keep issuing.
+    begin
+      int full_before;
+      int fp_before;
+      int start;
+      full_before = stat_mem_full;
+      fp_before = stat_fp_only;
+      start = now;
+      slow_checks = 1'b1;
+      for (int w = 0; w < 8; w++) begin
+        mem_heavy[w] = w < 5;
+        fp_only[w] = w >= 5;
+      end
+      run_directed_phase("refused", WARPS, 8, 12);
+      slow_checks = 1'b0;
+      $display("refused: %0d cycles with the limit reached, %0d FP-only picks in %0d cycles",
+               stat_mem_full - full_before, stat_fp_only - fp_before, now - start);
+      if (stat_mem_full - full_before < 100) fail("the memory-bound limit was never reached");
+      if (stat_fp_only - fp_before < 3 * 12) fail("the FP-only warps did not issue");
+    end
 
     $display("issued %0d (dual %0d), demotions %0d, slot assigns %0d, flushes %0d", stat_issued,
              stat_dual, stat_demotions, stat_promotions, stat_flushes);

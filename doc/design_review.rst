@@ -481,7 +481,7 @@ E1 and E2 are the faults shown.
      - Warps 0 to 3 fill the global queue with atomics, so the load-store unit refuses warp 4's shared ``FLW f10, 0(x12)`` for about 200 cycles. Warp 4 issues five FMAs behind it whose accumulators miss the RFC. Four of them take the four collectors and cannot dispatch before the FLW, and the fifth holds lane 1's R2, so no warp issues an FP instruction until the FLW is taken.
      - major
      - A warp issues at most ``BEHIND_LIMIT`` (2) instructions behind an unchecked memory instruction, so one refused instruction leaves at least two collectors to the other warps. ``aby_sched_checker`` asserts the limit. Two warps behind refused instructions can still take all four collectors.
-     - ``dv/unit/sched`` (the limit and the kinds allowed, with faulting checks); top-level case ``atomic_fp_issue`` with ``+fp_stall_max=64``, which passes in the large build (longest FP stall 15 cycles, 380 with the limit raised to 32 in a copy) and fails in the small build (416 cycles), listed as a known failure
+     - ``dv/unit/sched`` (the limit and the kinds allowed, with faulting checks); top-level case ``atomic_fp_issue`` with ``+fp_stall_max=64``, which passed in the large build (longest FP stall 15 cycles, 380 with the limit raised to 32 in a copy) and failed in the small build (416 cycles) until rows C1 and C2 closed the remaining case
    * - E2
      - The plan said the reference model would count the discarded instructions to agree with the counters, but how many issue before a faulting check depends on timing (a source read from a collector that loses its bank delays the check), so the same program can count five or six FMAs.
      - minor
@@ -597,3 +597,33 @@ rows G2 to G13 are the faults and notes of that review, in its order.
      - minor
      - The README gives the per-kernel effect from ``make measure`` and the share of global loads captured (63.6% to 96.0% by kernel). A second held register was not tried.
      - ``make measure`` on both builds (probe line ``held loads``); ``dv/unit/lsu`` phase ``held stream`` prints the share of loads captured
+
+Memory-bound work in the holders
+--------------------------------
+
+Row E1's limit of two instructions per warp left ``atomic_fp_issue`` failing
+in the small build. A cycle trace of that case showed the two faults below,
+and the change that closes them (memory instructions always take a collector,
+and the scheduler's limit on memory-bound work) was reviewed in its plan
+before it was merged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - C1
+     - Small build, ``atomic_fp_issue``. Warp 0's ``AMOADD.W x0, x14, (x12)`` hits the RFC for both sources and goes to the lane's one dispatch register, where the load-store unit refuses it while the global queue is full. The warp's next instruction, ``ADD x12, x12, x15``, also hits, finds no older collector of its warp and waits in R2 for the dispatch register. Every warp then stops for 350 to 420 cycles, often with all four collectors empty.
+     - critical
+     - A memory instruction always takes a collector, even when it reads nothing from the MRF. Instructions behind it find an older collector of their warp and take collectors too, so memory-bound work never holds a dispatch register.
+     - Top-level ``atomic_fp_issue`` with ``+fp_stall_max=64``, both builds (longest FP stall 28 cycles small and 5 large, 416 and 10 before)
+   * - C2
+     - Five warps each hold a refused memory instruction and up to two instructions behind it, up to 15 instructions for four collectors. With every collector held by such work, an FMA of an FP warp waits in R2 and, in the small build, stops every warp.
+     - major
+     - The scheduler counts memory-bound work (a memory instruction from its pick to its address check and every instruction picked behind it until that check) and picks a memory instruction, or anything behind an unchecked one, only while the count stays within ``MEM_BOUND_LIMIT`` (3), so one collector and the dispatch registers always stay with other work. ``aby_sched_checker`` sums its own count over the warps and asserts the limit.
+     - ``dv/unit/sched`` phase ``refused`` (checks delayed 100 to 300 cycles while five warps stream loads with two FMAs behind each and three stream FMAs), which asserts the limit every cycle from the testbench's own count, both builds; it fails on a copy of ``aby_sched.sv`` without the limit under ``build/``. Top-level ``atomic_fp_issue``, both builds
+

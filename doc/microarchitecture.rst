@@ -291,7 +291,8 @@ head is valid, its sources and destination are free in the scoreboard, it has
 no unresolved control instruction, and it is not behind a CSR access or a
 FENCE. Behind a memory instruction whose address check has not returned, the
 head must also be an integer, FP or divide instruction (see Issue behind an
-address check).
+address check), and memory-bound work must have room under its limit (see
+Memory-bound work).
 
 Issue timing
 ~~~~~~~~~~~~
@@ -345,9 +346,8 @@ MRF dispatches a warp in issue order. Every younger instruction of the warp
 then waits in a holder, and an FMA that reads an accumulator from the MRF
 holds a collector all that time. Without a limit one warp could take all
 four collectors and stop the FP slot of every other warp. With it a warp
-takes at most two holders besides M's, so one refused memory instruction
-leaves at least two collectors to the other warps. Two warps behind refused
-memory instructions can still take all four.
+takes at most two holders besides M's. Across warps the memory-bound limit
+below keeps the total within three.
 
 If the check faults, the instructions issued behind it are discarded with
 the rest of the killed CTA's work. The kill reaches the units through
@@ -418,6 +418,63 @@ monitor does not compare these instructions. How many of them issued
 depends on timing, which is why the interface document gives the counters
 of a faulted kernel as a range. The testbench's own counts come from the
 same ports as the counters and stay exact.
+
+Memory-bound work
+~~~~~~~~~~~~~~~~~
+
+An instruction is memory-bound from its pick until the address check of the
+memory instruction it depends on for dispatch. That is a memory instruction
+(FENCE included) until its own check, and an instruction picked behind an
+unchecked memory instruction until that check. Memory-bound work can wait
+for the load-store unit in the issue register, in R1, in R2 and in a
+collector, so the scheduler counts it in ``mem_count`` and keeps at most
+``MEM_BOUND_LIMIT`` (3, one less than the collectors) in flight. A warp whose
+head is a memory instruction, or whose ``check_pending`` is set, is ready only
+while ``mem_count`` plus its pick stays within the limit. In the large build a
+pick for the FP slot needs room for two, so that both slots can pick in one
+cycle without passing the limit.
+
+The MRF gives every memory instruction a collector (see Collectors), and an
+instruction behind it finds an older collector of its warp and takes one too.
+So memory-bound work never holds a dispatch register, at most three
+collectors hold it, and the fourth collector and the dispatch registers are
+always left to other work. An instruction in R2 then waits only for work that
+is reading its operands or waiting for an integer, FP or divide unit.
+
+``mem_count`` is a flop. Each memory-bound pick adds one. A ``check_valid``
+for a warp whose memory instruction is open (``mem_open``, set at the pick and
+cleared at the check) takes off one for the instruction and ``behind`` for the
+work picked behind it. A pick in the cycle of its warp's check is not counted,
+because the check releases the instruction it would wait for. The ready term
+compares the flop with a constant and joins the check block beside the
+scoreboard, and the update runs after the pickers beside the in-flight
+counts. ``aby_sched_checker`` sums its own counts of unchecked memory
+instructions and work behind them over the warps and asserts that the sum
+never passes the limit and equals ``mem_count``.
+
+For example, in the case ``atomic_fp_issue`` of the small build four warps
+stream AMOADDs that fill the global queue and a fifth has a shared FLW with
+FMAs behind it, so the load-store unit refuses memory instructions for about
+200 cycles at a time. Without the limit the refused AMOs, the FLW and the work
+behind them filled all four collectors (or the one dispatch register), and FP
+issue stopped for 416 cycles. With it the three FP warps keep a collector and
+the longest FP stall is 28 cycles.
+
+A warp held back by the limit is not ready in the sense of the issue bound,
+like a warp whose unit cannot accept. The count falls at every check, and the
+load-store unit drains through the L1 and the write queue without waiting for
+issue, so room always comes back. The held warp's ``since_issue`` keeps
+running, so once room is there it is overdue and goes ahead of the greedy and
+oldest picks. A barrier waiter holds no count, because BAR cannot issue while
+a check is pending. A demoting warp is flushed only when it has no
+short-latency work in flight, and memory-bound work counts as short until its
+check, so the flush comes after the release. A killed warp's memory
+instructions still reach Q, whose ``check_valid`` releases them, and work
+behind a faulting check is released at that check and discarded at W.
+
+The limit costs issue when memory instructions are frequent, because a memory
+instruction holds its place for about eight cycles from its pick to its check
+even when the load-store unit takes it at once.
 
 Demotion and promotion
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1016,8 +1073,9 @@ The register path is ``aby_rfc`` at R and W and ``aby_mrf`` between them. At
 R the RFC matches the sources of an issued instruction against its warp's
 slot and hands the instruction to the MRF with the data of every hit. An
 instruction that still has to read the MRF takes one of the four
-collectors, and one whose sources are all hits, disabled or unwritten goes
-to the dispatch register of its issue slot. At W the RFC matches each result
+collectors, and so does every memory instruction. Any other instruction whose
+sources are all hits, disabled or unwritten goes to the dispatch register of
+its issue slot. At W the RFC matches each result
 against the current tags and either updates an entry or sends the write to
 the MRF write queue, together with evictions and demotion flushes.
 
@@ -1337,6 +1395,13 @@ the register in the next cycle. ``aby_mrf_checker`` keeps its own arrival bit
 per holder, source and beat and asserts that every operand of an offered beat
 has arrived or arrives in that cycle, and that a refused offer keeps its
 operands.
+
+A memory instruction takes a collector even when it reads nothing from the
+MRF. The load-store unit can refuse it for hundreds of cycles, and in the
+dispatch register it would hold up every all-hit instruction of its issue
+lane, which in the small build is every warp. The instructions behind it in
+its warp find an older collector and take collectors too, and the scheduler's
+memory-bound limit keeps all of them within three collectors.
 
 A collector is free to R2 only from the cycle after its release, so the free
 count comes from flops, and ``aby_mrf_checker`` asserts that no lane takes a

@@ -47,8 +47,6 @@ set, the host interface and the design review are in `doc/`.
 Every unit below is built and passes its own testbench on both builds, and
 the whole SM runs the kernel suite, the directed cases and the random
 programs on both builds against the reference model, both in `make test`.
-One directed case, `atomic_fp_issue`, fails its FP-stall bound on the small
-build and is listed as a known failure.
 
 - Fetch and decode: 16 KB 4-way instruction cache with two data banks, two
   warps fetched a cycle, decoder for RV32IMF, Zicsr (`fcsr`, `frm`, `fflags`),
@@ -518,8 +516,7 @@ run time covers synthesis through the finish stage with 3 threads (2 for
 
 Each line is a missed target, a feature not yet built or a weakness found by
 a test, a probe or by reading, with its reason. Failing top-level tests would
-be listed in `dv/tests/known_failures.txt`, which holds `atomic_fp_issue`
-on the small build (see below).
+be listed in `dv/tests/known_failures.txt`, which holds none at present.
 
 - Target 1 is met for reads in the large build's suite (43.7%) and missed
   for writes (33.1% against 45%), and missed on both in the small build
@@ -715,17 +712,16 @@ on the small build (see below).
   histogram whose bins fit in two lines has at most two sequences in flight.
 - The divider holds one warp instruction at a time (radix 2, about 142 cycles
   a full warp in the large build).
-- Two warps whose memory instructions the load-store unit refuses can each
-  hold two younger instructions behind them, and those can take all four
-  collectors, so the FP slot of other warps waits until one memory
-  instruction is taken (design-review row E1). The limit of two per warp
-  only bounds it. The case `atomic_fp_issue` passes in the large build
-  (longest FP stall 15 cycles against its bound of 64) and fails in the
-  small build, where FP issue stops for 416 cycles. The small build has one
-  issue lane, so when the collectors are full of instructions that wait for
-  the load-store unit, the next instruction waits in R2 and stops every
-  warp. With one atomic warp instead of four the longest stall is still 99
-  cycles. The case is listed in `dv/tests/known_failures.txt`.
+- Work that waits for the load-store unit (a memory instruction until its
+  address check, and the instructions a warp issues behind it) is limited to
+  three instructions in flight, and a memory instruction always takes a
+  collector, so one collector and the dispatch registers always stay with
+  other work (design-review rows C1 and C2). The case `atomic_fp_issue`
+  passes on both builds, with a longest FP stall of 28 cycles in the small
+  build and 5 in the large build against its bound of 64 (416 and 10 before,
+  `make -f dv/top.mk`). The limit counts an instruction from its pick, so a
+  kernel with many memory instructions issues fewer of them at once even
+  when the load-store unit takes them at once. Its effect on the targets is in the results table.
 - For a kernel with a faulting memory instruction, counters 2, 3, 6 and 13
   include up to two discarded instructions per fault, a number that depends
   on timing (design-review row E2). The testbench compares the counters

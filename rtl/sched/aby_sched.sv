@@ -69,6 +69,8 @@ module aby_sched
   behind_t   [  WARPS-1:0] behind;
   logic      [  WARPS-1:0] mem_open;
   mem_count_t              mem_count;
+  logic      [ISSUE_W-1:0] mem_picked_q;
+  mem_count_t              mem_recent;
   logic      [  WARPS-1:0] csr_pending;
   logic      [  WARPS-1:0] fence_pending;
   logic      [  WARPS-1:0] stopped;
@@ -128,11 +130,17 @@ module aby_sched
 
   assign halting = ctx.halt_req || halt_state != HALT_RUN;
 
-  // Room for memory-bound work, per issue lane. Lane 1 leaves a place for a
-  // pick of lane 0 in the same cycle, so two picks never pass the limit.
+  // Room for memory-bound work, per issue lane, from flops only. The picks
+  // of the last cycle reach mem_count a cycle late, so they are added here.
+  // Lane 1 leaves a place for a pick of lane 0 in the same cycle, so two
+  // picks never pass the limit.
   always_comb begin
+    mem_recent = '0;
     for (int s = 0; s < ISSUE_W; s++) begin
-      mem_room[s] = 32'(mem_count) + s + 1 <= MEM_BOUND_LIMIT;
+      mem_recent = mem_recent + mem_count_t'(mem_picked_q[s]);
+    end
+    for (int s = 0; s < ISSUE_W; s++) begin
+      mem_room[s] = 32'(mem_count) + 32'(mem_recent) + s + 1 <= MEM_BOUND_LIMIT;
     end
   end
 
@@ -799,9 +807,11 @@ module aby_sched
 
   // Memory-bound work in flight: every memory instruction from its pick to
   // its address check, and every instruction picked behind it. A check
-  // releases the instruction and the work behind it at once.
+  // releases the instruction and the work behind it at once. A pick in the
+  // cycle of its warp's check is not counted, because that check releases
+  // what it would wait for. The picks are registered per lane before they
+  // are added, to keep the adder off the grant.
   logic [ISSUE_W-1:0] mem_picked;
-  mem_count_t         mem_added;
   logic               mem_release;
   mem_count_t         mem_released;
 
@@ -823,10 +833,6 @@ module aby_sched
     end else begin
       mem_picked = ISSUE_W'(|mem_pick);
     end
-    mem_added = '0;
-    for (int s = 0; s < ISSUE_W; s++) begin
-      mem_added = mem_added + mem_count_t'(mem_picked[s]);
-    end
     mem_release  = lsu.check_valid && mem_open[lsu.check_warp];
     mem_released = mem_release ? mem_count_t'(behind[lsu.check_warp]) + 1'b1 : '0;
   end
@@ -834,8 +840,10 @@ module aby_sched
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mem_count <= '0;
+      mem_picked_q <= '0;
     end else begin
-      mem_count <= mem_count + mem_added - mem_released;
+      mem_count <= mem_count + mem_recent - mem_released;
+      mem_picked_q <= mem_picked;
     end
   end
 

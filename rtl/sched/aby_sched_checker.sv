@@ -65,7 +65,8 @@ module aby_sched_checker
     input cta_t                                        kill_cta,
     input cta_t      [         WARPS-1:0]              warp_cta,
     input logic      [         WARPS-1:0]              bar_wait,
-    input logic      [   MEM_COUNT_W-1:0]              mem_count
+    input logic      [   MEM_COUNT_W-1:0]              mem_count,
+    input logic      [         WARPS-1:0]              limit_held
 );
 
   localparam logic [1:0] FREE = 2'd0;
@@ -176,6 +177,29 @@ module aby_sched_checker
           "sched: ready warp %0d not issued for %0d cycles (bound %0d)",
           w,
           ready_cycles,
+          issue_bound
+      );
+
+    // The same bound holds for a warp that the memory-bound limit holds back
+    // now and then. Cycles in which only the limit holds it neither count nor
+    // end the wait, because the warp stays overdue and the room that comes
+    // back goes to the longest-idle overdue warp first.
+    int unsigned limit_cycles;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !(ready[w] || limit_held[w]) || picked[w]) begin
+        limit_cycles <= 0;
+      end else if (waiting[w]) begin
+        limit_cycles <= limit_cycles + 1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) limit_cycles <= issue_bound)
+    else
+      $error(
+          "sched: warp %0d held by the memory-bound limit, ready and not issued for %0d cycles (bound %0d)",
+          w,
+          limit_cycles,
           issue_bound
       );
 
@@ -480,6 +504,13 @@ module aby_sched_checker
   else $error("sched: memory-bound count %0d, picks and checks give %0d", mem_count,
               mem_bound_total);
 
+  // A warp launches with nothing counted, so launch never drops a count
+  for (genvar w = 0; w < WARPS; w++) begin : g_launch_count
+    assert property (@(posedge clk) disable iff (!rst_n)
+      launch_hit[w] |-> unchecked[w] == '0 && behind[w] == '0)
+    else $error("sched: warp %0d launched with memory-bound work counted", w);
+  end
+
   // Launch into a free slot, end only when drained
   assert property (@(posedge clk) disable iff (!rst_n) launch_valid |-> pool[launch_warp] == FREE)
   else $error("sched: launch of warp %0d that is not free", launch_warp);
@@ -597,6 +628,7 @@ bind aby_sched aby_sched_checker #(
     .kill_cta    (ctx.kill_cta),
     .warp_cta    (ctx.warp_cta),
     .bar_wait    (simt.bar_wait),
-    .mem_count   (mem_count)
+    .mem_count   (mem_count + mem_recent),
+    .limit_held  (issue_open & ~check_blocks & ~hazard & mem_blocks)
 );
 `endif

@@ -1677,6 +1677,50 @@ module tb_regpath;
     drain();
   endtask
 
+  // Directed, design review C1: a shared load that reads nothing from the MRF
+  // waits while the load-store unit refuses it. It must wait in a collector,
+  // so that an all-hit instruction of another warp still finds the dispatch
+  // register of its lane.
+  task automatic directed_refused_memory();
+    int a;
+    int b;
+    int start;
+    logic in_collector;
+    a = 2;
+    b = 3;
+    flush_all();
+    drain();
+
+    exec_ready_pct[U_LSU] = 0;
+    prog[a].push_back(make_inst(K_SLD, 9, -1, -1, -1, '1));
+    while (prog[a].size() != 0) @(posedge clk);
+    repeat (8) @(posedge clk);
+    in_collector = 1'b0;
+    for (int c = 0; c < COLLECTORS; c++) begin
+      if (u_mrf.hold_valid[c] && int'(u_mrf.hold_inst[c].warp) == a
+          && u_mrf.hold_inst[c].uop.unit == UNIT_LSU) begin
+        in_collector = 1'b1;
+      end
+    end
+    for (int i = 0; i < ISSUE_W; i++) begin
+      if (u_mrf.hold_valid[COLLECTORS+i] && u_mrf.hold_inst[COLLECTORS+i].uop.unit == UNIT_LSU) begin
+        fail("C1 case: a refused memory instruction holds a dispatch register");
+      end
+    end
+    if (!in_collector) fail("C1 case: the refused load holds no collector");
+
+    start = cycle;
+    prog[b].push_back(make_inst(K_ALU, 12, -1, -1, -1, '1));
+    while ((prog[b].size() != 0 || inflight[b] != 0) && cycle - start < 40) @(posedge clk);
+    if (inflight[b] != 0 || prog[b].size() != 0) begin
+      fail("C1 case: an all-hit instruction of another warp waited for the refused load");
+    end
+    if (inflight[a] == 0) fail("C1 case: the load completed while the load-store unit refused it");
+
+    exec_ready_pct[U_LSU] = 80;
+    drain();
+  endtask
+
   // Directed, design review D4: `ADDI x1, x1, 1` hits entry 0, the FIFO
   // head, in the cycle a shared load of the same warp misses and allocates.
   // The load must take another entry, or the increment is lost.
@@ -2407,6 +2451,7 @@ module tb_regpath;
     directed_forward(0);
     directed_forward_banks();
     directed_last_collector();
+    directed_refused_memory();
     directed_demotion('1);
     directed_demotion(32'h00ff_0f0f);
     directed_victim();

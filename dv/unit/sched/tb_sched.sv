@@ -165,6 +165,7 @@ module tb_sched;
   int                     stat_check_faults;
   int                     stat_behind;
   int                     stat_mem_full;
+  int                     stat_check_cycle_picks;
   int                     stat_fp_only;
   logic                   slow_checks;
   int                     stat_halts;
@@ -688,6 +689,9 @@ module tb_sched;
           fail($sformatf("warp %0d issued a unit %0d instruction past an unchecked access", w,
                          uop.unit));
         end
+        if (check_wait[w] && check_index >= 0 && int'(lsu.check_warp) == w) begin
+          stat_check_cycle_picks++;
+        end
         if (check_wait[w]) begin
           stat_behind++;
           behind[w]++;
@@ -1158,6 +1162,15 @@ module tb_sched;
     return launch_queue.size() == 0 && outstanding.size() == 0;
   endfunction
 
+  // With nothing in flight no memory-bound work may still be counted
+  task automatic check_count_idle(string name);
+    repeat (2) next_cycle();
+    if (dut.mem_count + dut.mem_recent != 0) begin
+      fail($sformatf("phase %s ended with %0d memory-bound instructions still counted", name,
+                     dut.mem_count + dut.mem_recent));
+    end
+  endtask
+
   task automatic run_phase(string name, int new_limit, logic bypass, int ctas, int warps,
                            logic with_halt, logic with_kills);
     int start;
@@ -1205,6 +1218,7 @@ module tb_sched;
     fault_kills.delete();
     $display("phase %s done at cycle %0d: issued %0d, demotions %0d, slot assigns %0d, flushes %0d",
              name, now, stat_issued, stat_demotions, stat_promotions, stat_flushes);
+    check_count_idle(name);
   endtask
 
   // Design review S1: the pool is full of warps spinning on shared memory
@@ -1341,6 +1355,7 @@ module tb_sched;
     end
     $display("phase %s done at cycle %0d: demotions %0d, flushes %0d", name, now, stat_demotions,
              stat_flushes);
+    check_count_idle(name);
   endtask
 
   initial begin
@@ -1371,6 +1386,7 @@ module tb_sched;
     stat_check_faults = 0;
     stat_behind = 0;
     stat_mem_full = 0;
+    stat_check_cycle_picks = 0;
     stat_fp_only = 0;
     slow_checks = 1'b0;
     stat_halts = 0;
@@ -1549,6 +1565,8 @@ module tb_sched;
              stat_kills, stat_faults, stat_halts, stat_ends, stat_bar_demotions);
     $display("issued behind an unchecked access %0d, faulting checks %0d", stat_behind,
              stat_check_faults);
+    $display("picks behind an access in the cycle of its check %0d", stat_check_cycle_picks);
+    if (stat_check_cycle_picks == 0) fail("no pick fell in the cycle of its warp's check");
     if (stat_demotions == 0) fail("no demotion was seen");
     if (stat_flushes == 0) fail("no slot flush was seen");
     if (stat_halts == 0) fail("the halt never completed");

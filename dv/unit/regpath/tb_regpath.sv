@@ -432,6 +432,10 @@ module tb_regpath;
   int fl_state;
   int fl_warp;
   bit fl_drop;
+  // With flush_overlap set, the next write-back flush is requested while the
+  // current one is still walking, so that the RFC holds it back
+  bit flush_overlap;
+  int ov_warp;
 
   // Relaunch
   int rl_state;
@@ -836,6 +840,7 @@ module tb_regpath;
   // Where global-load data goes at W
   longint gl_hit, gl_alloc, gl_alloc_dirty, gl_flushing, gl_no_slot, gl_direct;
   bit [RFC_ENTRIES-1:0] gl_flush_seen;
+  longint gl_held_back;
 
   always @(posedge clk) begin
     if (rst_n && wb_lsu.valid && wb_lsu.ready && wb_lsu.global_load && u_rfc.w_write[U_LSU]) begin
@@ -847,6 +852,10 @@ module tb_regpath;
         if (u_rfc.owner_valid[s] && u_rfc.owner[s] == wb_lsu.warp) begin
           owned = 1'b1;
           if (u_rfc.flush_busy && u_rfc.flush_slot == rfc_slot_t'(s)) own_flush = 1'b1;
+          if (slot.flush_valid && !slot.flush_ready && slot.flush_slot == rfc_slot_t'(s)
+              && u_rfc.flush_busy && u_rfc.flush_slot != rfc_slot_t'(s)) begin
+            gl_held_back++;
+          end
         end
       end
       case (u_rfc.w_kind[U_LSU])
@@ -1173,6 +1182,14 @@ module tb_regpath;
           end
         end
         default: begin
+          if (flush_overlap && ov_warp < 0 && !slot.flush_done && flush_jobs.size() > 0
+              && !flush_jobs[0].drop && blocking[flush_jobs[0].warp] == 0) begin
+            ov_warp = flush_jobs[0].warp;
+            void'(flush_jobs.pop_front());
+            slot.flush_valid <= 1'b1;
+            slot.flush_slot  <= rfc_slot_t'(slot_of[ov_warp]);
+            slot.flush_drop  <= 1'b0;
+          end
           if (slot.flush_done) begin
             if (slot.flush_done_slot != rfc_slot_t'(slot_of[fl_warp]))
               fail("flush_done for the wrong slot");
@@ -1180,6 +1197,18 @@ module tb_regpath;
             has_slot[fl_warp] = 1'b0;
             frozen[fl_warp] = 1'b0;
             fl_state = 0;
+            if (ov_warp >= 0) begin
+              fl_warp = ov_warp;
+              fl_drop = 1'b0;
+              ov_warp = -1;
+              fl_state = 1;
+              if (slot.flush_valid && slot.flush_ready) begin
+                slot.flush_valid <= 1'b0;
+                fl_state = 2;
+              end
+            end
+          end else if (ov_warp >= 0 && slot.flush_valid && slot.flush_ready) begin
+            fail("a flush request was accepted while another flush was walking");
           end
         end
       endcase
@@ -1313,6 +1342,8 @@ module tb_regpath;
     gld_busy = 1'b0;
     fl_state = 0;
     rl_state = 0;
+    flush_overlap = 1'b0;
+    ov_warp = -1;
     for (int s = 0; s < RFC_SLOTS; s++) slot_owner[s] = -1;
     for (int w = 0; w < n_warps; w++) begin
       prog[w].delete();
@@ -2311,6 +2342,51 @@ module tb_regpath;
     end
   endtask
 
+  // Directed, design review G4: warp v's slot is being flushed when warp w
+  // asks for its own flush, which the RFC holds back, and w's held result
+  // reaches W in that wait. It must land in w's slot as an ordinary held
+  // result, and w's flush must then write it back for the read that follows.
+  task automatic directed_held_flush_overlap();
+    int v;
+    int w;
+    int start;
+    longint held_before;
+    v = 3;
+    w = 4;
+    flush_all();
+    prog[v].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    for (int r = 1; r <= RFC_ENTRIES; r++) prog[v].push_back(make_inst(K_ALU, r, r + 1, -1, -1, '1));
+    run_program(v);
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    for (int r = 1; r <= 3; r++) prog[w].push_back(make_inst(K_ALU, r, r + 1, -1, -1, '1));
+    prog[w].push_back(held_load(9, '1));
+    settle(w);
+
+    held_before = gl_held_back;
+    flush_overlap = 1'b1;
+    prog[v].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    start = cycle;
+    while (!(u_rfc.flush_busy && u_rfc.flush_slot == rfc_slot_t'(slot_of[v]))) begin
+      @(posedge clk);
+      if (cycle - start > 2000) $fatal(1, "G4 overlap case: the flush of warp %0d never started", v);
+    end
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    while (!(slot.flush_valid && slot.flush_slot == rfc_slot_t'(slot_of[w]))) @(posedge clk);
+    release_load(w);
+    drain();
+    flush_overlap = 1'b0;
+    if (gl_held_back == held_before) begin
+      fail("G4 case: the held result did not reach W while its warp's flush request was held back");
+    end
+
+    prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+    prog[w].push_back(make_inst(K_ALU, 10, 9, 1, 2, '1));
+    prog[w].push_back(make_inst(K_FLUSH, -1, -1, -1, -1, '1));
+    run_program(w);
+    drain();
+    check_mrf();
+  endtask
+
   // Two results a cycle under bypass, every unit ready. We report the
   // write-back stalls and the rate at which the write queue drains.
   task automatic run_burst(string phase, int per_warp, int src_pct, int regs, bit same_bank);
@@ -2365,9 +2441,34 @@ module tb_regpath;
       fail($sformatf("%s: no register was queued twice or no read waited on the queue", phase));
   endtask
 
+  // Design review G10: W refuses wb_lsu while a result on it finds no queue
+  // room or victim. The queue drains by bank grants alone, so a run of
+  // refused cycles longer than LSU_REFUSE_BOUND is a fault.
+  localparam int LSU_REFUSE_BOUND = 64;
+  longint lsu_offered;
+  longint lsu_refused;
+  int lsu_refuse_run;
+  int lsu_refuse_longest;
+
+  always @(posedge clk) begin
+    if (!rst_n || !(wb_lsu.valid && !wb_lsu.ready)) begin
+      lsu_refuse_run = 0;
+    end else begin
+      lsu_refused++;
+      lsu_refuse_run++;
+      if (lsu_refuse_run > lsu_refuse_longest) lsu_refuse_longest = lsu_refuse_run;
+      if (lsu_refuse_run == LSU_REFUSE_BOUND + 1) begin
+        fail($sformatf("W refused wb_lsu for more than %0d cycles", LSU_REFUSE_BOUND));
+      end
+    end
+    if (rst_n && wb_lsu.valid) lsu_offered++;
+  end
+
   task automatic report_counters(string phase);
     $display("%s: rfc hits %0d misses %0d elided %0d mrf reads %0d writes %0d conflicts %0d",
              phase, cnt_hits, cnt_misses, cnt_elided, cnt_reads, cnt_writes, cnt_conflicts);
+    $display("%s: wb_lsu refused in %0d of %0d offered cycles, longest run %0d", phase,
+             lsu_refused, lsu_offered, lsu_refuse_longest);
     if (cnt_hits + cnt_misses != exp_sources) begin
       fail($sformatf(
            "%s: hits + misses = %0d, enabled sources issued = %0d",
@@ -2386,6 +2487,9 @@ module tb_regpath;
   endtask
 
   task automatic clear_counters();
+    lsu_offered = 0;
+    lsu_refused = 0;
+    lsu_refuse_longest = 0;
     cnt_hits = 0;
     cnt_misses = 0;
     cnt_elided = 0;
@@ -2409,6 +2513,8 @@ module tb_regpath;
     per_warp = 400;
     issue_pct = 85;
     if ($test$plusargs("long")) per_warp = 3000;
+    flush_overlap = 1'b0;
+    ov_warp = -1;
 
     ctx.kparam = '0;
     ctx.kparam.rows_per_warp = 7'(ROWS_PER_WARP);
@@ -2464,6 +2570,7 @@ module tb_regpath;
     directed_load_write();
     directed_held_flush();
     directed_held_beats_flush();
+    directed_held_flush_overlap();
     flush_all();
     check_mrf();
     report_counters("directed");

@@ -815,23 +815,22 @@ module aby_sched
   logic               mem_release;
   mem_count_t         mem_released;
 
+  // Each lane's bit is an OR reduction over the warps, because an
+  // accumulating loop maps to a chain of 48 gates.
   always_comb begin
     logic [WARPS-1:0] mem_pick;
+    logic [WARPS-1:0] fp_head;
     for (int w = 0; w < WARPS; w++) begin
       mem_pick[w] = picked[w] && (ibuf.head[w].unit == UNIT_LSU
                                   || (check_pending[w] && !check_hit[w]));
+      fp_head[w] = ibuf.head[w].unit == UNIT_FPU;
     end
+    mem_picked = '0;
     if (ISSUE_W > 1) begin
-      mem_picked = '0;
-      for (int w = 0; w < WARPS; w++) begin
-        if (ibuf.head[w].unit == UNIT_FPU) begin
-          mem_picked[ISSUE_W-1] = mem_picked[ISSUE_W-1] | mem_pick[w];
-        end else begin
-          mem_picked[0] = mem_picked[0] | mem_pick[w];
-        end
-      end
+      mem_picked[0] = |(mem_pick & ~fp_head);
+      mem_picked[ISSUE_W-1] = |(mem_pick & fp_head);
     end else begin
-      mem_picked = ISSUE_W'(|mem_pick);
+      mem_picked[0] = |mem_pick;
     end
     mem_release  = lsu.check_valid && mem_open[lsu.check_warp];
     mem_released = mem_release ? mem_count_t'(behind[lsu.check_warp]) + 1'b1 : '0;

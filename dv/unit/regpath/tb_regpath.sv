@@ -1681,20 +1681,24 @@ module tb_regpath;
     run_program(w);
     drain();
 
-    // Every collector holds an FP instruction that cannot dispatch
+    // The load goes first, because a memory instruction takes a collector
+    // too. Once the load-store unit has it, every collector is given an FP
+    // instruction that cannot dispatch.
     exec_ready_pct[U_FPU] = 0;
+    d2_warp = w;
+    ti = make_inst(K_SLD, 9, 2, -1, -1, '1);
+    ti.latency = 60;
+    prog[w].push_back(ti);
+    while (prog[w].size() != 0) @(posedge clk);
+    repeat (8) @(posedge clk);
     for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_FPU, 8, 7, -1, -1, '1));
     for (int b = 0; b < COLLECTORS; b++) while (prog[b].size() != 0) @(posedge clk);
     repeat (10) @(posedge clk);
 
     // The load misses at W and takes entry 0 while the FMA waits for a collector
-    d2_warp = w;
-    ti = make_inst(K_SLD, 9, 2, -1, -1, '1);
-    ti.latency = 8;
-    prog[w].push_back(ti);
     prog[w].push_back(make_inst(K_FMA, 12, 1, 3, 10, '1));
     while (prog[w].size() != 0) @(posedge clk);
-    repeat (40) @(posedge clk);
+    repeat (80) @(posedge clk);
     exec_ready_pct[U_FPU] = 100;
     run_program(w);
     drain();

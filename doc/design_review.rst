@@ -551,7 +551,7 @@ rows G2 to G13 are the faults and notes of that review, in its order.
      - A warp is demoted, or exits, with a held load in flight, and the data reaches W while the warp's slot is being flushed. ``aby_rfc_checker``'s rule that no result arrives during its warp's flush fires, and dropping the rule would hide a real scheduler fault for every other result.
      - major
      - The rule now exempts only global-load data on the load-store port, and the specification states that such data is the one long result that may reach the slot, matched against the owner and flush state of its own cycle. The formal harness lets a tracked global load deliver its data either as load-store write-back beats or through the load-store unit's MRF port, but the register-path proof is still not decided (see the README).
-     - ``dv/unit/regpath`` directed case ``directed_held_flush`` (a slot of three entries, the release swept from before the flush request to after the slot is freed), both builds. The data must land at every walker index in the large build, and at the three empty steps in the small build, where a step that writes an entry takes both queue places. A release while another slot's flush holds the request back is not written, because the testbench never overlaps flushes
+     - ``dv/unit/regpath`` directed case ``directed_held_flush`` (a slot of three entries, the release swept from before the flush request to after the slot is freed), both builds. The data must land at every walker index in the large build, and at the three empty steps in the small build, where a step that writes an entry takes both queue places. Directed case ``directed_held_flush_overlap``, both builds: warp 3's slot of six entries is being flushed when warp 4 asks for its flush, which the RFC holds back, and warp 4's held result must reach W in that wait (the case fails otherwise) and be read back after warp 4's flush
    * - G5
      - Small build: the first beat of a held ``LW x5`` allocates entry e, which stays pending, and the warp's flush starts before the second beat. The walker writes e back with the first beat's threads, and the second beat goes to the queue on its own. The queue keeps the order, but the MRF counts a register write only at its first beat, so the second beat's write is not counted, and the top-level counter cross-check of ``barrier_rounds_limit4`` failed on it.
      - major
@@ -581,7 +581,7 @@ rows G2 to G13 are the faults and notes of that review, in its order.
      - A held result needs queue room or a victim at W, where ``wb_lsu`` is the last writer, so shared results and completions behind it wait when higher writers fill the queue.
      - minor
      - Stated in the specification. No deadlock was found, because the queue drains by bank grants alone.
-     - Random streams of ``dv/unit/regpath`` with held loads; no probe counts refused ``wb_lsu`` cycles
+     - Random streams of ``dv/unit/regpath`` with held loads; the testbench reports the refused ``wb_lsu`` cycles and their longest run per phase and fails on a run past 64 cycles (longest seen 13 cycles in the small build and 4 in the large build)
    * - G11
      - Rule 4 and the scoreboard leave nothing for a held result to hit, so a planned hit test would test nothing.
      - minor
@@ -602,10 +602,11 @@ Memory-bound work in the holders
 --------------------------------
 
 Row E1's limit of two instructions per warp left ``atomic_fp_issue`` failing
-in the small build. A cycle trace of that case showed the two faults below,
-and the change that closes them (memory instructions always take a collector,
-and the scheduler's limit on memory-bound work) was reviewed in its plan
-before it was merged.
+in the small build. A cycle trace of that case showed the faults of rows C1
+and C2, and the change that closes them (memory instructions always take a
+collector, and the scheduler's limit on memory-bound work) was reviewed in its
+plan by a reviewer who had no part in it. Rows C3 to C7 are the faults of that
+review.
 
 .. list-table::
    :header-rows: 1
@@ -622,8 +623,33 @@ before it was merged.
      - A memory instruction always takes a collector, even when it reads nothing from the MRF. Instructions behind it find an older collector of their warp and take collectors too, so memory-bound work never holds a dispatch register.
      - Top-level ``atomic_fp_issue`` with ``+fp_stall_max=64``, both builds (longest FP stall 28 cycles small and 5 large, 416 and 10 before)
    * - C2
-     - Five warps each hold a refused memory instruction and up to two instructions behind it, up to 15 instructions for four collectors. With every collector held by such work, an FMA of an FP warp waits in R2 and, in the small build, stops every warp.
+     - Five warps each hold a refused memory instruction and up to two instructions behind it, up to 15 instructions for four collectors and the dispatch register (an all-hit AMO went to the dispatch register before row C1). With every collector held by such work, an FMA of an FP warp waits in R2 and, in the small build, stops every warp.
      - major
      - The scheduler counts memory-bound work (a memory instruction from its pick to its address check and every instruction picked behind it until that check) and picks a memory instruction, or anything behind an unchecked one, only while the count stays within ``MEM_BOUND_LIMIT`` (3), so one collector and the dispatch registers always stay with other work. ``aby_sched_checker`` sums its own count over the warps and asserts the limit.
      - ``dv/unit/sched`` phase ``refused`` (checks delayed 100 to 300 cycles while five warps stream loads with two FMAs behind each and three stream FMAs), which asserts the limit every cycle from the testbench's own count, both builds; it fails on a copy of ``aby_sched.sv`` without the limit under ``build/``. Top-level ``atomic_fp_issue``, both builds
+   * - C3
+     - Warp 4 has an unchecked FLW and nothing behind it. In the cycle its check arrives the picker takes its next FMA, because ``check_pending`` is still set. If that pick were counted, the check would release only the FLW, since ``behind`` is cleared by the check, and the count would rise by one each time until no memory instruction could issue again.
+     - critical
+     - A pick in the cycle of its own warp's check is not counted, because that check releases what it would wait for. ``aby_sched_checker`` keeps its own count per warp from picks and checks and asserts that it equals the scheduler's.
+     - ``dv/unit/sched``, both builds: the random phases, with checks 2 to 6 cycles after the hand-over, must see a pick behind an access in the cycle of its check (288 in the small build and 495 in the large, seed 1), and every phase ends with the count at zero. The test fails on a copy of ``aby_sched.sv`` that counts such picks
+   * - C4
+     - At most ``MEM_BOUND_LIMIT`` counted picks are in flight, so with about five cycles from pick to check the large build makes at most 0.6 counted picks a cycle. ``msgemm4x4`` needs about 0.43 FLWs a cycle at 85% FMA issue, and the FMAs behind each FLW count too. In the large build the FP lane may pick a counted FMA only while the count is at most one.
+     - major
+     - The limit is kept in both builds, because several warps with refused stores stop FP issue in the large build as well (the verification team's cases ``fp_issue_scatter`` and ``fp_issue_bank_storm``, FP stalls of 1,674 and 117 cycles before the change). Its cost is measured and given in the README.
+     - ``make measure`` on both builds, every kernel
+   * - C5
+     - With row C1 every FLW of ``msgemm4x4`` takes a collector for at least two cycles instead of lane 0's dispatch register, about 0.9 collector-cycles a cycle of four, on the resource that already limits target 3. Stores and AMOs take collectors too.
+     - major
+     - Not changed. A dispatch register for memory instructions alone would keep all-hit loads off the collectors, but it adds a holder to ``aby_mrf``. The cost of the collectors taken is measured and given in the README.
+     - ``make measure``, collector probe of ``msgemm4x4``
+   * - C6
+     - The count update ran from the grant through a 48-wide reduction per lane and a 2-bit add into the flop, behind the scheduler's worst path (+19.7 ps at 2,500 ps).
+     - major
+     - The counted picks are registered per lane straight from the grant reduction, like the issue register's fields, and added to ``mem_count`` a cycle later. The room compare adds those registered bits to ``mem_count``, so it uses flops only and the limit stays exact.
+     - ``make synth SYN_SMALL= SYN_LARGE=aby_sched``: the first build, whose per-lane bits were ORed in a loop over the warps, missed by 622.6 ps into ``mem_picked_q`` (74 cells). With OR reductions the unit has +35.7 ps (174,050 cells, 19,153 flops), and its worst paths are the barrier demotion's ``promote_count_q`` as before, with no ``mem_`` path among the ten worst (the tenth has +211.0 ps)
+   * - C7
+     - A warp that the limit holds is not ready, so ``ready_cycles`` restarts and no assertion covers its wait, and this hold depends on other warps' progress.
+     - major
+     - The hold is a term of ``can_issue``, per lane. ``aby_sched_checker`` counts, for every warp that is ready or held only by the limit, the cycles in which it was ready and its slot could take it and it was not picked, without restarting on held cycles, and asserts the issue bound on that count. The held warp's ``since_issue`` keeps running, so it is overdue when room returns and goes first, longest idle first.
+     - The assertion in every unit and top-level run; ``dv/unit/sched`` phase ``refused``, both builds. ``make formal FORMAL_TASKS="sched:pool sched:issue sched:progress"`` passes with the limit in the RTL (104 s, 3 s and 31 s), but its harness has no property for a warp held by the limit, so that bound is checked in simulation only
 

@@ -574,11 +574,16 @@ be listed in `dv/tests/known_failures.txt`, which holds none at present.
   since (design-review row G6), so its slack after the change is not
   measured. The capture decision and the write-back source
   read only flops, and no path runs from `wb_lsu.ready` to `mrfwr_lsu`.
-- Parts of the held path have no test: a held result that arrives while
-  another slot's flush holds its warp's flush request back (the register-path
-  testbench never overlaps flushes), a bound on how long a tagged completion
-  waits behind held results, and a count of the cycles in which W refuses
-  `wb_lsu` (design-review rows G4, G7 and G10).
+- One part of the held path has no test: a bound on how long a tagged
+  completion waits behind held results (design-review row G7). The
+  register-path testbench's load-store model picks among due completions at
+  random, so a bound there would measure the model, and the load-store unit's
+  own testbench does not check one. The other two parts now have checks in
+  `make unit TEST=regpath`: a held result that reaches W while another slot's
+  flush holds its warp's flush request back (case
+  `directed_held_flush_overlap`, row G4), and the count and longest run of
+  cycles in which W refuses `wb_lsu`, reported per phase and failing past 64
+  cycles (row G10). The longest run seen is 13 cycles in the small build and 4 in the large build.
 - `aby_rfc` missed 2,500 ps by 724.3 ps before the held global-load path
   and by 731.8 ps after it (`make synth SYN_SMALL= SYN_LARGE=aby_rfc`, large
   build, 1,230,899 and 1,230,540 cells, 66,177 flops) with its

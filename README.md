@@ -727,6 +727,11 @@ be listed in `dv/tests/known_failures.txt`, which holds none at present.
   `make -f dv/top.mk`). The limit counts an instruction from its pick, so a
   kernel with many memory instructions issues fewer of them at once even
   when the load-store unit takes them at once. Its effect on the targets is in the results table.
+- Divides can hold the collectors and dispatch registers in the same way,
+  since the divider takes one warp instruction at a time (about 142 cycles a
+  full warp in the large build). Several warps with divides behind one busy
+  divider could stop every warp of the small build for longer than 64
+  cycles. No case measures it.
 - For a kernel with a faulting memory instruction, counters 2, 3, 6 and 13
   include up to two discarded instructions per fault, a number that depends
   on timing (design-review row E2). The testbench compares the counters

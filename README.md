@@ -47,6 +47,8 @@ set, the host interface and the design review are in `doc/`.
 Every unit below is built and passes its own testbench on both builds, and
 the whole SM runs the kernel suite, the directed cases and the random
 programs on both builds against the reference model, both in `make test`.
+Two directed load cases fail the small build's MRF write-counter check and
+are listed as known failures.
 
 - Fetch and decode: 16 KB 4-way instruction cache with two data banks, two
   warps fetched a cycle, decoder for RV32IMF, Zicsr (`fcsr`, `frm`, `fflags`),
@@ -247,8 +249,9 @@ follow the first table.
 | result | figure | make target |
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
-| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make -f dv/top.mk` (in `make test`) |
-| random programs outside CI | large and small seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree, and seeds 41 to 56, 32 of 32 runs, on this tree's RTL before a commit that only reformats two RTL files; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
+| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` failed on the small build (it passes since the memory-bound limit, next row); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them. The 14 cases added after that run (`fp_issue_*`, `held_flush*`, `held_many*`, `held_kill_exit*`, `load_upper_beat*`, `bypass_load_upper_beat` and `load_line_split`) with the random programs of seeds 1 to 8: 37 of 44 runs of the SM pass, and 7 failed (`fp_issue_bank_storm` and `fp_issue_scatter` on both builds, `fp_issue_atomic_one`, `bypass_load_upper_beat` and `load_line_split` on the small build, `load_line_split` from a second run after it was cut down to the failing offset), of which the five `fp_issue_*` runs pass since the memory-bound limit and the two others are listed; the model alone passes all 44 | `make -f dv/top.mk` (in `make test`); the added cases by `make -f dv/top.mk BUILDS="large small" TOP_TESTS="random_1 ... random_8 <cases>" MODEL_TESTS=<same>` |
+| top-level cases of the memory-bound limit (design-review rows C1 to C7), both builds, this tree's RTL | `atomic_fp_issue`, random programs 1 to 4, `sgemm_l2_200`, `histogram`, `histogram_limit2` (small build only), `saxpy`, `stencil`, `fault_younger_window`, `fence_mixed` and `load_demote`: 25 of 25 runs of the SM and 26 of 26 model runs pass; `fp_issue_atomic_one`, `fp_issue_atomic_data`, `fp_issue_bank_storm` and `fp_issue_scatter`: 8 of 8 runs pass. Longest FP stall (bound 64) small / large: `atomic_fp_issue` 28 / 5 (416 / 10 before), `fp_issue_atomic_one` 16 / 5, `fp_issue_bank_storm` 22 / 3, `fp_issue_scatter` 32 / 11, `fp_issue_atomic_data` 30 / 4 | `make -f dv/top.mk BUILDS="small large" TOP_TESTS=<cases> MODEL_TESTS=<same>`; the four `fp_issue_*` cases with the simulator that target built, from their case files' options |
+| random programs outside CI | large and small seeds 57 to 72 and 73 to 88, 64 of 64 runs of the SM pass against the model on this tree (the model alone 64 of 64); seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree, and seeds 41 to 56, 32 of 32 runs, on this tree's RTL before a commit that only reformats two RTL files; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=57-72`, `make random SEEDS=73-88`, `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.7% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent (its extra loop iteration indexes out of range) | `make mutants` |
@@ -515,8 +518,9 @@ run time covers synthesis through the finish stage with 3 threads (2 for
 ## Known issues
 
 Each line is a missed target, a feature not yet built or a weakness found by
-a test, a probe or by reading, with its reason. Failing top-level tests would
-be listed in `dv/tests/known_failures.txt`, which holds none at present.
+a test, a probe or by reading, with its reason. Failing top-level tests are
+listed in `dv/tests/known_failures.txt`, which holds the MRF write-counter
+cases `bypass_load_upper_beat` and `load_line_split` (see below).
 
 - Target 1 is met for reads in the large build's suite (43.7%) and missed
   for writes (33.1% against 45%), and missed on both in the small build
@@ -724,7 +728,13 @@ be listed in `dv/tests/known_failures.txt`, which holds none at present.
   other work (design-review rows C1 and C2). The case `atomic_fp_issue`
   passes on both builds, with a longest FP stall of 28 cycles in the small
   build and 5 in the large build against its bound of 64 (416 and 10 before,
-  `make -f dv/top.mk`). The limit counts an instruction from its pick, so a
+  `make -f dv/top.mk`). Its variants pass on both builds too, with longest
+  FP stalls of 16 cycles small and 5 large for one atomic warp
+  (`fp_issue_atomic_one`, 244 small before), 22 and 3 for four warps whose
+  shared accesses conflict on one bank (`fp_issue_bank_storm`, 180 and 117
+  before), 32 and 11 for four warps storing to 32 lines an instruction
+  (`fp_issue_scatter`, 1,464 and 1,674 before) and 30 and 4 for
+  `fp_issue_atomic_data`. The limit counts an instruction from its pick, so a
   kernel with many memory instructions issues fewer of them at once even
   when the load-store unit takes them at once. Its effect on the targets is in the results table.
 - Divides can hold the collectors and dispatch registers in the same way,
@@ -732,6 +742,15 @@ be listed in `dv/tests/known_failures.txt`, which holds none at present.
   full warp in the large build). Several warps with divides behind one busy
   divider could stop every warp of the small build for longer than 64
   cycles. No case measures it.
+- In the small build the MRF write counter does not count a load write that
+  arrives through the load-store unit's MRF port with all of its threads in
+  the second beat, although the MRF's RAMs take it. Values are right, but the
+  counter cross-check of `bypass_load_upper_beat` (threads 16 to 31 of a
+  divergent branch load, RFC bypassed) finds 33,024 RAM writes where 32
+  times the counter allows 29,184. A full-warp load with thread 31 alone on
+  a second line (`load_line_split`) also exceeds the bound. Both cases are
+  listed for the small build. With the RFC used, a load of one line takes
+  the held path, which sends its empty first beat, and passes.
 - For a kernel with a faulting memory instruction, counters 2, 3, 6 and 13
   include up to two discarded instructions per fault, a number that depends
   on timing (design-review row E2). The testbench compares the counters

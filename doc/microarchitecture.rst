@@ -441,14 +441,16 @@ collectors hold it, and the fourth collector and the dispatch registers are
 always left to other work. An instruction in R2 then waits only for work that
 is reading its operands or waiting for an integer, FP or divide unit.
 
-``mem_count`` is a flop. Each memory-bound pick adds one. A ``check_valid``
-for a warp whose memory instruction is open (``mem_open``, set at the pick and
-cleared at the check) takes off one for the instruction and ``behind`` for the
-work picked behind it. A pick in the cycle of its warp's check is not counted,
-because the check releases the instruction it would wait for. The ready term
-compares the flop with a constant and joins the check block beside the
-scoreboard, and the update runs after the pickers beside the in-flight
-counts. ``aby_sched_checker`` sums its own counts of unchecked memory
+Each lane registers whether its pick was memory-bound (``mem_picked_q``, an
+OR reduction over the grant, like the fields of the issue register), and
+``mem_count`` adds those bits a cycle later. A ``check_valid`` for a warp whose
+memory instruction is open (``mem_open``, set at the pick and cleared at the
+check) takes off one for the instruction and ``behind`` for the work picked
+behind it. A pick in the cycle of its warp's check is not counted, because
+the check releases the instruction it would wait for. The ready term compares
+``mem_count`` plus ``mem_picked_q`` with a constant, so it uses flops only and
+joins the check block beside the scoreboard. Room freed by a check is seen
+from the cycle after the check. ``aby_sched_checker`` sums its own counts of unchecked memory
 instructions and work behind them over the warps and asserts that the sum
 never passes the limit and equals ``mem_count``.
 

@@ -282,29 +282,31 @@ backpressure, with the counters read back over AXI4-Lite. Target 1 compares
 the default run with the same run under RFC bypass, target 2 compares the
 default active limit (8, small build 4) with all warps active (48, small
 build 16), and target 3 is the FMA-issue counter over the cycle counter. The
-figures in parentheses are those of the tree before the held global-load path
-(design-review row G1), from the same make target. `mbitonic` in the large
-build is 182,799 cycles against 172,676, 5.9% over all-active where 5% is
-allowed.
+figures in parentheses are those of the tree before the memory-bound limit
+(design-review rows C1 and C2), from the same make target. The limit costs
+the large build's target 2 and 3 figures: `msgemm` now takes 396,158 cycles
+at 8 active against 362,927 with all warps active (9.2% over, where it was
+1.4% under), and `mbitonic` 181,474 against 163,401 (11.1% over, 5.9%
+before).
 
 | kernel | build | MRF reads fall (35% aimed) | MRF writes fall (45% aimed) | cycles over all-active (5% at most) | FMA issue (85% aimed) |
 |---|---|---|---|---|---|
-| mbitonic | large | 47.5% (37.6%) | 42.1% (35.6%) | 5.9% (5.04%) |  |
-| mhistogram | large | 55.5% (51.0%) | 34.5% (33.8%) | 20.6% (13.0%) |  |
-| mreduction | large | 58.7% (57.1%) | 44.2% (40.9%) | 22.9% (23.2%) |  |
-| msaxpy | large | 66.2% (53.8%) | 57.8% (43.1%) | 8.1% (11.4%) |  |
-| msgemm | large | 36.9% (36.7%) | 23.2% (22.8%) | -1.4% (-0.1%) | 40.8% (40.7%) |
-| msgemm4x4 | large |  |  |  | 49.4% (49.7%) |
-| mstencil | large | 60.8% (54.7%) | 52.7% (45.4%) | 10.5% (10.7%) |  |
-| suite | large | 43.7% (40.9%) | 33.1% (29.8%) | | |
-| mbitonic | small | 40.1% (32.0%) | 26.5% (25.1%) | 33.9% (34.4%) |  |
-| mhistogram | small | 55.2% (49.8%) | 34.6% (33.5%) | 15.1% (16.0%) |  |
-| mreduction | small | 56.3% (54.2%) | 40.3% (37.6%) | 40.1% (40.2%) |  |
-| msaxpy | small | 57.8% (45.5%) | 55.6% (42.0%) | 30.6% (30.5%) |  |
-| msgemm_small | small | 26.8% (26.3%) | 11.1% (10.5%) | 7.5% (8.3%) | 12.5% (12.4%) |
-| msgemm4x4_small | small |  |  |  | 17.1% (17.2%) |
-| mstencil | small | 53.0% (44.7%) | 49.5% (39.8%) | 25.0% (25.9%) |  |
-| suite | small | 34.1% (31.4%) | 21.7% (19.0%) | | |
+| mbitonic | large | 46.1% (47.5%) | 40.9% (42.1%) | 11.1% (5.9%) |  |
+| mhistogram | large | 53.5% (55.5%) | 34.0% (34.5%) | 29.0% (20.6%) |  |
+| mreduction | large | 58.7% (58.7%) | 44.2% (44.2%) | 22.6% (22.9%) |  |
+| msaxpy | large | 65.6% (66.2%) | 57.3% (57.8%) | 12.8% (8.1%) |  |
+| msgemm | large | 35.3% (36.9%) | 21.4% (23.2%) | 9.2% (-1.4%) | 33.1% (40.8%) |
+| msgemm4x4 | large |  |  |  | 45.9% (49.4%) |
+| mstencil | large | 60.6% (60.8%) | 53.0% (52.7%) | 16.7% (10.5%) |  |
+| suite | large | 42.3% (43.7%) | 31.9% (33.1%) | | |
+| mbitonic | small | 40.5% (40.1%) | 26.3% (26.5%) | 35.8% (33.9%) |  |
+| mhistogram | small | 54.2% (55.2%) | 34.6% (34.6%) | 13.6% (15.1%) |  |
+| mreduction | small | 56.5% (56.3%) | 40.2% (40.3%) | 38.5% (40.1%) |  |
+| msaxpy | small | 59.4% (57.8%) | 56.2% (55.6%) | 22.4% (30.6%) |  |
+| msgemm_small | small | 26.9% (26.8%) | 11.8% (11.1%) | 10.2% (7.5%) | 12.1% (12.5%) |
+| msgemm4x4_small | small |  |  |  | 16.8% (17.1%) |
+| mstencil | small | 53.7% (53.0%) | 49.9% (49.5%) | 25.7% (25.0%) |  |
+| suite | small | 34.4% (34.1%) | 22.2% (21.7%) | | |
 
 `msgemm` and `msgemm_small` fill every warp slot (48 and 16) at about 21
 registers a thread, so they use a 2 x 4 register tile and serve targets 1
@@ -522,24 +524,29 @@ a test, a probe or by reading, with its reason. Failing top-level tests are
 listed in `dv/tests/known_failures.txt`, which holds the MRF write-counter
 cases `bypass_load_upper_beat` and `load_line_split` (see below).
 
-- Target 1 is met for reads in the large build's suite (43.7%) and missed
-  for writes (33.1% against 45%), and missed on both in the small build
-  (34.1% and 21.7%), by `make measure` on the sums of the six suite kernels.
-  Before the held global-load path the figures were 40.9% and 29.8% (large)
-  and 31.4% and 19.0% (small). In the large build `msaxpy` (57.8%) and
-  `mstencil` (52.7%) now meet the write figure and `mreduction` (44.2%) is
-  just under it. SGEMM decides the sums, because its 258,944 bypassed writes
-  are most of the large suite's 421,224. `msgemm` falls only 23.2%, because
-  131,041 of its 198,780 writes are FMA accumulators, which rule 1 of the
+- Target 1 is met for reads in the large build's suite (42.3%) and missed
+  for writes (31.9% against 45%), and missed on both in the small build
+  (34.4% and 22.2%), by `make measure` on the sums of the six suite kernels.
+  Before the memory-bound limit the figures were 43.7% and 33.1% (large)
+  and 34.1% and 21.7% (small), and before the held global-load path 40.9%
+  and 29.8% (large) and 31.4% and 19.0% (small). In the large build `msaxpy`
+  (57.3%) and `mstencil` (53.0%) meet the write figure and `mreduction`
+  (44.2%) is just under it. SGEMM decides the sums, because its 258,944
+  bypassed writes are most of the large suite's 421,224. `msgemm` falls only
+  21.4% (23.2% before the limit), because most of its writes (131,041 of
+  198,780 before the limit) are FMA accumulators, which rule 1 of the
   register path writes around the RFC, and 62,599 are demotion flushes. The
   held path already returns 90.1% of `msgemm`'s global loads through
   write-back and its load writes are down to 3,946, so what is left is
   flushes and accumulators. The other refinement the architecture names, a
   read miss filling the RFC from the collector, has not been built.
-- Target 2 is missed in the large build by `mbitonic` (5.9%, 182,799 cycles
-  against 172,676), `mhistogram` (20.6%), `mreduction` (22.9%), `msaxpy`
-  (8.1%) and `mstencil` (10.5%), and met by `msgemm` (-1.4%). All six
-  small-build kernels miss it (7.5% to 40.1%). The held global-load path
+- Target 2 is missed in the large build by all six kernels: `mbitonic`
+  (11.1%, 181,474 cycles against 163,401), `mhistogram` (29.0%),
+  `mreduction` (22.6%), `msaxpy` (12.8%), `mstencil` (16.7%) and `msgemm`
+  (9.2%). Before the memory-bound limit they were 5.9%, 20.6%, 22.9%, 8.1%,
+  10.5% and -1.4%, so the limit costs the default runs of the large build up
+  to 10 points. All six small-build kernels miss it (10.2% to 38.5%, 7.5% to
+  40.1% before the limit). The held global-load path
   moved `mhistogram` from 13.0% to 20.6% and `msaxpy` from 11.4% to 8.1% and
   left the others within a point, and why `mhistogram`'s default run slowed
   has not been examined. Two attempts were made on this tree before it: lazy
@@ -551,9 +558,10 @@ cases `bypass_load_upper_beat` and `load_line_split` (see below).
   model (7% to 15%, a CSR access, a FENCE or a demotion's drain), and in
   `mreduction` on short waits (6.0%). Which of those the all-active runs hide
   better has not been measured.
-- Target 3 is missed: `msgemm4x4` issues an FMA in 49.4% of cycles in the
-  large build and 17.1% in the small build, and `msgemm` in 40.8% and 12.5%
-  (49.7%, 17.2%, 40.7% and 12.4% before the held global-load path).
+- Target 3 is missed: `msgemm4x4` issues an FMA in 45.9% of cycles in the
+  large build and 16.8% in the small build, and `msgemm` in 33.1% and 12.1%
+  (49.4%, 17.1%, 40.8% and 12.5% before the memory-bound limit, and 49.7%,
+  17.2%, 40.7% and 12.4% before the held global-load path).
   Two attempts were made on this tree: the load-store pipeline (24.0% to
   43.5%) and collectors that dispatch in the cycle their last reads return
   (43.5% to 49.7%). On the tree before the held global-load path the FP-slot
@@ -736,7 +744,15 @@ cases `bypass_load_upper_beat` and `load_line_split` (see below).
   (`fp_issue_scatter`, 1,464 and 1,674 before) and 30 and 4 for
   `fp_issue_atomic_data`. The limit counts an instruction from its pick, so a
   kernel with many memory instructions issues fewer of them at once even
-  when the load-store unit takes them at once. Its effect on the targets is in the results table.
+  when the load-store unit takes them at once. By `make measure` it costs
+  the large build up to 10 points of target 2 (`msgemm` 9.2% over
+  all-active against -1.4% before, `mbitonic` 11.1% against 5.9%) and 3.5
+  points of target 3 (`msgemm4x4` 45.9% against 49.4%). The small build's
+  figures move by less than a point in target 3 and by at most 3 points in
+  target 2, except `msaxpy`, which gains 8. A dispatch register for memory
+  instructions alone (design-review row C5), or a release when the
+  load-store unit takes the instruction rather than at its address check,
+  would shorten what is counted. Neither is built.
 - Divides can hold the collectors and dispatch registers in the same way,
   since the divider takes one warp instruction at a time (about 142 cycles a
   full warp in the large build). Several warps with divides behind one busy

@@ -635,7 +635,7 @@ review.
    * - C4
      - At most ``MEM_BOUND_LIMIT`` counted picks are in flight, so with about five cycles from pick to check the large build makes at most 0.6 counted picks a cycle. ``msgemm4x4`` needs about 0.43 FLWs a cycle at 85% FMA issue, and the FMAs behind each FLW count too. In the large build the FP lane may pick a counted FMA only while the count is at most one.
      - major
-     - The limit is kept in both builds, because several warps with refused stores stop FP issue in the large build as well (the verification team's cases ``fp_issue_scatter`` and ``fp_issue_bank_storm``, FP stalls of 1,674 and 117 cycles before the change). By ``make measure`` the large build loses up to 10 points of target 2 (``msgemm`` 9.2% over all-active against -1.4% before) and 3.5 points of target 3 (``msgemm4x4`` 45.9% against 49.4%), and the small build moves by less than a point in target 3.
+     - The limit is kept in both builds, because several warps with refused stores stop FP issue in the large build as well (the verification team's cases ``fp_issue_scatter`` and ``fp_issue_bank_storm``, FP stalls of 1,674 and 117 cycles before the change). By ``make measure`` the large build loses up to 11 points of target 2 (``msgemm`` 9.2% over all-active against -1.4% before) and 3.5 points of target 3 (``msgemm4x4`` 45.9% against 49.4%), and the small build moves by less than a point in target 3.
      - ``make measure`` on both builds, every kernel
    * - C5
      - With row C1 every FLW of ``msgemm4x4`` takes a collector for at least two cycles instead of lane 0's dispatch register, about 0.9 collector-cycles a cycle of four, on the resource that already limits target 3. Stores and AMOs take collectors too.

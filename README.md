@@ -745,7 +745,7 @@ cases `bypass_load_upper_beat` and `load_line_split` (see below).
   `fp_issue_atomic_data`. The limit counts an instruction from its pick, so a
   kernel with many memory instructions issues fewer of them at once even
   when the load-store unit takes them at once. By `make measure` it costs
-  the large build up to 10 points of target 2 (`msgemm` 9.2% over
+  the large build up to 11 points of target 2 (`msgemm` 9.2% over
   all-active against -1.4% before, `mbitonic` 11.1% against 5.9%) and 3.5
   points of target 3 (`msgemm4x4` 45.9% against 49.4%). The small build's
   figures move by less than a point in target 3 and by at most 3 points in

@@ -545,7 +545,7 @@ cases `bypass_load_upper_beat` and `load_line_split` (see below).
   `mreduction` (22.6%), `msaxpy` (12.8%), `mstencil` (16.7%) and `msgemm`
   (9.2%). Before the memory-bound limit they were 5.9%, 20.6%, 22.9%, 8.1%,
   10.5% and -1.4%, so the limit costs the default runs of the large build up
-  to 10 points. All six small-build kernels miss it (10.2% to 38.5%, 7.5% to
+  to 11 points. All six small-build kernels miss it (10.2% to 38.5%, 7.5% to
   40.1% before the limit). The held global-load path
   moved `mhistogram` from 13.0% to 20.6% and `msaxpy` from 11.4% to 8.1% and
   left the others within a point, and why `mhistogram`'s default run slowed

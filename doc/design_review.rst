@@ -621,7 +621,7 @@ review.
      - Small build, ``atomic_fp_issue``. Warp 0's ``AMOADD.W x0, x14, (x12)`` hits the RFC for both sources and goes to the lane's one dispatch register, where the load-store unit refuses it while the global queue is full. The warp's next instruction, ``ADD x12, x12, x15``, also hits, finds no older collector of its warp and waits in R2 for the dispatch register. Every warp then stops for 350 to 420 cycles, often with all four collectors empty.
      - critical
      - A memory instruction always takes a collector, even when it reads nothing from the MRF. Instructions behind it find an older collector of their warp and take collectors too, so memory-bound work never holds a dispatch register.
-     - Top-level ``atomic_fp_issue`` with ``+fp_stall_max=64``, both builds (longest FP stall 28 cycles small and 5 large, 416 and 10 before)
+     - ``dv/unit/regpath`` directed case ``directed_refused_memory`` (a shared load that reads nothing waits while the load-store unit refuses it, and an all-hit instruction of another warp must complete within 40 cycles), both builds; it fails on a copy of ``aby_mrf.sv`` without the rule under ``build/``. Top-level ``atomic_fp_issue`` with ``+fp_stall_max=64``, both builds (longest FP stall 28 cycles small and 5 large, 416 and 10 before)
    * - C2
      - Five warps each hold a refused memory instruction and up to two instructions behind it, up to 15 instructions for four collectors and the dispatch register (an all-hit AMO went to the dispatch register before row C1). With every collector held by such work, an FMA of an FP warp waits in R2 and, in the small build, stops every warp.
      - major

@@ -250,7 +250,7 @@ follow the first table.
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
 | top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` failed on the small build (it passes since the memory-bound limit, next row); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them. The 14 cases added after that run (`fp_issue_*`, `held_flush*`, `held_many*`, `held_kill_exit*`, `load_upper_beat*`, `bypass_load_upper_beat` and `load_line_split`) with the random programs of seeds 1 to 8: 37 of 44 runs of the SM pass, and 7 failed (`fp_issue_bank_storm` and `fp_issue_scatter` on both builds, `fp_issue_atomic_one`, `bypass_load_upper_beat` and `load_line_split` on the small build, `load_line_split` from a second run after it was cut down to the failing offset), of which the five `fp_issue_*` runs pass since the memory-bound limit and the two others are listed; the model alone passes all 44 | `make -f dv/top.mk` (in `make test`); the added cases by `make -f dv/top.mk BUILDS="large small" TOP_TESTS="random_1 ... random_8 <cases>" MODEL_TESTS=<same>` |
-| top-level cases of the memory-bound limit (design-review rows C1 to C7), both builds, this tree's RTL | `atomic_fp_issue`, random programs 1 to 4, `sgemm_l2_200`, `histogram`, `histogram_limit2` (small build only), `saxpy`, `stencil`, `fault_younger_window`, `fence_mixed` and `load_demote`: 25 of 25 runs of the SM and 26 of 26 model runs pass; `fp_issue_atomic_one`, `fp_issue_atomic_data`, `fp_issue_bank_storm` and `fp_issue_scatter`: 8 of 8 runs pass. Longest FP stall (bound 64) small / large: `atomic_fp_issue` 28 / 5 (416 / 10 before), `fp_issue_atomic_one` 16 / 5, `fp_issue_bank_storm` 22 / 3, `fp_issue_scatter` 32 / 11, `fp_issue_atomic_data` 30 / 4. The `sched` and `regpath` unit testbenches pass on both builds, and lint and elaboration pass | `make -f dv/top.mk BUILDS="small large" TOP_TESTS=<cases> MODEL_TESTS=<same>`; the four `fp_issue_*` cases with the simulator that target built, from their case files' options; `make unit TEST=sched`, `make unit TEST=regpath`, `make lint elab` |
+| top-level cases of the memory-bound limit (design-review rows C1 to C7), both builds, this tree's RTL | `atomic_fp_issue`, random programs 1 to 4, `sgemm_l2_200`, `histogram`, `histogram_limit2` (small build only), `saxpy`, `stencil`, `fault_younger_window`, `fence_mixed` and `load_demote`: 25 of 25 runs of the SM and 26 of 26 model runs pass; the 14 cases added by the verification team (the four `fp_issue_*` cases among them): 26 of 28 runs of the SM pass and the 2 listed MRF write-counter failures of the small build fail as listed, 28 of 28 model runs pass. Longest FP stall (bound 64) small / large: `atomic_fp_issue` 28 / 5 (416 / 10 before), `fp_issue_atomic_one` 16 / 5, `fp_issue_bank_storm` 22 / 3, `fp_issue_scatter` 32 / 11, `fp_issue_atomic_data` 30 / 4. The `sched` and `regpath` unit testbenches pass on both builds, and lint and elaboration pass | `make -f dv/top.mk BUILDS="small large" TOP_TESTS=<cases> MODEL_TESTS=<same>`; `make unit TEST=sched`, `make unit TEST=regpath`, `make lint elab` |
 | random programs outside CI | large and small seeds 57 to 72 and 73 to 88, 64 of 64 runs of the SM pass against the model on this tree (the model alone 64 of 64); seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree, and seeds 41 to 56, 32 of 32 runs, on this tree's RTL before a commit that only reformats two RTL files; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=57-72`, `make random SEEDS=73-88`, `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.7% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |

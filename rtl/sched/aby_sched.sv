@@ -31,10 +31,13 @@ module aby_sched
   localparam int unsigned DONE_SUM_W = 3;
   localparam int unsigned BEHIND_LIMIT = 2;
   localparam int unsigned BEHIND_W = $clog2(BEHIND_LIMIT + 1);
+  localparam int unsigned MEM_BOUND_LIMIT = COLLECTORS - 1;
+  localparam int unsigned MEM_COUNT_W = $clog2(MEM_BOUND_LIMIT + 1);
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [WAIT_W-1:0] wait_t;
   typedef logic [BEHIND_W-1:0] behind_t;
+  typedef logic [MEM_COUNT_W-1:0] mem_count_t;
   typedef logic [$clog2(WARPS+1)-1:0] warp_count_t;
 
   typedef enum logic [1:0] {
@@ -64,6 +67,10 @@ module aby_sched
   logic      [  WARPS-1:0] ctrl_pending;
   logic      [  WARPS-1:0] check_pending;
   behind_t   [  WARPS-1:0] behind;
+  logic      [  WARPS-1:0] mem_open;
+  mem_count_t              mem_count;
+  logic      [ISSUE_W-1:0] mem_picked_q;
+  mem_count_t              mem_recent;
   logic      [  WARPS-1:0] csr_pending;
   logic      [  WARPS-1:0] fence_pending;
   logic      [  WARPS-1:0] stopped;
@@ -113,12 +120,29 @@ module aby_sched
   logic [WARPS-1:0] demote_want;
   logic [WARPS-1:0] issue_open;
   logic [WARPS-1:0] check_blocks;
+  logic [WARPS-1:0] mem_bound;
+  logic [WARPS-1:0] mem_blocks;
+  logic [ISSUE_W-1:0] mem_room;
   logic [WARPS-1:0] can_issue;
   logic [WARPS-1:0] check_hit;
   logic [WARPS-1:0] illegal_head;
   logic             halting;
 
   assign halting = ctx.halt_req || halt_state != HALT_RUN;
+
+  // Room for memory-bound work, per issue lane, from flops only. The picks
+  // of the last cycle reach mem_count a cycle late, so they are added here.
+  // Lane 1 leaves a place for a pick of lane 0 in the same cycle, so two
+  // picks never pass the limit.
+  always_comb begin
+    mem_recent = '0;
+    for (int s = 0; s < ISSUE_W; s++) begin
+      mem_recent = mem_recent + mem_count_t'(mem_picked_q[s]);
+    end
+    for (int s = 0; s < ISSUE_W; s++) begin
+      mem_room[s] = 32'(mem_count) + 32'(mem_recent) + s + 1 <= MEM_BOUND_LIMIT;
+    end
+  end
 
   always_comb begin
     for (int w = 0; w < WARPS; w++) begin
@@ -149,7 +173,17 @@ module aby_sched
       // every collector.
       check_blocks[w] = check_pending[w] && (ibuf.head[w].unit == UNIT_LSU || ibuf.head[w].is_ctrl
                                              || 32'(behind[w]) >= BEHIND_LIMIT);
-      can_issue[w] = issue_open[w] && !check_blocks[w] && !hazard[w];
+      // A memory instruction and the work behind its address check wait for
+      // the load-store unit in R and in the collectors, so only
+      // MEM_BOUND_LIMIT of them are in flight and the other warps always
+      // find a collector.
+      mem_bound[w] = ibuf.head[w].unit == UNIT_LSU || check_pending[w];
+      if (ISSUE_W > 1 && ibuf.head[w].unit == UNIT_FPU) begin
+        mem_blocks[w] = mem_bound[w] && !mem_room[ISSUE_W-1];
+      end else begin
+        mem_blocks[w] = mem_bound[w] && !mem_room[0];
+      end
+      can_issue[w] = issue_open[w] && !check_blocks[w] && !mem_blocks[w] && !hazard[w];
     end
   end
 
@@ -691,6 +725,7 @@ module aby_sched
         fence_pending[w] <= 1'b0;
         stopped[w] <= 1'b0;
         behind[w] <= '0;
+        mem_open[w] <= 1'b0;
         seq[w] <= '0;
       end else begin
         if (issue_ctrl[w]) begin
@@ -709,6 +744,12 @@ module aby_sched
           behind[w] <= '0;
         end else if (picked[w] && check_pending[w]) begin
           behind[w] <= behind[w] + 1'b1;
+        end
+
+        if (issue_lsu[w]) begin
+          mem_open[w] <= 1'b1;
+        end else if (check_hit[w]) begin
+          mem_open[w] <= 1'b0;
         end
 
         if (issue_csr[w]) begin
@@ -761,6 +802,47 @@ module aby_sched
           resident[w] <= resident[w] + 1'b1;
         end
       end
+    end
+  end
+
+  // Memory-bound work in flight: every memory instruction from its pick to
+  // its address check, and every instruction picked behind it. A check
+  // releases the instruction and the work behind it at once. A pick in the
+  // cycle of its warp's check is not counted, because that check releases
+  // what it would wait for. The picks are registered per lane before they
+  // are added, to keep the adder off the grant.
+  logic [ISSUE_W-1:0] mem_picked;
+  logic               mem_release;
+  mem_count_t         mem_released;
+
+  // Each lane's bit is an OR reduction over the warps, because an
+  // accumulating loop maps to a chain of 48 gates.
+  always_comb begin
+    logic [WARPS-1:0] mem_pick;
+    logic [WARPS-1:0] fp_head;
+    for (int w = 0; w < WARPS; w++) begin
+      mem_pick[w] = picked[w] && (ibuf.head[w].unit == UNIT_LSU
+                                  || (check_pending[w] && !check_hit[w]));
+      fp_head[w] = ibuf.head[w].unit == UNIT_FPU;
+    end
+    mem_picked = '0;
+    if (ISSUE_W > 1) begin
+      mem_picked[0] = |(mem_pick & ~fp_head);
+      mem_picked[ISSUE_W-1] = |(mem_pick & fp_head);
+    end else begin
+      mem_picked[0] = |mem_pick;
+    end
+    mem_release  = lsu.check_valid && mem_open[lsu.check_warp];
+    mem_released = mem_release ? mem_count_t'(behind[lsu.check_warp]) + 1'b1 : '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mem_count <= '0;
+      mem_picked_q <= '0;
+    end else begin
+      mem_count <= mem_count + mem_recent - mem_released;
+      mem_picked_q <= mem_picked;
     end
   end
 

@@ -47,10 +47,8 @@ set, the host interface and the design review are in `doc/`.
 Every unit below is built and passes its own testbench on both builds, and
 the whole SM runs the kernel suite, the directed cases and the random
 programs on both builds against the reference model, both in `make test`.
-Some directed cases fail and are listed as known failures: `atomic_fp_issue`
-and three variants of it fail their FP-stall bound (two of the variants in
-the large build as well), and two load cases fail the small build's MRF
-write-counter check.
+Two directed load cases fail the small build's MRF write-counter check and
+are listed as known failures.
 
 - Fetch and decode: 16 KB 4-way instruction cache with two data banks, two
   warps fetched a cycle, decoder for RV32IMF, Zicsr (`fcsr`, `frm`, `fflags`),
@@ -251,7 +249,8 @@ follow the first table.
 | result | figure | make target |
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
-| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them. The 14 cases added after that run (`fp_issue_*`, `held_flush*`, `held_many*`, `held_kill_exit*`, `load_upper_beat*`, `bypass_load_upper_beat` and `load_line_split`) with the random programs of seeds 1 to 8: 37 of 44 runs of the SM pass, and the 7 that fail are listed (`fp_issue_bank_storm` and `fp_issue_scatter` on both builds, `fp_issue_atomic_one`, `bypass_load_upper_beat` and `load_line_split` on the small build); the model alone passes all 44 | `make -f dv/top.mk` (in `make test`); the added cases by `make -f dv/top.mk BUILDS="large small" TOP_TESTS="random_1 ... random_8 <cases>" MODEL_TESTS=<same>` |
+| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` failed on the small build (it passes since the memory-bound limit, next row); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them. The 14 cases added after that run (`fp_issue_*`, `held_flush*`, `held_many*`, `held_kill_exit*`, `load_upper_beat*`, `bypass_load_upper_beat` and `load_line_split`) with the random programs of seeds 1 to 8: 37 of 44 runs of the SM pass, and 7 failed (`fp_issue_bank_storm` and `fp_issue_scatter` on both builds, `fp_issue_atomic_one`, `bypass_load_upper_beat` and `load_line_split` on the small build, `load_line_split` from a second run after it was cut down to the failing offset), of which the five `fp_issue_*` runs pass since the memory-bound limit and the two others are listed; the model alone passes all 44 | `make -f dv/top.mk` (in `make test`); the added cases by `make -f dv/top.mk BUILDS="large small" TOP_TESTS="random_1 ... random_8 <cases>" MODEL_TESTS=<same>` |
+| top-level cases of the memory-bound limit (design-review rows C1 to C7), both builds, this tree's RTL | `atomic_fp_issue`, random programs 1 to 4, `sgemm_l2_200`, `histogram`, `histogram_limit2` (small build only), `saxpy`, `stencil`, `fault_younger_window`, `fence_mixed` and `load_demote`: 25 of 25 runs of the SM and 26 of 26 model runs pass; the 14 cases added by the verification team (the four `fp_issue_*` cases among them): 26 of 28 runs of the SM pass and the 2 listed MRF write-counter failures of the small build fail as listed, 28 of 28 model runs pass. Longest FP stall (bound 64) small / large: `atomic_fp_issue` 28 / 5 (416 / 10 before), `fp_issue_atomic_one` 16 / 5, `fp_issue_bank_storm` 22 / 3, `fp_issue_scatter` 32 / 11, `fp_issue_atomic_data` 30 / 4. The `sched` and `regpath` unit testbenches pass on both builds, and lint and elaboration pass | `make -f dv/top.mk BUILDS="small large" TOP_TESTS=<cases> MODEL_TESTS=<same>`; `make unit TEST=sched`, `make unit TEST=regpath`, `make lint elab` |
 | random programs outside CI | large and small seeds 57 to 72 and 73 to 88, 64 of 64 runs of the SM pass against the model on this tree (the model alone 64 of 64); seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree, and seeds 41 to 56, 32 of 32 runs, on this tree's RTL before a commit that only reformats two RTL files; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=57-72`, `make random SEEDS=73-88`, `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.7% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
@@ -267,7 +266,7 @@ follow the first table.
 | static guess in the instruction buffer | a matching guess is at the head 1 cycle after resolution and a mismatch refills in 4 cycles at the least (both asserted); branch outcomes leave the integer lanes 1 cycle after acceptance and the redirect follows 2 cycles later | `make unit TEST=fetch`, `TEST=alu`, `TEST=simt` |
 | L1 ordering model | 504,824 states, no error, no deadlock (tree before the eighth fill buffer, whose rules are unchanged) | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
-| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -731.8 ps (1,230,540; 66,177; 0; -724.3 ps before the held global-load path), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +657.2 ps (598,199; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
+| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -731.8 ps (1,230,540; 66,177; 0; -724.3 ps before the held global-load path), `aby_sched` +35.7 ps (174,050; 19,153; 0; +19.7 ps and 173,134 cells before the memory-bound limit), `aby_lsu` +657.2 ps (598,199; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
 | synthesis of the whole small build, on this tree's RTL before the held global-load path (which changes the load-store unit's return path and the RFC's flush acceptance) | 2,801,724 cells (190,607 flops, 204 clock gates, 82 fakeram macros) and 347,551 um2 after the flow's synthesis step, which took 1 h 01 min at 6.1 GB peak, then 2 min 14 s at 7.3 GB to write the flow's database; on the tree before, 2,408,503 cells and 303,012 um2 | `make synth SYN_SMALL=aby_sm SYN_LARGE=` |
 | timing of the whole small build at 2,500 ps, slow corner, ports buffered only | not finished: OpenROAD was ended by the out-of-memory killer after about 10 minutes at 14.2 GB, in the first timing update after the ports were buffered | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_REPAIR=0` |
 | reset of the whole small build's netlist from unknown state, in Icarus, on the netlist of the row above | passes: the 11 control outputs are known from the last reset cycle on for 33 cycles; rewrite as UDPs 28 s, compile 490 s at 8.1 GB, run 60 s at 2.2 GB | `make gate-reset` |
@@ -283,29 +282,31 @@ backpressure, with the counters read back over AXI4-Lite. Target 1 compares
 the default run with the same run under RFC bypass, target 2 compares the
 default active limit (8, small build 4) with all warps active (48, small
 build 16), and target 3 is the FMA-issue counter over the cycle counter. The
-figures in parentheses are those of the tree before the held global-load path
-(design-review row G1), from the same make target. `mbitonic` in the large
-build is 182,799 cycles against 172,676, 5.9% over all-active where 5% is
-allowed.
+figures in parentheses are those of the tree before the memory-bound limit
+(design-review rows C1 and C2), from the same make target. The limit costs
+the large build's target 2 and 3 figures: `msgemm` now takes 396,158 cycles
+at 8 active against 362,927 with all warps active (9.2% over, where it was
+1.4% under), and `mbitonic` 181,474 against 163,401 (11.1% over, 5.9%
+before).
 
 | kernel | build | MRF reads fall (35% aimed) | MRF writes fall (45% aimed) | cycles over all-active (5% at most) | FMA issue (85% aimed) |
 |---|---|---|---|---|---|
-| mbitonic | large | 47.5% (37.6%) | 42.1% (35.6%) | 5.9% (5.04%) |  |
-| mhistogram | large | 55.5% (51.0%) | 34.5% (33.8%) | 20.6% (13.0%) |  |
-| mreduction | large | 58.7% (57.1%) | 44.2% (40.9%) | 22.9% (23.2%) |  |
-| msaxpy | large | 66.2% (53.8%) | 57.8% (43.1%) | 8.1% (11.4%) |  |
-| msgemm | large | 36.9% (36.7%) | 23.2% (22.8%) | -1.4% (-0.1%) | 40.8% (40.7%) |
-| msgemm4x4 | large |  |  |  | 49.4% (49.7%) |
-| mstencil | large | 60.8% (54.7%) | 52.7% (45.4%) | 10.5% (10.7%) |  |
-| suite | large | 43.7% (40.9%) | 33.1% (29.8%) | | |
-| mbitonic | small | 40.1% (32.0%) | 26.5% (25.1%) | 33.9% (34.4%) |  |
-| mhistogram | small | 55.2% (49.8%) | 34.6% (33.5%) | 15.1% (16.0%) |  |
-| mreduction | small | 56.3% (54.2%) | 40.3% (37.6%) | 40.1% (40.2%) |  |
-| msaxpy | small | 57.8% (45.5%) | 55.6% (42.0%) | 30.6% (30.5%) |  |
-| msgemm_small | small | 26.8% (26.3%) | 11.1% (10.5%) | 7.5% (8.3%) | 12.5% (12.4%) |
-| msgemm4x4_small | small |  |  |  | 17.1% (17.2%) |
-| mstencil | small | 53.0% (44.7%) | 49.5% (39.8%) | 25.0% (25.9%) |  |
-| suite | small | 34.1% (31.4%) | 21.7% (19.0%) | | |
+| mbitonic | large | 46.1% (47.5%) | 40.9% (42.1%) | 11.1% (5.9%) |  |
+| mhistogram | large | 53.5% (55.5%) | 34.0% (34.5%) | 29.0% (20.6%) |  |
+| mreduction | large | 58.7% (58.7%) | 44.2% (44.2%) | 22.6% (22.9%) |  |
+| msaxpy | large | 65.6% (66.2%) | 57.3% (57.8%) | 12.8% (8.1%) |  |
+| msgemm | large | 35.3% (36.9%) | 21.4% (23.2%) | 9.2% (-1.4%) | 33.1% (40.8%) |
+| msgemm4x4 | large |  |  |  | 45.9% (49.4%) |
+| mstencil | large | 60.6% (60.8%) | 53.0% (52.7%) | 16.7% (10.5%) |  |
+| suite | large | 42.3% (43.7%) | 31.9% (33.1%) | | |
+| mbitonic | small | 40.5% (40.1%) | 26.3% (26.5%) | 35.8% (33.9%) |  |
+| mhistogram | small | 54.2% (55.2%) | 34.6% (34.6%) | 13.6% (15.1%) |  |
+| mreduction | small | 56.5% (56.3%) | 40.2% (40.3%) | 38.5% (40.1%) |  |
+| msaxpy | small | 59.4% (57.8%) | 56.2% (55.6%) | 22.4% (30.6%) |  |
+| msgemm_small | small | 26.9% (26.8%) | 11.8% (11.1%) | 10.2% (7.5%) | 12.1% (12.5%) |
+| msgemm4x4_small | small |  |  |  | 16.8% (17.1%) |
+| mstencil | small | 53.7% (53.0%) | 49.9% (49.5%) | 25.7% (25.0%) |  |
+| suite | small | 34.4% (34.1%) | 22.2% (21.7%) | | |
 
 `msgemm` and `msgemm_small` fill every warp slot (48 and 16) at about 21
 registers a thread, so they use a 2 x 4 register tile and serve targets 1
@@ -520,29 +521,32 @@ run time covers synthesis through the finish stage with 3 threads (2 for
 
 Each line is a missed target, a feature not yet built or a weakness found by
 a test, a probe or by reading, with its reason. Failing top-level tests are
-listed in `dv/tests/known_failures.txt`, which holds the FP-stall cases
-`atomic_fp_issue`, `fp_issue_atomic_one`, `fp_issue_bank_storm` and
-`fp_issue_scatter` and the MRF write-counter cases `bypass_load_upper_beat`
-and `load_line_split` (see below).
+listed in `dv/tests/known_failures.txt`, which holds the MRF write-counter
+cases `bypass_load_upper_beat` and `load_line_split` (see below).
 
-- Target 1 is met for reads in the large build's suite (43.7%) and missed
-  for writes (33.1% against 45%), and missed on both in the small build
-  (34.1% and 21.7%), by `make measure` on the sums of the six suite kernels.
-  Before the held global-load path the figures were 40.9% and 29.8% (large)
-  and 31.4% and 19.0% (small). In the large build `msaxpy` (57.8%) and
-  `mstencil` (52.7%) now meet the write figure and `mreduction` (44.2%) is
-  just under it. SGEMM decides the sums, because its 258,944 bypassed writes
-  are most of the large suite's 421,224. `msgemm` falls only 23.2%, because
-  131,041 of its 198,780 writes are FMA accumulators, which rule 1 of the
+- Target 1 is met for reads in the large build's suite (42.3%) and missed
+  for writes (31.9% against 45%), and missed on both in the small build
+  (34.4% and 22.2%), by `make measure` on the sums of the six suite kernels.
+  Before the memory-bound limit the figures were 43.7% and 33.1% (large)
+  and 34.1% and 21.7% (small), and before the held global-load path 40.9%
+  and 29.8% (large) and 31.4% and 19.0% (small). In the large build `msaxpy`
+  (57.3%) and `mstencil` (53.0%) meet the write figure and `mreduction`
+  (44.2%) is just under it. SGEMM decides the sums, because its 258,944
+  bypassed writes are most of the large suite's 421,224. `msgemm` falls only
+  21.4% (23.2% before the limit), because most of its writes (131,041 of
+  198,780 before the limit) are FMA accumulators, which rule 1 of the
   register path writes around the RFC, and 62,599 are demotion flushes. The
   held path already returns 90.1% of `msgemm`'s global loads through
   write-back and its load writes are down to 3,946, so what is left is
   flushes and accumulators. The other refinement the architecture names, a
   read miss filling the RFC from the collector, has not been built.
-- Target 2 is missed in the large build by `mbitonic` (5.9%, 182,799 cycles
-  against 172,676), `mhistogram` (20.6%), `mreduction` (22.9%), `msaxpy`
-  (8.1%) and `mstencil` (10.5%), and met by `msgemm` (-1.4%). All six
-  small-build kernels miss it (7.5% to 40.1%). The held global-load path
+- Target 2 is missed in the large build by all six kernels: `mbitonic`
+  (11.1%, 181,474 cycles against 163,401), `mhistogram` (29.0%),
+  `mreduction` (22.6%), `msaxpy` (12.8%), `mstencil` (16.7%) and `msgemm`
+  (9.2%). Before the memory-bound limit they were 5.9%, 20.6%, 22.9%, 8.1%,
+  10.5% and -1.4%, so the limit costs the default runs of the large build up
+  to 11 points. All six small-build kernels miss it (10.2% to 38.5%, 7.5% to
+  40.1% before the limit). The held global-load path
   moved `mhistogram` from 13.0% to 20.6% and `msaxpy` from 11.4% to 8.1% and
   left the others within a point, and why `mhistogram`'s default run slowed
   has not been examined. Two attempts were made on this tree before it: lazy
@@ -554,9 +558,10 @@ and `load_line_split` (see below).
   model (7% to 15%, a CSR access, a FENCE or a demotion's drain), and in
   `mreduction` on short waits (6.0%). Which of those the all-active runs hide
   better has not been measured.
-- Target 3 is missed: `msgemm4x4` issues an FMA in 49.4% of cycles in the
-  large build and 17.1% in the small build, and `msgemm` in 40.8% and 12.5%
-  (49.7%, 17.2%, 40.7% and 12.4% before the held global-load path).
+- Target 3 is missed: `msgemm4x4` issues an FMA in 45.9% of cycles in the
+  large build and 16.8% in the small build, and `msgemm` in 33.1% and 12.1%
+  (49.4%, 17.1%, 40.8% and 12.5% before the memory-bound limit, and 49.7%,
+  17.2%, 40.7% and 12.4% before the held global-load path).
   Two attempts were made on this tree: the load-store pipeline (24.0% to
   43.5%) and collectors that dispatch in the cycle their last reads return
   (43.5% to 49.7%). On the tree before the held global-load path the FP-slot
@@ -581,11 +586,16 @@ and `load_line_split` (see below).
   since (design-review row G6), so its slack after the change is not
   measured. The capture decision and the write-back source
   read only flops, and no path runs from `wb_lsu.ready` to `mrfwr_lsu`.
-- Parts of the held path have no test: a held result that arrives while
-  another slot's flush holds its warp's flush request back (the register-path
-  testbench never overlaps flushes), a bound on how long a tagged completion
-  waits behind held results, and a count of the cycles in which W refuses
-  `wb_lsu` (design-review rows G4, G7 and G10).
+- One part of the held path has no test: a bound on how long a tagged
+  completion waits behind held results (design-review row G7). The
+  register-path testbench's load-store model picks among due completions at
+  random, so a bound there would measure the model, and the load-store unit's
+  own testbench does not check one. The other two parts now have checks in
+  `make unit TEST=regpath`: a held result that reaches W while another slot's
+  flush holds its warp's flush request back (case
+  `directed_held_flush_overlap`, row G4), and the count and longest run of
+  cycles in which W refuses `wb_lsu`, reported per phase and failing past 64
+  cycles (row G10). The longest run seen is 13 cycles in the small build and 4 in the large build.
 - `aby_rfc` missed 2,500 ps by 724.3 ps before the held global-load path
   and by 731.8 ps after it (`make synth SYN_SMALL= SYN_LARGE=aby_rfc`, large
   build, 1,230,899 and 1,230,540 cells, 66,177 flops) with its
@@ -719,29 +729,35 @@ and `load_line_split` (see below).
   histogram whose bins fit in two lines has at most two sequences in flight.
 - The divider holds one warp instruction at a time (radix 2, about 142 cycles
   a full warp in the large build).
-- Two warps whose memory instructions the load-store unit refuses can each
-  hold two younger instructions behind them, and those can take all four
-  collectors, so the FP slot of other warps waits until one memory
-  instruction is taken (design-review row E1). The limit of two per warp
-  only bounds it. The case `atomic_fp_issue` passes in the large build
-  (longest FP stall 15 cycles against its bound of 64) and fails in the
-  small build, where FP issue stops for 416 cycles. The small build has one
-  issue lane, so when the collectors are full of instructions that wait for
-  the load-store unit, the next instruction waits in R2 and stops every
-  warp. With one atomic warp instead of four the longest stall is still 99
-  cycles. The case is listed in `dv/tests/known_failures.txt`. Its variants
-  show the same stall with other memory work in the warps below warp 4.
-  `fp_issue_atomic_one` (one atomic warp) stops FP issue for 244 cycles in
-  the small build. With four warps whose shared accesses all conflict on
-  one bank (`fp_issue_bank_storm`) it stops for 117 cycles in the large
-  build and 180 in the small build, and with four warps storing to 32 lines
-  an instruction (`fp_issue_scatter`) for 1,674 and 1,464 cycles. So the
-  large build is not safe from it either once several warps wait for the
-  load-store unit: with two scattering warps the large build's longest stall
-  is 490 cycles, and with one it is 2. The failing runs are listed.
-  `fp_issue_atomic_one` passes in the large build, and
-  `fp_issue_atomic_data`, whose four atomic warps wait on their own
-  results, passes on both builds.
+- Work that waits for the load-store unit (a memory instruction until its
+  address check, and the instructions a warp issues behind it) is limited to
+  three instructions in flight, and a memory instruction always takes a
+  collector, so one collector and the dispatch registers always stay with
+  other work (design-review rows C1 and C2). The case `atomic_fp_issue`
+  passes on both builds, with a longest FP stall of 28 cycles in the small
+  build and 5 in the large build against its bound of 64 (416 and 10 before,
+  `make -f dv/top.mk`). Its variants pass on both builds too, with longest
+  FP stalls of 16 cycles small and 5 large for one atomic warp
+  (`fp_issue_atomic_one`, 244 small before), 22 and 3 for four warps whose
+  shared accesses conflict on one bank (`fp_issue_bank_storm`, 180 and 117
+  before), 32 and 11 for four warps storing to 32 lines an instruction
+  (`fp_issue_scatter`, 1,464 and 1,674 before) and 30 and 4 for
+  `fp_issue_atomic_data`. The limit counts an instruction from its pick, so a
+  kernel with many memory instructions issues fewer of them at once even
+  when the load-store unit takes them at once. By `make measure` it costs
+  the large build up to 11 points of target 2 (`msgemm` 9.2% over
+  all-active against -1.4% before, `mbitonic` 11.1% against 5.9%) and 3.5
+  points of target 3 (`msgemm4x4` 45.9% against 49.4%). The small build's
+  figures move by less than a point in target 3 and by at most 3 points in
+  target 2, except `msaxpy`, which gains 8. A dispatch register for memory
+  instructions alone (design-review row C5), or a release when the
+  load-store unit takes the instruction rather than at its address check,
+  would shorten what is counted. Neither is built.
+- Divides can hold the collectors and dispatch registers in the same way,
+  since the divider takes one warp instruction at a time (about 142 cycles a
+  full warp in the large build). Several warps with divides behind one busy
+  divider could stop every warp of the small build for longer than 64
+  cycles. No case measures it.
 - In the small build the MRF write counter does not count a load write that
   arrives through the load-store unit's MRF port with all of its threads in
   the second beat, although the MRF's RAMs take it. Values are right, but the

@@ -202,59 +202,35 @@ module aby_mrfpath_formal
     wr_lsu.cause = MRFWR_LOAD;
   end
 
-  // Latest queued value of the tracked thread, one cycle behind the pushes so
-  // that the RFC ports' data is known. In push order, a write with the lane
-  // enabled sets it, and the first write of the row zeroes a disabled lane.
-  logic [PORTS-1:0] pushed_track;
-  logic [PORTS-1:0] pushed_on;
-  logic [PORTS-1:0] pushed_first;
-  logic lsu_value_q;
+  // Latest queued value of the tracked thread, in push order. A write with
+  // the lane enabled sets it, and the first write of the row zeroes a disabled
+  // lane, as the queue does. An RFC port's value is chosen at the push.
   logic row_written;
   logic shadow;
   logic shadow_next;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pushed_track <= '0;
-      row_written <= 1'b0;
-    end else begin
-      pushed_track <= push_fire & push_track;
-      if (|(push_fire & push_track)) begin
-        row_written <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
+  always_comb begin
     logic earlier;
     earlier = row_written;
+    shadow_next = shadow;
     for (int k = 0; k < PORTS; k++) begin
-      pushed_on[k] <= push_mask[k][track_lane];
-      pushed_first[k] <= !earlier;
       if (push_fire[k] && push_track[k]) begin
+        if (push_mask[k][track_lane]) begin
+          shadow_next = push_value[k];
+        end else if (!earlier) begin
+          shadow_next = 1'b0;
+        end
         earlier = 1'b1;
       end
     end
-    lsu_value_q <= push_value[2];
-  end
-
-  always_comb begin
-    shadow_next = shadow;
-    for (int k = 0; k < PORTS; k++) begin
-      if (pushed_track[k]) begin
-        if (pushed_on[k]) begin
-          shadow_next = (k < RFC_PORTS) ? late_value[k] : lsu_value_q;
-        end else if (pushed_first[k]) begin
-          shadow_next = 1'b0;
-        end
-      end
-    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      row_written <= 1'b0;
       shadow <= 1'b0;
     end else begin
+      row_written <= row_written || (|(push_fire & push_track));
       shadow <= shadow_next;
     end
   end
@@ -333,6 +309,7 @@ module aby_mrfpath_formal
   // Tracked reads that missed, from acceptance to the tracked beat's dispatch
   logic [UNITS-1:0] miss_done;
   logic [2:0] misses;
+  logic [2:0] misses_next;
 
   always_comb begin
     for (int u = 0; u < UNITS; u++) begin
@@ -340,18 +317,20 @@ module aby_mrfpath_formal
     end
   end
 
+  assign misses_next = misses + 3'(accept && offer_inst.uop.pc[1]) - 3'($countones(miss_done));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       misses <= '0;
     end else begin
-      misses <= misses + 3'(accept && offer_inst.uop.pc[1]) - 3'($countones(miss_done));
+      misses <= misses_next;
     end
   end
 
   // RFC rules: sources naming one register hit or miss together, and no
-  // queued write changes the tracked value while a read that missed is in a
-  // collector, because the register's next writer dispatches after it. The
-  // shadow is a cycle behind, so this also covers the cycle of the acceptance.
+  // queued write changes the tracked value from the acceptance of a read that
+  // missed until the cycle its tracked beat is dispatched, because the
+  // register's next writer dispatches after that read.
   always_comb begin
     if (rst_n) begin
       for (int j = 0; j < SOURCES; j++) begin
@@ -360,7 +339,7 @@ module aby_mrfpath_formal
                     && offer_src[i] == offer_src[j] && offer_hit[i] != offer_hit[j]));
         end
       end
-      assume (misses == '0 || shadow_next == shadow);
+      assume (misses_next == '0 || shadow_next == shadow);
     end
   end
 
@@ -386,6 +365,215 @@ module aby_mrfpath_formal
   always_comb begin
     if (rst_n) begin
       mrf_read_latest: assert (!(|(read_track & read_wrong)));
+    end
+  end
+
+  // Invariants for the induction. The structural ones are asserted in
+  // aby_mrf_wq_checker and aby_mrf_checker too, and those that name the
+  // tracked thread or the harness's register numbers stay here.
+  localparam int unsigned WQ_DEPTH = 8;
+  localparam int unsigned HOLDERS = COLLECTORS + ISSUE_W;
+  localparam int unsigned NB_W = $clog2(MRF_BANKS);
+  localparam int unsigned PHYS_PER_BANK = MRF_PHYS_BANKS / MRF_BANKS;
+
+  typedef logic [MRF_ROW_W-1:0] row_t;
+  typedef logic [NB_W-1:0] bank_t;
+
+  row_t track_row;
+  bank_t track_bank;
+  reg_t track_rd;
+
+  assign track_rd = reg_t'(track_reg);
+  assign track_row = row_t'(track_warp) * row_t'(ROWS_PER_WARP)
+                   + row_t'(track_reg >> NB_W) * row_t'(BEATS) + row_t'(track_beat);
+  assign track_bank = bank_t'(track_warp) + bank_t'(track_reg);
+
+  // Tracked cell of the banks
+  logic [MRF_PHYS_BANKS-1:0][MRF_BANK_LANES-1:0] bank_cell;
+  logic bank_value;
+
+  for (genvar p = 0; p < MRF_PHYS_BANKS; p++) begin : g_cell_bank
+    for (genvar l = 0; l < MRF_BANK_LANES; l++) begin : g_cell_lane
+      assign bank_cell[p][l] = u_mrf.g_phys[p].u_bank.g_lane[l].u_sram.g_flops.mem[track_row][0];
+    end
+  end
+
+  always_comb begin
+    bank_value = 1'b0;
+    for (int p = 0; p < MRF_PHYS_BANKS; p++) begin
+      for (int l = 0; l < MRF_BANK_LANES; l++) begin
+        if (p == int'(track_bank) * PHYS_PER_BANK + int'(track_lane) / MRF_BANK_LANES
+            && l == int'(track_lane) % MRF_BANK_LANES) begin
+          bank_value = bank_cell[p][l];
+        end
+      end
+    end
+  end
+
+  // Write-queue view of the tracked thread
+  logic [WQ_DEPTH-1:0] wq_valid;
+  logic [WQ_DEPTH-1:0] wq_late;
+  logic [WQ_DEPTH-1:0][WQ_DEPTH-1:0] wq_older;
+  logic [RFC_PORTS-1:0] late_due;
+  logic [RFC_PORTS-1:0][$clog2(WQ_DEPTH)-1:0] late_slot;
+  logic [WQ_DEPTH-1:0] entry_track;
+  logic [WQ_DEPTH-1:0] entry_lane;
+  logic [WQ_DEPTH-1:0] entry_youngest;
+  logic [WQ_DEPTH-1:0] entry_value;
+  logic [WQ_DEPTH-1:0] entry_late_match;
+
+  assign wq_valid = u_mrf.u_wq.entry_valid_q;
+  assign wq_late = u_mrf.u_wq.entry_late_q;
+  assign wq_older = u_mrf.u_wq.older_q;
+  assign late_due = u_mrf.u_wq.late_due;
+  assign late_slot = u_mrf.u_wq.late_slot;
+
+  always_comb begin
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      entry_track[e] = wq_valid[e] && u_mrf.u_wq.entry_warp_q[e] == track_warp
+                     && u_mrf.u_wq.entry_rd_q[e] == track_rd
+                     && u_mrf.u_wq.entry_beat_q[e] == track_beat;
+      entry_lane[e] = entry_track[e] && u_mrf.u_wq.entry_enable_q[e][track_lane];
+      entry_value[e] = u_mrf.u_wq.entry_data_q[e][track_lane][0];
+      entry_late_match[e] = 1'b0;
+      for (int k = 0; k < RFC_PORTS; k++) begin
+        if (late_due[k] && int'(late_slot[k]) == e) begin
+          entry_late_match[e] = 1'b1;
+          entry_value[e] = late_value[k] && u_mrf.u_wq.late_mask[k][track_lane];
+        end
+      end
+    end
+    for (int e = 0; e < WQ_DEPTH; e++) begin
+      entry_youngest[e] = entry_lane[e];
+      for (int i = 0; i < WQ_DEPTH; i++) begin
+        if (i != e && entry_lane[i] && !wq_older[i][e]) begin
+          entry_youngest[e] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      wq_count_matches: assert (u_mrf.u_wq.count == ($clog2(WQ_DEPTH) + 1)'($countones(wq_valid)));
+      wq_late_apart: assert (!(&late_due) || late_slot[0] != late_slot[1]);
+      track_written_bit: assert (u_mrf.u_wq.written[track_warp][track_rd][track_beat]
+                                 == row_written);
+      unwritten_is_zero: assert (row_written || !shadow);
+      bank_holds_shadow: assert (!row_written || (|entry_lane) || bank_value == shadow);
+      for (int e = 0; e < WQ_DEPTH; e++) begin
+        for (int i = 0; i < WQ_DEPTH; i++) begin
+          if (i != e) begin
+            wq_age_total: assert (!(wq_valid[e] && wq_valid[i]) || wq_older[e][i] != wq_older[i][e]);
+            for (int c = 0; c < WQ_DEPTH; c++) begin
+              if (c != e && c != i) begin
+                wq_age_transitive: assert (!(wq_valid[e] && wq_valid[i] && wq_valid[c]
+                                             && wq_older[e][i] && wq_older[i][c])
+                                           || wq_older[e][c]);
+              end
+            end
+          end
+        end
+        wq_late_is_last_push: assert (wq_late[e] == entry_late_match[e]);
+        wq_entry_bank: assert (!wq_valid[e] || u_mrf.u_wq.entry_bank_q[e]
+                               == bank_t'(u_mrf.u_wq.entry_warp_q[e]) + bank_t'(u_mrf.u_wq.entry_rd_q[e]));
+        entry_named: assert (!wq_valid[e] || u_mrf.u_wq.entry_rd_q[e] < reg_t'(REGS_USED));
+        entry_written: assert (!entry_track[e] || row_written);
+        youngest_holds_shadow: assert (!entry_youngest[e] || entry_value[e] == shadow);
+      end
+      for (int k = 0; k < RFC_PORTS; k++) begin
+        wq_late_held: assert (!late_due[k] || wq_valid[late_slot[k]]);
+        late_track_matches: assert (late_track[k] == (late_due[k] && entry_track[late_slot[k]]));
+      end
+    end
+  end
+
+  // Holder view of the tracked thread
+  logic [HOLDERS-1:0] hold_valid;
+  logic [HOLDERS-1:0] hold_miss;
+  logic [HOLDERS-1:0] hold_before;
+  logic [HOLDERS-1:0][SOURCES-1:0] hold_track;
+  logic [HOLDERS-1:0][SOURCES-1:0] ret_track;
+  logic [HOLDERS-1:0][SOURCES-1:0] ret_value;
+  logic [HOLDERS-1:0][SOURCES-1:0] hold_value;
+  logic [HOLDERS-1:0][SOURCES-1:0] hold_pend_track;
+  logic [2:0] miss_count;
+
+  assign hold_valid = u_mrf.hold_valid;
+
+  always_comb begin
+    miss_count = '0;
+    for (int h = 0; h < HOLDERS; h++) begin
+      hold_miss[h] = u_mrf.hold_inst[h].uop.pc[1];
+      hold_before[h] = hold_valid[h] && u_mrf.hold_beat[h] <= track_beat;
+      if (hold_before[h] && hold_miss[h]) begin
+        miss_count = miss_count + 1'b1;
+      end
+      for (int j = 0; j < SOURCES; j++) begin
+        hold_track[h][j] = hold_before[h] && u_mrf.hold_inst[h].warp == track_warp
+                         && u_mrf.hold_inst[h].mask[track_thread]
+                         && u_mrf.hold_src[h][j] == track_rd;
+        hold_value[h][j] = u_mrf.hold_data[h][j][track_thread][0];
+        hold_pend_track[h][j] = u_mrf.hold_pend[h][j][track_beat];
+        ret_track[h][j] = 1'b0;
+        ret_value[h][j] = 1'b0;
+        for (int b = 0; b < MRF_BANKS; b++) begin
+          if (u_mrf.ret_valid[b] && int'(u_mrf.ret_holder[b]) == h
+              && int'(u_mrf.ret_source[b]) == j && u_mrf.ret_beat[b] == track_beat) begin
+            ret_track[h][j] = 1'b1;
+            ret_value[h][j] = u_mrf.bank_rdata[b][track_lane][0];
+          end
+        end
+      end
+      hold_track[h][0] &= u_mrf.hold_inst[h].uop.rs1_en;
+      hold_track[h][1] &= u_mrf.hold_inst[h].uop.rs2_en;
+      hold_track[h][2] &= u_mrf.hold_inst[h].uop.rs3_en;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      misses_counted: assert (misses == miss_count);
+      for (int h = 0; h < HOLDERS; h++) begin
+        for (int k = 0; k < HOLDERS; k++) begin
+          if (k != h) begin
+            holder_age_total: assert (!(hold_valid[h] && hold_valid[k])
+                                      || u_mrf.older[h][k] != u_mrf.older[k][h]);
+          end
+        end
+        if (h >= COLLECTORS) begin
+          direct_reads_nothing: assert (u_mrf.hold_pend[h] == '0);
+        end
+        reads_before_dispatch: assert (u_mrf.hold_pend[h] == '0
+                                       || (hold_valid[h] && u_mrf.hold_beat[h] == '0));
+        for (int j = 0; j < SOURCES; j++) begin
+          holder_row: assert (!hold_valid[h]
+                              || (u_mrf.hold_row[h][j] == row_t'(u_mrf.hold_inst[h].warp) * row_t'(ROWS_PER_WARP)
+                                                          + row_t'(u_mrf.hold_src[h][j] >> NB_W) * row_t'(BEATS)
+                                  && u_mrf.hold_bank[h][j] == bank_t'(u_mrf.hold_inst[h].warp)
+                                                             + bank_t'(u_mrf.hold_src[h][j])));
+          hit_holds_value: assert (!(hold_track[h][j] && !hold_miss[h])
+                                   || (u_mrf.hold_pend[h][j] == '0 && !ret_track[h][j]
+                                       && hold_value[h][j] == u_mrf.hold_inst[h].uop.pc[2]));
+          miss_pending_written: assert (!(hold_track[h][j] && hold_miss[h] && hold_pend_track[h][j])
+                                        || row_written);
+          miss_return_value: assert (!(hold_track[h][j] && hold_miss[h] && ret_track[h][j])
+                                     || ret_value[h][j] == shadow);
+          miss_holds_value: assert (!(hold_track[h][j] && hold_miss[h] && !hold_pend_track[h][j]
+                                      && !ret_track[h][j])
+                                    || hold_value[h][j] == shadow);
+        end
+      end
+      for (int b = 0; b < MRF_BANKS; b++) begin
+        return_to_holder: assert (!u_mrf.ret_valid[b]
+                                  || (int'(u_mrf.ret_holder[b]) < COLLECTORS
+                                      && hold_valid[u_mrf.ret_holder[b]]
+                                      && int'(u_mrf.ret_source[b]) < SOURCES
+                                      && u_mrf.hold_bank[u_mrf.ret_holder[b]][u_mrf.ret_source[b]]
+                                         == bank_t'(b)
+                                      && u_mrf.hold_beat[u_mrf.ret_holder[b]] == '0
+                                      && !u_mrf.hold_pend[u_mrf.ret_holder[b]][u_mrf.ret_source[b]][u_mrf.ret_beat[b]]));
+      end
     end
   end
 

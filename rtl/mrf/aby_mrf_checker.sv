@@ -44,7 +44,8 @@ module aby_mrf_checker
   input logic  [     MRF_BANKS-1:0][$clog2(HOLDERS)-1:0]            ret_holder,
   input logic  [     MRF_BANKS-1:0][1:0]                            ret_source,
   input beat_t [     MRF_BANKS-1:0]                                 ret_beat,
-  input lane_data_t [    UNITS-1:0][        SOURCES-1:0]            unit_operand
+  input lane_data_t [    UNITS-1:0][        SOURCES-1:0]            unit_operand,
+  input logic  [       HOLDERS-1:0][        SOURCES-1:0][MRF_ROW_W-1:0] hold_row
 );
 
   // Read rows place the beat with an OR, which needs whole beats per warp
@@ -91,6 +92,48 @@ module aby_mrf_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       (|dbg_grant) && wq_entry_valid[e] |-> wq_entry_warp[e] != dbg_warp || wq_entry_rd[e] != dbg_reg)
     else $error("aby_mrf: debug read passed a queued write");
+  end
+
+  // Holder age order: every pair of held instructions one way only, so one
+  // read wins each bank
+  for (genvar h = 0; h < HOLDERS; h++) begin : g_age
+    for (genvar k = h + 1; k < HOLDERS; k++) begin : g_other
+      assert property (@(posedge clk) disable iff (!rst_n)
+        hold_valid[h] && hold_valid[k] |-> older[h][k] != older[k][h])
+      else $error("aby_mrf: holders %0d and %0d have no age order", h, k);
+    end
+  end
+
+  // Reads belong to collectors, all of them before the first beat leaves
+  for (genvar h = 0; h < HOLDERS; h++) begin : g_pend
+    if (h >= COLLECTORS) begin : g_direct
+      assert property (@(posedge clk) disable iff (!rst_n) hold_pend[h] == '0)
+      else $error("aby_mrf: dispatch register %0d has reads pending", h);
+    end
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hold_pend[h] != '0 |-> hold_valid[h] && hold_beat[h] == '0)
+    else $error("aby_mrf: holder %0d has reads pending after a dispatch", h);
+
+    // Rows and banks of a held instruction's sources
+    for (genvar j = 0; j < SOURCES; j++) begin : g_source
+      assert property (@(posedge clk) disable iff (!rst_n)
+        hold_valid[h] |-> hold_bank[h][j] == $clog2(MRF_BANKS)'(hold_warp[h] + hold_src[h][j])
+                          && hold_row[h][j] == MRF_ROW_W'(MRF_ROW_W'(hold_warp[h]) *
+                          MRF_ROW_W'(rows_per_warp) + MRF_ROW_W'(hold_src[h][j] >>
+                          $clog2(MRF_BANKS)) * MRF_ROW_W'(BEATS)))
+      else $error("aby_mrf: holder %0d source %0d row or bank disagrees with its register", h, j);
+    end
+  end
+
+  // A read return belongs to a held collector that has not dispatched, on
+  // the bank of its source
+  for (genvar b = 0; b < MRF_BANKS; b++) begin : g_return
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ret_valid[b] |-> int'(ret_holder[b]) < COLLECTORS && int'(ret_source[b]) < SOURCES &&
+                       hold_valid[ret_holder[b]] && hold_beat[ret_holder[b]] == '0 &&
+                       hold_bank[ret_holder[b]][ret_source[b]] == $clog2(MRF_BANKS)'(b) &&
+                       !hold_pend[ret_holder[b]][ret_source[b]][ret_beat[b]])
+    else $error("aby_mrf: bank %0d returns to holder %0d out of turn", b, ret_holder[b]);
   end
 
   // A holder leaves only after all of its reads
@@ -253,5 +296,6 @@ bind aby_mrf aby_mrf_checker #(
   .ret_holder    (ret_holder),
   .ret_source    (ret_source),
   .ret_beat      (ret_beat),
-  .unit_operand  (unit_operand)
+  .unit_operand  (unit_operand),
+  .hold_row      (hold_row)
 );

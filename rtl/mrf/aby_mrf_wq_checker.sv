@@ -3,7 +3,8 @@ module aby_mrf_wq_checker
   import aby_pkg::*;
 #(
   parameter int unsigned DEPTH = 8,
-  parameter int unsigned PORTS = 4
+  parameter int unsigned PORTS = 4,
+  parameter int unsigned LATE_PORTS = 2
 ) (
   input logic                                     clk,
   input logic                                     rst_n,
@@ -14,6 +15,9 @@ module aby_mrf_wq_checker
   input reg_t  [    DEPTH-1:0]                    entry_rd,
   input logic  [    DEPTH-1:0][        DEPTH-1:0] older,
   input logic  [    DEPTH-1:0]                    entry_late,
+  input logic  [    DEPTH-1:0][$clog2(MRF_BANKS)-1:0] entry_bank,
+  input logic  [LATE_PORTS-1:0]                   late_due,
+  input logic  [LATE_PORTS-1:0][$clog2(DEPTH)-1:0] late_slot,
   input logic  [MRF_BANKS-1:0][        DEPTH-1:0] head_onehot,
   input logic  [MRF_BANKS-1:0]                    head_pop
 );
@@ -80,11 +84,58 @@ module aby_mrf_wq_checker
     end
   end
 
-  // An RFC push gets its data in the cycle after, never later
+  // The age matrix is transitive over held entries, so every bank has one
+  // oldest entry and a register's writes keep one order
+  for (genvar a = 0; a < DEPTH; a++) begin : g_chain
+    for (genvar b = 0; b < DEPTH; b++) begin : g_second
+      for (genvar c = 0; c < DEPTH; c++) begin : g_third
+        if (a != b && b != c && a != c) begin : g_triple
+          assert property (@(posedge clk) disable iff (!rst_n)
+            entry_valid[a] && entry_valid[b] && entry_valid[c] && older[a][b] && older[b][c]
+            |-> older[a][c])
+          else $error("aby_mrf_wq: age order of entries %0d, %0d, %0d is not transitive", a, b, c);
+        end
+      end
+    end
+  end
+
+  // An RFC push gets its data in the cycle after, never later, and a late
+  // entry is exactly a push of the cycle before
   for (genvar e = 0; e < DEPTH; e++) begin : g_late
+    logic due;
+
+    always_comb begin
+      due = 1'b0;
+      for (int k = 0; k < LATE_PORTS; k++) begin
+        if (late_due[k] && int'(late_slot[k]) == e) begin
+          due = 1'b1;
+        end
+      end
+    end
+
     assert property (@(posedge clk) disable iff (!rst_n)
       entry_late[e] |-> entry_valid[e] && !$past(entry_late[e]))
     else $error("aby_mrf_wq: entry %0d waited more than one cycle for its data", e);
+
+    assert property (@(posedge clk) disable iff (!rst_n) entry_late[e] == due)
+    else $error("aby_mrf_wq: entry %0d late flag disagrees with the last pushes", e);
+
+    // Bank of a held entry
+    if (NB_W > 0) begin : g_map
+      assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid[e] |-> entry_bank[e] == NB_W'(entry_warp[e] + entry_rd[e]))
+      else $error("aby_mrf_wq: entry %0d sits in the wrong bank", e);
+    end
+  end
+
+  for (genvar k = 0; k < LATE_PORTS; k++) begin : g_due
+    assert property (@(posedge clk) disable iff (!rst_n) late_due[k] |-> entry_valid[late_slot[k]])
+    else $error("aby_mrf_wq: late data of port %0d has no entry", k);
+    for (genvar j = 0; j < k; j++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+        late_due[k] && late_due[j] |-> late_slot[k] != late_slot[j])
+      else $error("aby_mrf_wq: ports %0d and %0d deliver late data to one entry", j, k);
+    end
   end
 
   for (genvar n = 0; n < MRF_BANKS; n++) begin : g_bank
@@ -138,8 +189,9 @@ module aby_mrf_wq_checker
 endmodule
 
 bind aby_mrf_wq aby_mrf_wq_checker #(
-  .DEPTH(DEPTH),
-  .PORTS(PORTS)
+  .DEPTH     (DEPTH),
+  .PORTS     (PORTS),
+  .LATE_PORTS(LATE_PORTS)
 ) u_checker (
   .clk        (clk),
   .rst_n      (rst_n),
@@ -150,6 +202,9 @@ bind aby_mrf_wq aby_mrf_wq_checker #(
   .entry_rd   (entry_rd_q),
   .older      (older_q),
   .entry_late (entry_late_q),
+  .entry_bank (entry_bank_q),
+  .late_due   (late_due),
+  .late_slot  (late_slot),
   .head_onehot(head_onehot),
   .head_pop   (head_pop)
 );

@@ -12,7 +12,7 @@ package aby_pkg;
   localparam int unsigned CTA_W = $clog2(CTAS);
   localparam int unsigned RFC_SLOTS = aby_cfg_pkg::RFC_SLOTS;
   localparam int unsigned RFC_SLOT_W = $clog2(RFC_SLOTS);
-  localparam int unsigned RFC_ENTRIES = 6;
+  localparam int unsigned RFC_ENTRIES = aby_cfg_pkg::RFC_ENTRIES;
   localparam int unsigned ISSUE_W = aby_cfg_pkg::ISSUE_WIDTH;
   localparam int unsigned ACTIVE_LIMIT_MIN = 2;
   localparam int unsigned ACTIVE_LIMIT_W = $clog2(WARPS + 1);
@@ -27,6 +27,8 @@ package aby_pkg;
   localparam int unsigned MRF_ROWS = aby_cfg_pkg::MRF_ROWS;
   localparam int unsigned MRF_ROW_W = $clog2(MRF_ROWS);
   localparam int unsigned COLLECTORS = 4;
+  localparam int unsigned MRF_WQ_DEPTH = aby_cfg_pkg::MRF_WQ_DEPTH;
+  localparam int unsigned MRF_WRITTEN_REGS = aby_cfg_pkg::MRF_WRITTEN_REGS;
 
   // Memory system
   localparam int unsigned SMEM_BYTES = aby_cfg_pkg::SMEM_BYTES;

@@ -25,7 +25,7 @@ module aby_mrf
   aby_debug_if.mrf dbg
 );
 
-  localparam int unsigned WQ_DEPTH = 8;
+  localparam int unsigned WQ_DEPTH = MRF_WQ_DEPTH;
   localparam int unsigned WQ_COUNT_W = $clog2(WQ_DEPTH) + 1;
   localparam int unsigned NB = MRF_BANKS;
   localparam int unsigned NB_W = $clog2(NB);
@@ -73,7 +73,7 @@ module aby_mrf
   warp_t [WQ_DEPTH-1:0] wq_entry_warp;
   reg_t [WQ_DEPTH-1:0] wq_entry_rd;
   logic [WQ_COUNT_W-1:0] wq_count;
-  logic [WARPS-1:0][REGS-1:0][BEATS-1:0] written;
+  logic [WARPS-1:0][MRF_WRITTEN_REGS-1:0][BEATS-1:0] written;
 
   aby_mrf_wq #(
     .DEPTH(WQ_DEPTH)

@@ -5,7 +5,7 @@ module aby_mrf_checker
   parameter int unsigned HOLDERS = COLLECTORS + ISSUE_W,
   parameter int unsigned SOURCES = 3,
   parameter int unsigned UNITS = 4,
-  parameter int unsigned WQ_DEPTH = 8
+  parameter int unsigned WQ_DEPTH = MRF_WQ_DEPTH
 ) (
   input logic                                                       clk,
   input logic                                                       rst_n,

@@ -7,7 +7,7 @@
 module aby_mrf_wq
   import aby_pkg::*;
 #(
-  parameter int unsigned DEPTH = 8
+  parameter int unsigned DEPTH = MRF_WQ_DEPTH
 ) (
   input logic clk,
   input logic rst_n,
@@ -26,12 +26,12 @@ module aby_mrf_wq
   output lane_data_t [MRF_BANKS-1:0] head_data,
   input  logic       [MRF_BANKS-1:0] head_pop,
 
-  output logic  [      DEPTH-1:0]                      entry_valid,
-  output warp_t [      DEPTH-1:0]                      entry_warp,
-  output reg_t  [      DEPTH-1:0]                      entry_rd,
-  output logic  [$clog2(DEPTH):0]                      count,
-  output logic  [      WARPS-1:0]                      busy,
-  output logic  [      WARPS-1:0][REGS-1:0][BEATS-1:0] written
+  output logic  [      DEPTH-1:0]                                  entry_valid,
+  output warp_t [      DEPTH-1:0]                                  entry_warp,
+  output reg_t  [      DEPTH-1:0]                                  entry_rd,
+  output logic  [$clog2(DEPTH):0]                                  count,
+  output logic  [      WARPS-1:0]                                  busy,
+  output logic  [      WARPS-1:0][MRF_WRITTEN_REGS-1:0][BEATS-1:0] written
 );
 
   localparam int unsigned PORTS = 4;
@@ -308,7 +308,7 @@ module aby_mrf_wq
       written <= '0;
     end else begin
       if (launch.valid) begin
-        for (int r = 0; r < REGS; r++) begin
+        for (int r = 0; r < MRF_WRITTEN_REGS; r++) begin
           if (r != HIDDEN_REG) begin
             written[launch.warp][r] <= '0;
           end

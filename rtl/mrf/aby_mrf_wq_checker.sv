@@ -2,7 +2,7 @@
 module aby_mrf_wq_checker
   import aby_pkg::*;
 #(
-  parameter int unsigned DEPTH = 8,
+  parameter int unsigned DEPTH = MRF_WQ_DEPTH,
   parameter int unsigned PORTS = 4
 ) (
   input logic                                     clk,

@@ -20,5 +20,8 @@ package aby_cfg_pkg;
   localparam int unsigned CTAS = 8;
   localparam int unsigned SFU_LANES = 4;
   localparam int unsigned DIV_LANES = 4;
+  localparam int unsigned RFC_ENTRIES = 6;
+  localparam int unsigned MRF_WQ_DEPTH = 8;
+  localparam int unsigned MRF_WRITTEN_REGS = 64;
 
 endpackage

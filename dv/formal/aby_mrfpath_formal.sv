@@ -364,14 +364,27 @@ module aby_mrfpath_formal
 
   always_comb begin
     if (rst_n) begin
+`ifndef ABY_FORMAL_MRF_FACTS
       mrf_read_latest: assert (!(|(read_track & read_wrong)));
+`endif
     end
   end
+
+// The control facts are proved on their own by the facts task and taken as
+// assumptions by the prove task, which then carries the data invariants only.
+// The bounded task checks all of them.
+`ifdef ABY_FORMAL_MRF_FACTS
+`define ABY_MRF_FACT assert
+`elsif ABY_FORMAL_MRF_BOUNDED
+`define ABY_MRF_FACT assert
+`else
+`define ABY_MRF_FACT assume
+`endif
 
   // Invariants for the induction. The structural ones are asserted in
   // aby_mrf_wq_checker and aby_mrf_checker too, and those that name the
   // tracked thread or the harness's register numbers stay here.
-  localparam int unsigned WQ_DEPTH = 8;
+  localparam int unsigned WQ_DEPTH = MRF_WQ_DEPTH;
   localparam int unsigned HOLDERS = COLLECTORS + ISSUE_W;
   localparam int unsigned NB_W = $clog2(MRF_BANKS);
   localparam int unsigned PHYS_PER_BANK = MRF_PHYS_BANKS / MRF_BANKS;
@@ -455,35 +468,60 @@ module aby_mrfpath_formal
 
   always_comb begin
     if (rst_n) begin
-      wq_count_matches: assert (u_mrf.u_wq.count == ($clog2(WQ_DEPTH) + 1)'($countones(wq_valid)));
-      wq_late_apart: assert (!(&late_due) || late_slot[0] != late_slot[1]);
-      track_written_bit: assert (u_mrf.u_wq.written[track_warp][track_rd][track_beat]
+      wq_count_matches: `ABY_MRF_FACT (u_mrf.u_wq.count == ($clog2(WQ_DEPTH) + 1)'($countones(wq_valid)));
+      wq_late_apart: `ABY_MRF_FACT (!(&late_due) || late_slot[0] != late_slot[1]);
+      track_written_bit: `ABY_MRF_FACT (u_mrf.u_wq.written[track_warp][track_rd][track_beat]
                                  == row_written);
+`ifndef ABY_FORMAL_MRF_FACTS
       unwritten_is_zero: assert (row_written || !shadow);
+`endif
+`ifndef ABY_FORMAL_MRF_FACTS
       bank_holds_shadow: assert (!row_written || (|entry_lane) || bank_value == shadow);
-      for (int e = 0; e < WQ_DEPTH; e++) begin
-        for (int i = 0; i < WQ_DEPTH; i++) begin
-          if (i != e) begin
-            wq_age_total: assert (!(wq_valid[e] && wq_valid[i]) || wq_older[e][i] != wq_older[i][e]);
-            for (int c = 0; c < WQ_DEPTH; c++) begin
-              if (c != e && c != i) begin
-                wq_age_transitive: assert (!(wq_valid[e] && wq_valid[i] && wq_valid[c]
-                                             && wq_older[e][i] && wq_older[i][c])
-                                           || wq_older[e][c]);
-              end
+`endif
+    end
+  end
+
+  for (genvar e = 0; e < WQ_DEPTH; e++) begin : g_entry
+    for (genvar i = 0; i < WQ_DEPTH; i++) begin : g_other
+      if (i != e) begin : g_pair
+        always_comb begin
+          if (rst_n) begin
+            wq_age_total: `ABY_MRF_FACT (!(wq_valid[e] && wq_valid[i]) || wq_older[e][i] != wq_older[i][e]);
+          end
+        end
+      end
+      for (genvar c = 0; c < WQ_DEPTH; c++) begin : g_third
+        if (i != e && c != e && c != i) begin : g_triple
+          always_comb begin
+            if (rst_n) begin
+              wq_age_transitive: `ABY_MRF_FACT (!(wq_valid[e] && wq_valid[i] && wq_valid[c]
+                                           && wq_older[e][i] && wq_older[i][c])
+                                         || wq_older[e][c]);
             end
           end
         end
-        wq_late_is_last_push: assert (wq_late[e] == entry_late_match[e]);
-        wq_entry_bank: assert (!wq_valid[e] || u_mrf.u_wq.entry_bank_q[e]
-                               == bank_t'(u_mrf.u_wq.entry_warp_q[e]) + bank_t'(u_mrf.u_wq.entry_rd_q[e]));
-        entry_named: assert (!wq_valid[e] || u_mrf.u_wq.entry_rd_q[e] < reg_t'(REGS_USED));
-        entry_written: assert (!entry_track[e] || row_written);
-        youngest_holds_shadow: assert (!entry_youngest[e] || entry_value[e] == shadow);
       end
-      for (int k = 0; k < RFC_PORTS; k++) begin
-        wq_late_held: assert (!late_due[k] || wq_valid[late_slot[k]]);
-        late_track_matches: assert (late_track[k] == (late_due[k] && entry_track[late_slot[k]]));
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        wq_late_is_last_push: `ABY_MRF_FACT (wq_late[e] == entry_late_match[e]);
+        wq_entry_bank: `ABY_MRF_FACT (!wq_valid[e] || u_mrf.u_wq.entry_bank_q[e]
+                               == bank_t'(u_mrf.u_wq.entry_warp_q[e]) + bank_t'(u_mrf.u_wq.entry_rd_q[e]));
+        entry_named: `ABY_MRF_FACT (!wq_valid[e] || u_mrf.u_wq.entry_rd_q[e] < reg_t'(REGS_USED));
+        entry_written: `ABY_MRF_FACT (!entry_track[e] || row_written);
+`ifndef ABY_FORMAL_MRF_FACTS
+        youngest_holds_shadow: assert (!entry_youngest[e] || entry_value[e] == shadow);
+`endif
+      end
+    end
+  end
+
+  for (genvar k = 0; k < RFC_PORTS; k++) begin : g_late
+    always_comb begin
+      if (rst_n) begin
+        wq_late_held: `ABY_MRF_FACT (!late_due[k] || wq_valid[late_slot[k]]);
+        late_track_matches: `ABY_MRF_FACT (late_track[k] == (late_due[k] && entry_track[late_slot[k]]));
       end
     end
   end
@@ -533,39 +571,70 @@ module aby_mrfpath_formal
 
   always_comb begin
     if (rst_n) begin
-      misses_counted: assert (misses == miss_count);
-      for (int h = 0; h < HOLDERS; h++) begin
-        for (int k = 0; k < HOLDERS; k++) begin
-          if (k != h) begin
-            holder_age_total: assert (!(hold_valid[h] && hold_valid[k])
+      misses_counted: `ABY_MRF_FACT (misses == miss_count);
+    end
+  end
+
+  for (genvar h = 0; h < HOLDERS; h++) begin : g_holder
+    for (genvar k = 0; k < HOLDERS; k++) begin : g_other
+      if (k != h) begin : g_pair
+        always_comb begin
+          if (rst_n) begin
+            holder_age_total: `ABY_MRF_FACT (!(hold_valid[h] && hold_valid[k])
                                       || u_mrf.older[h][k] != u_mrf.older[k][h]);
           end
         end
-        if (h >= COLLECTORS) begin
-          direct_reads_nothing: assert (u_mrf.hold_pend[h] == '0);
+      end
+    end
+
+    if (h >= COLLECTORS) begin : g_direct
+      always_comb begin
+        if (rst_n) begin
+          direct_reads_nothing: `ABY_MRF_FACT (u_mrf.hold_pend[h] == '0);
         end
-        reads_before_dispatch: assert (u_mrf.hold_pend[h] == '0
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        reads_before_dispatch: `ABY_MRF_FACT (u_mrf.hold_pend[h] == '0
                                        || (hold_valid[h] && u_mrf.hold_beat[h] == '0));
-        for (int j = 0; j < SOURCES; j++) begin
-          holder_row: assert (!hold_valid[h]
+      end
+    end
+
+    for (genvar j = 0; j < SOURCES; j++) begin : g_source
+      always_comb begin
+        if (rst_n) begin
+          holder_row: `ABY_MRF_FACT (!hold_valid[h]
                               || (u_mrf.hold_row[h][j] == row_t'(u_mrf.hold_inst[h].warp) * row_t'(ROWS_PER_WARP)
                                                           + row_t'(u_mrf.hold_src[h][j] >> NB_W) * row_t'(BEATS)
                                   && u_mrf.hold_bank[h][j] == bank_t'(u_mrf.hold_inst[h].warp)
                                                              + bank_t'(u_mrf.hold_src[h][j])));
+`ifndef ABY_FORMAL_MRF_FACTS
           hit_holds_value: assert (!(hold_track[h][j] && !hold_miss[h])
                                    || (u_mrf.hold_pend[h][j] == '0 && !ret_track[h][j]
                                        && hold_value[h][j] == u_mrf.hold_inst[h].uop.pc[2]));
-          miss_pending_written: assert (!(hold_track[h][j] && hold_miss[h] && hold_pend_track[h][j])
+`endif
+          miss_pending_written: `ABY_MRF_FACT (!(hold_track[h][j] && hold_miss[h] && hold_pend_track[h][j])
                                         || row_written);
+`ifndef ABY_FORMAL_MRF_FACTS
           miss_return_value: assert (!(hold_track[h][j] && hold_miss[h] && ret_track[h][j])
                                      || ret_value[h][j] == shadow);
+`endif
+`ifndef ABY_FORMAL_MRF_FACTS
           miss_holds_value: assert (!(hold_track[h][j] && hold_miss[h] && !hold_pend_track[h][j]
                                       && !ret_track[h][j])
                                     || hold_value[h][j] == shadow);
+`endif
         end
       end
-      for (int b = 0; b < MRF_BANKS; b++) begin
-        return_to_holder: assert (!u_mrf.ret_valid[b]
+    end
+  end
+
+  for (genvar b = 0; b < MRF_BANKS; b++) begin : g_return
+    always_comb begin
+      if (rst_n) begin
+        return_to_holder: `ABY_MRF_FACT (!u_mrf.ret_valid[b]
                                   || (int'(u_mrf.ret_holder[b]) < COLLECTORS
                                       && hold_valid[u_mrf.ret_holder[b]]
                                       && int'(u_mrf.ret_source[b]) < SOURCES

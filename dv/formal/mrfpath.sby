@@ -1,24 +1,28 @@
 [tasks]
+facts
 prove
 bmc
-ind
 
 [options]
+facts: mode prove
+facts: depth 1
 prove: mode prove
+prove: depth 1
 bmc: mode bmc
 bmc: depth 12
-ind: mode prove
-ind: depth 1
-prove: aigsmt none
-bmc: aigsmt none
+aigsmt none
 
 [engines]
-prove: abc pdr
+facts: smtbmc yices
+facts: smtbmc bitwuzla
+prove: smtbmc yices
+prove: smtbmc bitwuzla
 bmc: abc bmc3
-ind: smtbmc yices
 
 [script]
-read_slang --top aby_mrfpath_formal -f files.f
+facts: read_slang -D ABY_FORMAL_MRF_FACTS --top aby_mrfpath_formal -f files.f
+prove: read_slang --top aby_mrfpath_formal -f files.f
+bmc: read_slang -D ABY_FORMAL_MRF_BOUNDED --top aby_mrfpath_formal -f files.f
 prep -top aby_mrfpath_formal
 flatten
 memory_map -formal

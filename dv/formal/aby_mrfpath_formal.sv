@@ -646,4 +646,38 @@ module aby_mrfpath_formal
     end
   end
 
+`ifdef ABY_FORMAL_MRF_COVER
+  // Deep states the environment reaches
+  logic track_miss_read;
+  logic blocked_seen;
+
+  always_comb begin
+    track_miss_read = 1'b0;
+    for (int u = 0; u < UNITS; u++) begin
+      if ((|read_track[u]) && exec_inst[u].uop.pc[1] && shadow) begin
+        track_miss_read = 1'b1;
+      end
+    end
+  end
+
+  // A tracked read that waited for a queued write of its row
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_seen <= 1'b0;
+    end else if ((|(hold_track & hold_pend_track)) && (|entry_track)) begin
+      blocked_seen <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      queue_full: cover (u_mrf.u_wq.count == ($clog2(WQ_DEPTH) + 1)'(WQ_DEPTH));
+      full_while_reading: cover (u_mrf.u_wq.count == ($clog2(WQ_DEPTH) + 1)'(WQ_DEPTH)
+                                 && misses != '0);
+      read_of_written_value: cover (track_miss_read);
+      read_after_blocked: cover (track_miss_read && blocked_seen);
+    end
+  end
+`endif
+
 endmodule

@@ -2,6 +2,7 @@
 facts
 prove
 bmc
+cover
 
 [options]
 facts: mode prove
@@ -10,6 +11,8 @@ prove: mode prove
 prove: depth 1
 bmc: mode bmc
 bmc: depth 12
+cover: mode cover
+cover: depth 16
 aigsmt none
 
 [engines]
@@ -18,11 +21,13 @@ facts: smtbmc bitwuzla
 prove: smtbmc yices
 prove: smtbmc bitwuzla
 bmc: abc bmc3
+cover: smtbmc yices
 
 [script]
 facts: read_slang -D ABY_FORMAL_MRF_FACTS --top aby_mrfpath_formal -f files.f
 prove: read_slang --top aby_mrfpath_formal -f files.f
 bmc: read_slang -D ABY_FORMAL_MRF_BOUNDED --top aby_mrfpath_formal -f files.f
+cover: read_slang -D ABY_FORMAL_MRF_COVER --top aby_mrfpath_formal -f files.f
 prep -top aby_mrfpath_formal
 flatten
 memory_map -formal

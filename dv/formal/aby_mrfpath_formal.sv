@@ -371,14 +371,15 @@ module aby_mrfpath_formal
   end
 
 // The control facts are proved on their own by the facts task and taken as
-// assumptions by the prove task, which then carries the data invariants only.
-// The bounded task checks all of them.
+// assumptions by the other tasks. The prove task adds the data invariants,
+// and the bounded task checks the coherence property alone.
 `ifdef ABY_FORMAL_MRF_FACTS
-`define ABY_MRF_FACT assert
-`elsif ABY_FORMAL_MRF_BOUNDED
 `define ABY_MRF_FACT assert
 `else
 `define ABY_MRF_FACT assume
+`ifndef ABY_FORMAL_MRF_BOUNDED
+`define ABY_MRF_DATA_INVARIANTS
+`endif
 `endif
 
   // Invariants for the induction. The structural ones are asserted in
@@ -472,10 +473,10 @@ module aby_mrfpath_formal
       wq_late_apart: `ABY_MRF_FACT (!(&late_due) || late_slot[0] != late_slot[1]);
       track_written_bit: `ABY_MRF_FACT (u_mrf.u_wq.written[track_warp][track_rd][track_beat]
                                  == row_written);
-`ifndef ABY_FORMAL_MRF_FACTS
+`ifdef ABY_MRF_DATA_INVARIANTS
       unwritten_is_zero: assert (row_written || !shadow);
 `endif
-`ifndef ABY_FORMAL_MRF_FACTS
+`ifdef ABY_MRF_DATA_INVARIANTS
       bank_holds_shadow: assert (!row_written || (|entry_lane) || bank_value == shadow);
 `endif
     end
@@ -510,7 +511,7 @@ module aby_mrfpath_formal
                                == bank_t'(u_mrf.u_wq.entry_warp_q[e]) + bank_t'(u_mrf.u_wq.entry_rd_q[e]));
         entry_named: `ABY_MRF_FACT (!wq_valid[e] || u_mrf.u_wq.entry_rd_q[e] < reg_t'(REGS_USED));
         entry_written: `ABY_MRF_FACT (!entry_track[e] || row_written);
-`ifndef ABY_FORMAL_MRF_FACTS
+`ifdef ABY_MRF_DATA_INVARIANTS
         youngest_holds_shadow: assert (!entry_youngest[e] || entry_value[e] == shadow);
 `endif
       end
@@ -610,18 +611,18 @@ module aby_mrfpath_formal
                                                           + row_t'(u_mrf.hold_src[h][j] >> NB_W) * row_t'(BEATS)
                                   && u_mrf.hold_bank[h][j] == bank_t'(u_mrf.hold_inst[h].warp)
                                                              + bank_t'(u_mrf.hold_src[h][j])));
-`ifndef ABY_FORMAL_MRF_FACTS
+`ifdef ABY_MRF_DATA_INVARIANTS
           hit_holds_value: assert (!(hold_track[h][j] && !hold_miss[h])
                                    || (u_mrf.hold_pend[h][j] == '0 && !ret_track[h][j]
                                        && hold_value[h][j] == u_mrf.hold_inst[h].uop.pc[2]));
 `endif
           miss_pending_written: `ABY_MRF_FACT (!(hold_track[h][j] && hold_miss[h] && hold_pend_track[h][j])
                                         || row_written);
-`ifndef ABY_FORMAL_MRF_FACTS
+`ifdef ABY_MRF_DATA_INVARIANTS
           miss_return_value: assert (!(hold_track[h][j] && hold_miss[h] && ret_track[h][j])
                                      || ret_value[h][j] == shadow);
 `endif
-`ifndef ABY_FORMAL_MRF_FACTS
+`ifdef ABY_MRF_DATA_INVARIANTS
           miss_holds_value: assert (!(hold_track[h][j] && hold_miss[h] && !hold_pend_track[h][j]
                                       && !ret_track[h][j])
                                     || hold_value[h][j] == shadow);

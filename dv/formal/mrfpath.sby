@@ -13,7 +13,7 @@ bmc: mode bmc
 bmc: depth 12
 cover: mode cover
 cover: depth 16
-aigsmt none
+bmc: aigsmt none
 
 [engines]
 facts: smtbmc yices

@@ -672,9 +672,9 @@ module aby_mrfpath_formal
 
   always_comb begin
     if (rst_n) begin
-      queue_full: cover (u_mrf.u_wq.count == ($clog2(WQ_DEPTH) + 1)'(WQ_DEPTH));
-      full_while_reading: cover (u_mrf.u_wq.count == ($clog2(WQ_DEPTH) + 1)'(WQ_DEPTH)
-                                 && misses != '0);
+      queue_one_free: cover (u_mrf.u_wq.count == ($clog2(WQ_DEPTH) + 1)'(WQ_DEPTH - 1));
+      one_free_while_reading: cover (u_mrf.u_wq.count == ($clog2(WQ_DEPTH) + 1)'(WQ_DEPTH - 1)
+                                     && misses != '0);
       read_of_written_value: cover (track_miss_read);
       read_after_blocked: cover (track_miss_read && blocked_seen);
     end

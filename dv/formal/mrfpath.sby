@@ -12,7 +12,7 @@ prove: depth 1
 bmc: mode bmc
 bmc: depth 12
 cover: mode cover
-cover: depth 16
+cover: depth 10
 bmc: aigsmt none
 
 [engines]

@@ -254,7 +254,7 @@ follow the first table.
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.7% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent (its extra loop iteration indexes out of range) | `make mutants` |
-| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 114 s, 10 s and 58 s in the clean-clone run below; the MRF half of register coherence (every read of the MRF returns the latest queued value, at a write queue of 8 entries and registers 0 to 7, with the RFC's rules as assumptions) proved unbounded by k-induction in two tasks, 31 s and 49 s in `make formal` on a shared machine; register coherence of the whole register path not proved, bounded or unbounded (no `regpath` task decided within 15 minutes, see the known issues) | `make formal` |
+| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 114 s, 10 s and 58 s in the clean-clone run below; the MRF half of register coherence (every read of the MRF returns the latest queued value, at a write queue of 8 entries and registers 0 to 7, with the RFC's rules as assumptions) proved unbounded by k-induction in two tasks, 19 s and 37 s in `make formal` on a shared machine; register coherence of the whole register path not proved, bounded or unbounded (no `regpath` task decided within 15 minutes, see the known issues) | `make formal` |
 | SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
 | MRF write queue at two results a cycle under bypass | large 1.90 writes retired a cycle with no write-back stall | `make unit TEST=regpath` |

@@ -104,7 +104,7 @@ module aby_lsu_return
   warp_data_t stage_data;
   logic stage_err;
   beat_t stage_beat;
-  logic beat_has_lanes;
+  logic stage_writes;
   logic last_beat;
   logic stage_killed;
   logic finish;
@@ -145,20 +145,22 @@ module aby_lsu_return
       stage_data <= resp_data;
       stage_err <= resp_err;
       stage_beat <= '0;
-    end else if (resp_busy && (!beat_has_lanes || mrfwr.ready || stage_killed) && !last_beat) begin
+    end else if (resp_busy && (!stage_writes || mrfwr.ready || stage_killed) && !last_beat) begin
       stage_beat <= stage_beat + 1'b1;
     end
   end
 
-  // A destination of x0 writes nothing, since warp register 0 holds the thread index
-  assign beat_has_lanes = tag_done[stage_tag].rd_en && (|stage_mask[int'(stage_beat)*LANES+:LANES]);
+  // A beat without lanes is still written, because the MRF counts a register
+  // write at its beat-0 row. A destination of x0 writes nothing, since warp
+  // register 0 holds the thread index.
+  assign stage_writes = tag_done[stage_tag].rd_en && (|stage_mask);
   assign last_beat = (stage_beat == beat_t'(BEATS - 1));
   assign stage_killed = warp_killed[tag_done[stage_tag].warp];
-  assign finish = resp_busy && last_beat && (!beat_has_lanes || mrfwr.ready || stage_killed);
+  assign finish = resp_busy && last_beat && (!stage_writes || mrfwr.ready || stage_killed);
 
   // MRF write queue. Threads of a killed warp are dropped here.
   always_comb begin
-    mrfwr.valid = resp_busy && beat_has_lanes && !stage_killed;
+    mrfwr.valid = resp_busy && stage_writes && !stage_killed;
     mrfwr.warp = tag_done[stage_tag].warp;
     mrfwr.rd = tag_done[stage_tag].rd;
     mrfwr.seq = tag_done[stage_tag].seq;

@@ -89,6 +89,26 @@ module aby_lsu_return_checker
   assert property (@(posedge clk) disable iff (!rst_n) mrfwr_valid |-> !warp_killed[mrfwr_warp])
   else $error("result of a killed warp written to the MRF");
 
+  // A register write leaves beat by beat from beat 0, empty beats included,
+  // because the MRF counts the write at its beat-0 row. Only a kill cuts it short.
+  beat_t next_beat;
+  warp_t open_warp;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_beat <= '0;
+      open_warp <= '0;
+    end else if (mrfwr_valid && mrfwr_ready) begin
+      next_beat <= (mrfwr_beat == beat_t'(BEATS - 1)) ? '0 : mrfwr_beat + 1'b1;
+      open_warp <= mrfwr_warp;
+    end else if (warp_killed[open_warp]) begin
+      next_beat <= '0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) mrfwr_valid |-> mrfwr_beat == next_beat)
+  else $error("MRF write of beat %0d where beat %0d was due", mrfwr_beat, next_beat);
+
   // A held result is a clean load that owes exactly this one line, and it
   // is taken only into a free register
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -159,6 +159,7 @@ module tb_lsu;
     bit bus_err;
     bit via_wb;
     bit via_mrf;
+    int unsigned mrf_registers;
     bit resp_while_held;
   } rec_t;
 
@@ -421,7 +422,10 @@ module tb_lsu;
   int unsigned completions;
   int unsigned replay_count;
   int unsigned mrf_writes;
+  int unsigned mrf_registers;
   int unsigned wb_data_beats;
+  beat_t mrf_due_beat;
+  int unsigned mrf_open_key;
   longint unsigned first_done;
   longint unsigned last_done;
   int unsigned done_count;
@@ -430,6 +434,7 @@ module tb_lsu;
   always @(posedge clk) begin
     if (!rst_n) begin
       replay_count = 0;
+      mrf_due_beat = '0;
     end else begin
       // Check of the instruction at Q
       check_fault_seen = 0;
@@ -522,11 +527,24 @@ module tb_lsu;
         fail("done_long without a completion");
       end
 
-      // MRF writes of global and mixed loads
+      // MRF writes of global and mixed loads. The MRF counts a register write at its
+      // beat-0 row, so every write sends each beat in order, from beat 0 and empty
+      // beats included, and only a kill may cut one short.
+      if (mrf_due_beat != '0 && ctx.warp_killed[recs[mrf_open_key].warp]) mrf_due_beat = '0;
       if (mrfwr.valid && mrfwr.ready) begin
         int unsigned key;
         mrf_writes++;
         key = key_of(mrfwr.warp, mrfwr.seq);
+        if (mrfwr.beat != mrf_due_beat || (mrf_due_beat != '0 && key != mrf_open_key)) begin
+          fail($sformatf("MRF write of warp %0d seq %0d beat %0d where beat %0d was due", mrfwr.warp, mrfwr.seq,
+                         mrfwr.beat, mrf_due_beat));
+        end
+        if (mrfwr.beat == '0) begin
+          mrf_registers++;
+          if (recs.exists(key)) recs[key].mrf_registers++;
+        end
+        mrf_open_key = key;
+        mrf_due_beat = (int'(mrfwr.beat) == BEATS - 1) ? '0 : mrfwr.beat + 1'b1;
         if (ctx.warp_killed[mrfwr.warp]) fail("MRF write of a killed warp");
         if (mrfwr.cause != MRFWR_LOAD) fail("MRF write without the load cause");
         if (!recs.exists(key)) begin
@@ -759,6 +777,7 @@ module tb_lsu;
   bit path_check;
   bit want_wb[int unsigned];
   bit want_mrf[int unsigned];
+  int unsigned want_registers[int unsigned];
 
   // One instruction on its own, with the path its data must take
   task automatic expect_path(bit by_wb, bit by_mrf);
@@ -828,6 +847,13 @@ module tb_lsu;
         end
       end
     end
+    if (mrf_due_beat != '0) fail($sformatf("%s: MRF register write left without beat %0d", name, mrf_due_beat));
+    foreach (want_registers[k]) begin
+      if (recs[k].mrf_registers != want_registers[k]) begin
+        fail($sformatf("%s: warp %0d seq %0d made %0d MRF register writes, expected %0d", name, recs[k].warp,
+                       recs[k].seq, recs[k].mrf_registers, want_registers[k]));
+      end
+    end
     if (exp_reqs.size() != 0) fail($sformatf("%s: %0d expected line requests never sent", name, exp_reqs.size()));
     if (replay_count != exp_replays) fail($sformatf("%s: %0d replays, expected %0d", name, replay_count, exp_replays));
     foreach (ref_glob[a]) begin
@@ -843,6 +869,7 @@ module tb_lsu;
     recs.delete();
     want_wb.delete();
     want_mrf.delete();
+    want_registers.delete();
     path_check = 0;
     replay_count = 0;
     exp_replays = 0;
@@ -1091,6 +1118,39 @@ module tb_lsu;
     ctx.rfc_bypass = 1'b1;
     alone(LSU_LW, 7, '1, line_words(13, 0, 4), 0, 1, "bypass");
     ctx.rfc_bypass = 1'b0;
+
+    // Loads on the MRF port whose threads sit in one beat of the small build, under
+    // bypass, as two lines split by beat, and behind a busy held register. Each line is
+    // one register write of every beat, so the MRF counts it once.
+    ctx.rfc_bypass = 1'b1;
+    add(LSU_LW, 2, 32'hffff_0000, line_words(18, 0, 4));
+    expect_path(0, 1);
+    want_registers[new_key] = 1;
+    drain("MRF upper half");
+    add(LSU_LW, 3, 32'h0000_ffff, line_words(18, 4, 4));
+    expect_path(0, 1);
+    want_registers[new_key] = 1;
+    drain("MRF lower half");
+    ctx.rfc_bypass = 1'b0;
+    begin
+      warp_data_t a;
+      for (int l = 0; l < THREADS; l++) a[l] = GLOBAL_BASE + 128 * (l < 16 ? 19 : 42) + 4 * (l % 16);
+      add(LSU_LW, 4, 32'hfff0_0fff, a);
+      expect_path(0, 1);
+      want_registers[new_key] = 2;
+      drain("MRF lines split by beat");
+    end
+    wb_stall = 1;
+    add(LSU_LW, 5, '1, line_words(43, 0, 4));
+    expect_path(1, 0);
+    repeat (40) @(posedge clk);
+    if (!dut.u_return.held_busy) fail("upper half behind a held result: no result in the held register");
+    add(LSU_LW, 6, 32'hffff_0000, line_words(44, 0, 4));
+    expect_path(0, 1);
+    want_registers[new_key] = 1;
+    repeat (30) @(posedge clk);
+    wb_stall = 0;
+    drain("MRF upper half behind a held result");
 
     // A load to x0 writes nothing on either path
     add(LSU_LW, 0, '1, line_words(14, 0, 4));

@@ -521,7 +521,8 @@ Global-load data through W
 The register-path refinement that sends a global load's data through
 write-back, so that it reaches the RFC at W like other results, has row G1.
 A reviewer who had no part in it read the plan and the RTL it changes, and
-rows G2 to G13 are the faults and notes of that review, in its order.
+rows G2 to G13 are the faults and notes of that review, in its order. Row
+G14 was found later by reading the return path.
 
 .. list-table::
    :header-rows: 1
@@ -561,7 +562,7 @@ rows G2 to G13 are the faults and notes of that review, in its order.
      - If the capture compared the response mask with the tag's mask, or refilled the register in the cycle it drains, ``wb_lsu.ready`` and a 64-way mux would reach the response stage and ``mrfwr_lsu``, which lie behind the RFC's failing write-queue paths.
      - major
      - Q stores whether a load qualifies as one tag bit, from its line split, so capture reads one flop and the register's busy flop, and a response in the draining cycle takes the MRF port. The write-back source is chosen from flops only. The RFC's own change is the cause of a direct write, which no logic in the MRF uses.
-     - ``dv/unit/lsu`` check that a response taken while the register is busy or draining never leaves by write-back (9 and 13 such responses in the large and small runs of ``held stream``, in which 39 and 36 of 80 single-line loads returned by write-back); ``make synth SYN_SMALL= SYN_LARGE=aby_rfc`` after the change, -731.8 ps against -724.3 ps before with the same worst paths (R2's hit entries to the write-queue ports), and no synthesis of ``aby_lsu``
+     - ``dv/unit/lsu`` check that a response taken while the register is busy or draining never leaves by write-back (12 and 8 such responses in the large and small runs of ``held stream``, in which 35 and 37 of 80 single-line loads returned by write-back); ``make synth SYN_SMALL= SYN_LARGE=aby_rfc`` after the change, -731.8 ps against -724.3 ps before with the same worst paths (R2's hit entries to the write-queue ports); ``make synth SYN_SMALL= SYN_LARGE=aby_lsu`` after the change, +628.8 ps against +657.2 ps before (618,871 cells, 51,291 flops and 64 macros against 598,199, 50,193 and 64), and none of its ten worst paths in the return path (they run from ``ctx.warp_cta`` to ``exec.ready`` and the gather register, and from the shared queue to the replay count)
    * - G7
      - Three sources share ``wb_lsu``, and a stream of held results could keep tagged completions waiting.
      - minor
@@ -597,3 +598,8 @@ rows G2 to G13 are the faults and notes of that review, in its order.
      - minor
      - The README gives the per-kernel effect from ``make measure`` and the share of global loads captured (63.6% to 96.0% by kernel). A second held register was not tried.
      - ``make measure`` on both builds (probe line ``held loads``); ``dv/unit/lsu`` phase ``held stream`` prints the share of loads captured
+   * - G14
+     - Small build: ``LW x5`` of threads 16 to 31 on one line finds the held result register busy, or runs under bypass, and takes the response stage. The stage skipped the empty first beat and wrote only the second, so counter 1 (MRF writes), which counts a register write at its beat-0 row, missed the write. Data, completion and scoreboard release were right and nothing could hang. The counter cross-check passed only because the other writes of each test left room under its bound of 32 RAM writes per counted write.
+     - minor
+     - The response stage writes every beat of a line from beat 0, an empty one with an empty mask, as every other producer of the MRF write queue does. ``aby_lsu_return_checker`` asserts that the port's beats come in order from beat 0 unless a kill ends the write.
+     - ``dv/unit/lsu`` check of the beat order and the register writes of every load on the MRF port, and phases ``MRF upper half``, ``MRF lower half``, ``MRF lines split by beat`` and ``MRF upper half behind a held result``, both builds; top-level ``load_high_lanes`` and ``bypass_load_high_lanes``, both builds. On copies without the fix the unit testbench fails in the small build with the checker and without it, and ``bypass_load_high_lanes`` fails the counter cross-check

@@ -741,9 +741,14 @@ and for a mixed instruction or a FENCE whether its shared part is still
 open. A store's lines owe no response, so a store is complete once the L1
 has taken its last line. The shared part of a mixed load passes the response
 stage like a returned line and is written to the MRF write queue with cause
-``MRFWR_LOAD``. A tag whose lines are all sent and answered and whose shared
-part is done completes on write-back with ``wr_en`` low and ``done_long``
-high, the lowest such tag first, and is freed then.
+``MRFWR_LOAD``. The stage writes each line, and each shared part, as one
+register write of ``BEATS`` beats from beat 0, and in the small build a beat
+that holds none of the line's threads goes out with an empty mask. The MRF
+counts a register write at its beat-0 row, so a line whose threads all sit
+in the second beat (threads 16 to 31) still counts once. Only a kill drops
+beats. A tag whose lines are all sent and answered and whose shared part is
+done completes on write-back with ``wr_en`` low and ``done_long`` high, the
+lowest such tag first, and is freed then.
 
 One global load at a time can return through write-back instead, so that
 its data reaches the RFC at W like other results. Q marks a tag as single

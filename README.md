@@ -259,13 +259,14 @@ follow the first table.
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
 | MRF write queue at two results a cycle under bypass | large 1.90 writes retired a cycle with no write-back stall | `make unit TEST=regpath` |
 | shared loads, conflict-free stream | large 256 loads accepted in 256 cycles (1.000 a cycle), small 0.501 a cycle | `make unit TEST=lsu` |
+| global loads on the load-store unit's MRF port whose threads of a line sit in one beat of the small build (design-review row G14) | every MRF register write of the unit testbench is checked to send its beats in order from beat 0, with four directed phases; `load_high_lanes` and `bypass_load_high_lanes` pass on both builds, and on a copy without the fix the unit testbench fails in the small build and `bypass_load_high_lanes` fails the counter cross-check there (6,848 RAM writes against at most 6,144 for 192 counted writes) | `make unit TEST=lsu`, `make -f dv/top.mk TOP_TESTS="load_high_lanes bypass_load_high_lanes"` |
 | L1 streaming loads at a 200-cycle L2 latency, 256 lines | whole stream large 26.5, small 8.5 bytes a cycle; sustained after the first round trip large 31.9 of a 32.0 bound (R never held by the L1), small 10.8 | `make unit TEST=l1d` |
 | L1 requests taken a cycle | hitting loads 1.00 (large) and 0.26 (small, 32 B a read), misses to distinct lines 1.00 and 1.00, streams of 4 store lines 1.00, of 32 store lines 0.22 | `make unit TEST=l1d` |
 | L1 histogram atomics at a 200-cycle L2 latency | large 0.44, small 0.46 lanes a cycle | `make unit TEST=l1d` |
 | static guess in the instruction buffer | a matching guess is at the head 1 cycle after resolution and a mismatch refills in 4 cycles at the least (both asserted); branch outcomes leave the integer lanes 1 cycle after acceptance and the redirect follows 2 cycles later | `make unit TEST=fetch`, `TEST=alu`, `TEST=simt` |
 | L1 ordering model | 504,824 states, no error, no deadlock (tree before the eighth fill buffer, whose rules are unchanged) | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
-| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -731.8 ps (1,230,540; 66,177; 0; -724.3 ps before the held global-load path), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +657.2 ps (598,199; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
+| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -731.8 ps (1,230,540; 66,177; 0; -724.3 ps before the held global-load path), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +628.8 ps (618,871; 51,291; 64; +657.2 ps with 598,199 cells and 50,193 flops before the held global-load path), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
 | synthesis of the whole small build, on this tree's RTL before the held global-load path (which changes the load-store unit's return path and the RFC's flush acceptance) | 2,801,724 cells (190,607 flops, 204 clock gates, 82 fakeram macros) and 347,551 um2 after the flow's synthesis step, which took 1 h 01 min at 6.1 GB peak, then 2 min 14 s at 7.3 GB to write the flow's database; on the tree before, 2,408,503 cells and 303,012 um2 | `make synth SYN_SMALL=aby_sm SYN_LARGE=` |
 | timing of the whole small build at 2,500 ps, slow corner, ports buffered only | not finished: OpenROAD was ended by the out-of-memory killer after about 10 minutes at 14.2 GB, in the first timing update after the ports were buffered | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_REPAIR=0` |
 | reset of the whole small build's netlist from unknown state, in Icarus, on the netlist of the row above | passes: the 11 control outputs are known from the last reset cycle on for 33 cycles; rewrite as UDPs 28 s, compile 490 s at 8.1 GB, run 60 s at 2.2 GB | `make gate-reset` |
@@ -573,10 +574,10 @@ on the small build (see below).
   against -724.3 ps before (`make synth SYN_SMALL= SYN_LARGE=aby_rfc`,
   1,230,540 cells), with the same worst paths, from R2's hit entries to the
   valid, cause, beat, register, mask and sequence outputs of the two
-  write-queue ports, now 63 cells deep. `aby_lsu` has not been synthesized
-  since (design-review row G6), so its slack after the change is not
-  measured. The capture decision and the write-back source
-  read only flops, and no path runs from `wb_lsu.ready` to `mrfwr_lsu`.
+  write-queue ports, now 63 cells deep. `aby_lsu` itself meets the clock
+  with the held path (design-review row G6, see Measured results). The
+  capture decision and the write-back source read only flops, and no path
+  runs from `wb_lsu.ready` to `mrfwr_lsu`.
 - Parts of the held path have no test: a held result that arrives while
   another slot's flush holds its warp's flush request back (the register-path
   testbench never overlaps flushes), a bound on how long a tagged completion
@@ -738,6 +739,16 @@ on the small build (see below).
   within bounds. Elided writes have only an upper bound, one for each
   register named by an issued DEAD hint, because an RFC entry that holds some
   threads of a register is elided on its own.
+- The counter cross-check holds the SM's MRF write count against the RAM
+  writes inside the MRF only as a range, one to 32 RAM writes for each
+  counted write, so a write the counter misses is caught only when the other
+  writes of a case leave no room. The load-store unit's return stage used to
+  skip the empty first beat of a line whose threads all sit in the second
+  beat of the small build, so counter 1 missed that write, and
+  `load_partial` and `bypass_load_partial` passed with it.
+  `bypass_load_high_lanes` leaves no room and fails without the fix
+  (design-review row G14), but other producers are covered only by their own
+  checkers.
 - In random programs with a fault, a store of the killed CTA still in flight
   at the kill is checked only to leave its own or an older value, and words
   touched by an atomic in flight are left out of the final memory comparison.

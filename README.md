@@ -249,7 +249,7 @@ follow the first table.
 | result | figure | make target |
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
-| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them | `make -f dv/top.mk` (in `make test`) |
+| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them; those runs were of the tree before the return-path fix of design-review row G14, after which the 18 load cases, `held_load_x0`, `load_high_lanes`, `bypass_load_high_lanes` and the random programs of seeds 1 to 4 pass on both builds (25 of 25 runs a build, and 25 model runs) and the other cases were not run again | `make -f dv/top.mk` (in `make test`), and `make -f dv/top.mk TOP_TESTS=...` for the subset |
 | random programs outside CI | large and small seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree, and seeds 41 to 56, 32 of 32 runs, on this tree's RTL before a commit that only reformats two RTL files; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.7% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
@@ -541,8 +541,32 @@ on the small build (see below).
   (8.1%) and `mstencil` (10.5%), and met by `msgemm` (-1.4%). All six
   small-build kernels miss it (7.5% to 40.1%). The held global-load path
   moved `mhistogram` from 13.0% to 20.6% and `msaxpy` from 11.4% to 8.1% and
-  left the others within a point, and why `mhistogram`'s default run slowed
-  has not been examined. Two attempts were made on this tree before it: lazy
+  left the others within a point. `mhistogram`'s default run went from
+  19,805 to 21,130 cycles while its all-active run stayed at 17,526 (`make
+  measure BUILDS=large MEASURE_CASES=mhistogram`, before and after). The
+  kernel ends by merging every CTA's counts into 64 global bins on two
+  lines, 32 AMOADD warp instructions a line, and the L1 takes one exclusive
+  round trip of about 417 cycles for each, so the run lasts as long as those
+  two chains and the gaps in them. While an atomic waits at the head of the
+  in-order global queue for its line, the load-store unit refuses every
+  dispatch once that queue is full (design-review row Q4). The issue-slot
+  probe's load-store share of slot 0 at 8 active rose from 2,657 to 4,058
+  cycles, which is the whole slowdown. A copy of this tree that marks no load
+  single gives exactly the cycles of the tree before, at fixed L2 latencies
+  of 190 to 210 cycles, so the held capture changes the warps' timing
+  against the atomic chains. The held path's own resources hold nothing
+  back. Counts added to a copy for this found no cycle of the default run in
+  which W refused a held result, and the return tags were never within two
+  of full. Every refused dispatch came with the global queue within two of
+  full, and in 7,200 of the 7,581 cycles in which the L1 refused the unit's
+  line request (5,817 before) an atomic was at the head.
+  No change was made, because what would help is letting other warps'
+  requests pass an atomic that the L1 refuses, which changes the global
+  queue's order and needs its own review. The figure is also sensitive to
+  the L2 latency: run by hand on the same simulator with `+l2_fixed` from
+  190 to 210 cycles, the default run lay 13.5% to 27.2% over all-active
+  (mean 20.3%) against 12.4% to 15.7% (mean 13.9%) before the held path.
+  Two attempts were made on this tree before the held path: lazy
   barrier demotion with the static guess and same-cycle pickers, then issue
   behind a warp's own unchecked memory instruction, which took `mhistogram`
   from 18.6% to 13.0% and `mstencil` from 12.6% to 10.7%. On the tree before

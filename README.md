@@ -49,8 +49,7 @@ the whole SM runs the kernel suite, the directed cases and the random
 programs on both builds against the reference model, both in `make test`.
 Some directed cases fail and are listed as known failures: `atomic_fp_issue`
 and three variants of it fail their FP-stall bound (two of the variants in
-the large build as well), and two load cases fail the small build's MRF
-write-counter check.
+the large build as well).
 
 - Fetch and decode: 16 KB 4-way instruction cache with two data banks, two
   warps fetched a cycle, decoder for RV32IMF, Zicsr (`fcsr`, `frm`, `fflags`),
@@ -251,7 +250,7 @@ follow the first table.
 | result | figure | make target |
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
-| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them. The 14 cases added after that run (`fp_issue_*`, `held_flush*`, `held_many*`, `held_kill_exit*`, `load_upper_beat*`, `bypass_load_upper_beat` and `load_line_split`) with the random programs of seeds 1 to 8: 37 of 44 runs of the SM pass, and the 7 that fail are listed (`fp_issue_bank_storm` and `fp_issue_scatter` on both builds, `fp_issue_atomic_one`, `bypass_load_upper_beat` and `load_line_split` on the small build); the model alone passes all 44 | `make -f dv/top.mk` (in `make test`); the added cases by `make -f dv/top.mk BUILDS="large small" TOP_TESTS="random_1 ... random_8 <cases>" MODEL_TESTS=<same>` |
+| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` fails on the small build and is listed in `dv/tests/known_failures.txt` (see the known issues); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them. The 14 cases added after that run (`fp_issue_*`, `held_flush*`, `held_many*`, `held_kill_exit*`, `load_upper_beat*`, `bypass_load_upper_beat` and `load_line_split`) with the random programs of seeds 1 to 8: 37 of 44 runs of the SM pass, and the 7 that fail are listed (`fp_issue_bank_storm` and `fp_issue_scatter` on both builds, `fp_issue_atomic_one`, `bypass_load_upper_beat` and `load_line_split` on the small build); the model alone passes all 44. After the return-path fix of design-review row G14, `bypass_load_upper_beat`, `load_line_split`, `load_upper_beat` and `load_upper_beat_slow` pass on both builds and leave the known failures, and the 18 load cases, `held_load_x0`, `load_high_lanes`, `bypass_load_high_lanes` and the random programs of seeds 1 to 4 pass on both builds (25 of 25 runs a build); the other cases were not run again | `make -f dv/top.mk` (in `make test`); the added cases by `make -f dv/top.mk BUILDS="large small" TOP_TESTS="random_1 ... random_8 <cases>" MODEL_TESTS=<same>` |
 | random programs outside CI | large and small seeds 57 to 72 and 73 to 88, 64 of 64 runs of the SM pass against the model on this tree (the model alone 64 of 64); seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree, and seeds 41 to 56, 32 of 32 runs, on this tree's RTL before a commit that only reformats two RTL files; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=57-72`, `make random SEEDS=73-88`, `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.7% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
@@ -523,8 +522,7 @@ Each line is a missed target, a feature not yet built or a weakness found by
 a test, a probe or by reading, with its reason. Failing top-level tests are
 listed in `dv/tests/known_failures.txt`, which holds the FP-stall cases
 `atomic_fp_issue`, `fp_issue_atomic_one`, `fp_issue_bank_storm` and
-`fp_issue_scatter` and the MRF write-counter cases `bypass_load_upper_beat`
-and `load_line_split` (see below).
+`fp_issue_scatter` (see below).
 
 - Target 1 is met for reads in the large build's suite (43.7%) and missed
   for writes (33.1% against 45%), and missed on both in the small build
@@ -767,15 +765,6 @@ and `load_line_split` (see below).
   `fp_issue_atomic_one` passes in the large build, and
   `fp_issue_atomic_data`, whose four atomic warps wait on their own
   results, passes on both builds.
-- In the small build the MRF write counter does not count a load write that
-  arrives through the load-store unit's MRF port with all of its threads in
-  the second beat, although the MRF's RAMs take it. Values are right, but the
-  counter cross-check of `bypass_load_upper_beat` (threads 16 to 31 of a
-  divergent branch load, RFC bypassed) finds 33,024 RAM writes where 32
-  times the counter allows 29,184. A full-warp load with thread 31 alone on
-  a second line (`load_line_split`) also exceeds the bound. Both cases are
-  listed for the small build. With the RFC used, a load of one line takes
-  the held path, which sends its empty first beat, and passes.
 - For a kernel with a faulting memory instruction, counters 2, 3, 6 and 13
   include up to two discarded instructions per fault, a number that depends
   on timing (design-review row E2). The testbench compares the counters
@@ -794,10 +783,12 @@ and `load_line_split` (see below).
   writes of a case leave no room. The load-store unit's return stage used to
   skip the empty first beat of a line whose threads all sit in the second
   beat of the small build, so counter 1 missed that write, and
-  `load_partial` and `bypass_load_partial` passed with it.
-  `bypass_load_high_lanes` leaves no room and fails without the fix
-  (design-review row G14), but other producers are covered only by their own
-  checkers.
+  `load_partial` and `bypass_load_partial` passed with it. Before the fix
+  `bypass_load_upper_beat` found 33,024 RAM writes where 32 times the
+  counter allowed 29,184, and `load_line_split` (thread 31 alone on a second
+  line) 14,756 against 14,720. These two and `bypass_load_high_lanes` leave
+  little or no room and pass with the fix (design-review row G14), but other
+  producers are covered only by their own checkers.
 - In random programs with a fault, a store of the killed CTA still in flight
   at the kill is checked only to leave its own or an older value, and words
   touched by an atomic in flight are left out of the final memory comparison.

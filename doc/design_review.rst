@@ -602,4 +602,4 @@ G14 was found later by reading the return path.
      - Small build: ``LW x5`` of threads 16 to 31 on one line finds the held result register busy, or runs under bypass, and takes the response stage. The stage skipped the empty first beat and wrote only the second, so counter 1 (MRF writes), which counts a register write at its beat-0 row, missed the write. Data, completion and scoreboard release were right and nothing could hang. The counter cross-check passed only because the other writes of each test left room under its bound of 32 RAM writes per counted write.
      - minor
      - The response stage writes every beat of a line from beat 0, an empty one with an empty mask, as every other producer of the MRF write queue does. ``aby_lsu_return_checker`` asserts that the port's beats come in order from beat 0 unless a kill ends the write.
-     - ``dv/unit/lsu`` check of the beat order and the register writes of every load on the MRF port, and phases ``MRF upper half``, ``MRF lower half``, ``MRF lines split by beat`` and ``MRF upper half behind a held result``, both builds; top-level ``load_high_lanes`` and ``bypass_load_high_lanes``, both builds. On copies without the fix the unit testbench fails in the small build with the checker and without it, and ``bypass_load_high_lanes`` fails the counter cross-check
+     - ``dv/unit/lsu`` check of the beat order and the register writes of every load on the MRF port, and phases ``MRF upper half``, ``MRF lower half``, ``MRF lines split by beat`` and ``MRF upper half behind a held result``, both builds; top-level ``load_high_lanes``, ``bypass_load_high_lanes``, ``load_upper_beat``, ``load_upper_beat_slow``, ``bypass_load_upper_beat`` and ``load_line_split``, both builds. On copies without the fix the unit testbench fails in the small build with the checker and without it, and ``bypass_load_high_lanes``, ``bypass_load_upper_beat`` and ``load_line_split`` fail the counter cross-check there

@@ -545,11 +545,12 @@ listed in `dv/tests/known_failures.txt`, which holds the FP-stall cases
   moved `mhistogram` from 13.0% to 20.6% and `msaxpy` from 11.4% to 8.1% and
   left the others within a point. `mhistogram`'s default run went from
   19,805 to 21,130 cycles while its all-active run stayed at 17,526 (`make
-  measure BUILDS=large MEASURE_CASES=mhistogram`, before and after). The
-  kernel ends by merging every CTA's counts into 64 global bins on two
-  lines, 32 AMOADD warp instructions a line, and the L1 takes one exclusive
-  round trip of about 417 cycles for each, so the run lasts as long as those
-  two chains and the gaps in them. While an atomic waits at the head of the
+  measure BUILDS=large MEASURE_CASES=mhistogram`, before and after). Each
+  CTA ends by adding its counts to 64 global bins on two lines, so the run's
+  64 AMOADD warp instructions fall 32 on each line, and the L1 takes one
+  exclusive round trip of about 417 cycles for each. The run lasts as long
+  as those two chains and the gaps in them, which open while the next CTA
+  has not yet reached its merge. While an atomic waits at the head of the
   in-order global queue for its line, the load-store unit refuses every
   dispatch once that queue is full (design-review row Q4). The issue-slot
   probe's load-store share of slot 0 at 8 active rose from 2,657 to 4,058

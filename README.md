@@ -562,8 +562,8 @@ listed in `dv/tests/known_failures.txt`, which holds the FP-stall cases
   latencies of 195, 198, 200 and 202 cycles its default runs averaged 20,256
   cycles, against 21,157 on this tree and 20,004 before, and at 200 cycles
   alone it was as slow as this tree (21,077). So the RFC allocation of held
-  data accounts for part of the loss and the capture's earlier completions
-  for the rest. The held path's own resources hold nothing
+  data accounts for part of the loss, and the rest comes with the capture
+  itself, whose completions skip the response stage and the MRF port. The held path's own resources hold nothing
   back. Counts added to a copy for this found no cycle of the default run in
   which W refused a held result, and the return tags were never within two
   of full. Every refused dispatch came with the global queue within two of

@@ -47,8 +47,7 @@ set, the host interface and the design review are in `doc/`.
 Every unit below is built and passes its own testbench on both builds, and
 the whole SM runs the kernel suite, the directed cases and the random
 programs on both builds against the reference model, both in `make test`.
-Two directed load cases fail the small build's MRF write-counter check and
-are listed as known failures.
+No top-level test is listed as a known failure.
 
 - Fetch and decode: 16 KB 4-way instruction cache with two data banks, two
   warps fetched a cycle, decoder for RV32IMF, Zicsr (`fcsr`, `frm`, `fflags`),
@@ -249,7 +248,7 @@ follow the first table.
 | result | figure | make target |
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
-| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` failed on the small build (it passes since the memory-bound limit, next row); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them. The 14 cases added after that run (`fp_issue_*`, `held_flush*`, `held_many*`, `held_kill_exit*`, `load_upper_beat*`, `bypass_load_upper_beat` and `load_line_split`) with the random programs of seeds 1 to 8: 37 of 44 runs of the SM pass, and 7 failed (`fp_issue_bank_storm` and `fp_issue_scatter` on both builds, `fp_issue_atomic_one`, `bypass_load_upper_beat` and `load_line_split` on the small build, `load_line_split` from a second run after it was cut down to the failing offset), of which the five `fp_issue_*` runs pass since the memory-bound limit and the two others are listed; the model alone passes all 44 | `make -f dv/top.mk` (in `make test`); the added cases by `make -f dv/top.mk BUILDS="large small" TOP_TESTS="random_1 ... random_8 <cases>" MODEL_TESTS=<same>` |
+| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` failed on the small build (it passes since the memory-bound limit, next row); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them. The 14 cases added after that run (`fp_issue_*`, `held_flush*`, `held_many*`, `held_kill_exit*`, `load_upper_beat*`, `bypass_load_upper_beat` and `load_line_split`) with the random programs of seeds 1 to 8: 37 of 44 runs of the SM pass, and 7 failed (`fp_issue_bank_storm` and `fp_issue_scatter` on both builds, `fp_issue_atomic_one`, `bypass_load_upper_beat` and `load_line_split` on the small build, `load_line_split` from a second run after it was cut down to the failing offset), of which the five `fp_issue_*` runs pass since the memory-bound limit and the two others are listed; the model alone passes all 44. After the return-path fix of design-review row G14, `bypass_load_upper_beat`, `load_line_split`, `load_upper_beat` and `load_upper_beat_slow` pass on both builds and leave the known failures, and the 18 load cases, `held_load_x0`, `load_high_lanes`, `bypass_load_high_lanes` and the random programs of seeds 1 to 4 pass on both builds (25 of 25 runs a build); the other cases were not run again | `make -f dv/top.mk` (in `make test`); the added cases by `make -f dv/top.mk BUILDS="large small" TOP_TESTS="random_1 ... random_8 <cases>" MODEL_TESTS=<same>` |
 | top-level cases of the memory-bound limit (design-review rows C1 to C7), both builds, this tree's RTL | `atomic_fp_issue`, random programs 1 to 4, `sgemm_l2_200`, `histogram`, `histogram_limit2` (small build only), `saxpy`, `stencil`, `fault_younger_window`, `fence_mixed` and `load_demote`: 25 of 25 runs of the SM and 26 of 26 model runs pass; the 14 cases added by the verification team (the four `fp_issue_*` cases among them): 26 of 28 runs of the SM pass and the 2 listed MRF write-counter failures of the small build fail as listed, 28 of 28 model runs pass. Longest FP stall (bound 64) small / large: `atomic_fp_issue` 28 / 5 (416 / 10 before), `fp_issue_atomic_one` 16 / 5, `fp_issue_bank_storm` 22 / 3, `fp_issue_scatter` 32 / 11, `fp_issue_atomic_data` 30 / 4. The `sched` and `regpath` unit testbenches pass on both builds, and lint and elaboration pass | `make -f dv/top.mk BUILDS="small large" TOP_TESTS=<cases> MODEL_TESTS=<same>`; `make unit TEST=sched`, `make unit TEST=regpath`, `make lint elab` |
 | random programs outside CI | large and small seeds 57 to 72 and 73 to 88, 64 of 64 runs of the SM pass against the model on this tree (the model alone 64 of 64); seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree, and seeds 41 to 56, 32 of 32 runs, on this tree's RTL before a commit that only reformats two RTL files; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=57-72`, `make random SEEDS=73-88`, `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
@@ -260,13 +259,14 @@ follow the first table.
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
 | MRF write queue at two results a cycle under bypass | large 1.90 writes retired a cycle with no write-back stall | `make unit TEST=regpath` |
 | shared loads, conflict-free stream | large 256 loads accepted in 256 cycles (1.000 a cycle), small 0.501 a cycle | `make unit TEST=lsu` |
+| global loads on the load-store unit's MRF port whose threads of a line sit in one beat of the small build (design-review row G14) | every MRF register write of the unit testbench is checked to send its beats in order from beat 0, with four directed phases; `load_high_lanes` and `bypass_load_high_lanes` pass on both builds, and on a copy without the fix the unit testbench fails in the small build and `bypass_load_high_lanes` fails the counter cross-check there (6,848 RAM writes against at most 6,144 for 192 counted writes) | `make unit TEST=lsu`, `make -f dv/top.mk TOP_TESTS="load_high_lanes bypass_load_high_lanes"` |
 | L1 streaming loads at a 200-cycle L2 latency, 256 lines | whole stream large 26.5, small 8.5 bytes a cycle; sustained after the first round trip large 31.9 of a 32.0 bound (R never held by the L1), small 10.8 | `make unit TEST=l1d` |
 | L1 requests taken a cycle | hitting loads 1.00 (large) and 0.26 (small, 32 B a read), misses to distinct lines 1.00 and 1.00, streams of 4 store lines 1.00, of 32 store lines 0.22 | `make unit TEST=l1d` |
 | L1 histogram atomics at a 200-cycle L2 latency | large 0.44, small 0.46 lanes a cycle | `make unit TEST=l1d` |
 | static guess in the instruction buffer | a matching guess is at the head 1 cycle after resolution and a mismatch refills in 4 cycles at the least (both asserted); branch outcomes leave the integer lanes 1 cycle after acceptance and the redirect follows 2 cycles later | `make unit TEST=fetch`, `TEST=alu`, `TEST=simt` |
 | L1 ordering model | 504,824 states, no error, no deadlock (tree before the eighth fill buffer, whose rules are unchanged) | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
-| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -731.8 ps (1,230,540; 66,177; 0; -724.3 ps before the held global-load path), `aby_sched` +35.7 ps (174,050; 19,153; 0; +19.7 ps and 173,134 cells before the memory-bound limit), `aby_lsu` +657.2 ps (598,199; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
+| synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -731.8 ps (1,230,540; 66,177; 0; -724.3 ps before the held global-load path), `aby_sched` +35.7 ps (174,050; 19,153; 0; +19.7 ps and 173,134 cells before the memory-bound limit), `aby_lsu` +628.8 ps (618,871; 51,291; 64; +657.2 ps with 598,199 cells and 50,193 flops before the held global-load path), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
 | synthesis of the whole small build, on this tree's RTL before the held global-load path (which changes the load-store unit's return path and the RFC's flush acceptance) | 2,801,724 cells (190,607 flops, 204 clock gates, 82 fakeram macros) and 347,551 um2 after the flow's synthesis step, which took 1 h 01 min at 6.1 GB peak, then 2 min 14 s at 7.3 GB to write the flow's database; on the tree before, 2,408,503 cells and 303,012 um2 | `make synth SYN_SMALL=aby_sm SYN_LARGE=` |
 | timing of the whole small build at 2,500 ps, slow corner, ports buffered only | not finished: OpenROAD was ended by the out-of-memory killer after about 10 minutes at 14.2 GB, in the first timing update after the ports were buffered | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_REPAIR=0` |
 | reset of the whole small build's netlist from unknown state, in Icarus, on the netlist of the row above | passes: the 11 control outputs are known from the last reset cycle on for 33 cycles; rewrite as UDPs 28 s, compile 490 s at 8.1 GB, run 60 s at 2.2 GB | `make gate-reset` |
@@ -521,8 +521,7 @@ run time covers synthesis through the finish stage with 3 threads (2 for
 
 Each line is a missed target, a feature not yet built or a weakness found by
 a test, a probe or by reading, with its reason. Failing top-level tests are
-listed in `dv/tests/known_failures.txt`, which holds the MRF write-counter
-cases `bypass_load_upper_beat` and `load_line_split` (see below).
+listed in `dv/tests/known_failures.txt`, which lists no test now.
 
 - Target 1 is met for reads in the large build's suite (42.3%) and missed
   for writes (31.9% against 45%), and missed on both in the small build
@@ -548,8 +547,39 @@ cases `bypass_load_upper_beat` and `load_line_split` (see below).
   to 11 points. All six small-build kernels miss it (10.2% to 38.5%, 7.5% to
   40.1% before the limit). The held global-load path
   moved `mhistogram` from 13.0% to 20.6% and `msaxpy` from 11.4% to 8.1% and
-  left the others within a point, and why `mhistogram`'s default run slowed
-  has not been examined. Two attempts were made on this tree before it: lazy
+  left the others within a point. `mhistogram`'s default run went from
+  19,805 to 21,130 cycles while its all-active run stayed at 17,526 (`make
+  measure BUILDS=large MEASURE_CASES=mhistogram`, before and after). Each
+  CTA ends by adding its counts to 64 global bins on two lines, so the run's
+  64 AMOADD warp instructions fall 32 on each line, and the L1 takes one
+  exclusive round trip of about 417 cycles for each. The run lasts as long
+  as those two chains and the gaps in them, which open while the next CTA
+  has not yet reached its merge. While an atomic waits at the head of the
+  in-order global queue for its line, the load-store unit refuses every
+  dispatch once that queue is full (design-review row Q4). The issue-slot
+  probe's load-store share of slot 0 at 8 active rose from 2,657 to 4,058
+  cycles, which is the whole slowdown. A copy of this tree that marks no load
+  single gives exactly the cycles of the tree before, at fixed L2 latencies
+  of 190 to 210 cycles, so the held capture changes the warps' timing
+  against the atomic chains. A copy whose W stage writes held data to the
+  MRF instead of allocating an RFC entry lay between the two: at L2
+  latencies of 195, 198, 200 and 202 cycles its default runs averaged 20,256
+  cycles, against 21,157 on this tree and 20,004 before, and at 200 cycles
+  alone it was as slow as this tree (21,077). So the RFC allocation of held
+  data accounts for part of the loss, and the rest comes with the capture
+  itself, whose completions skip the response stage and the MRF port. The held path's own resources hold nothing
+  back. Counts added to a copy for this found no cycle of the default run in
+  which W refused a held result, and the return tags were never within two
+  of full. Every refused dispatch came with the global queue within two of
+  full, and in 7,200 of the 7,581 cycles in which the L1 refused the unit's
+  line request (5,817 before) an atomic was at the head.
+  No change was made, because what would help is letting other warps'
+  requests pass an atomic that the L1 refuses, which changes the global
+  queue's order and needs its own review. The figure is also sensitive to
+  the L2 latency: run by hand on the same simulator with `+l2_fixed` from
+  190 to 210 cycles, the default run lay 13.5% to 27.2% over all-active
+  (mean 20.3%) against 12.4% to 15.7% (mean 13.9%) before the held path.
+  Two attempts were made on this tree before the held path: lazy
   barrier demotion with the static guess and same-cycle pickers, then issue
   behind a warp's own unchecked memory instruction, which took `mhistogram`
   from 18.6% to 13.0% and `mstencil` from 12.6% to 10.7%. On the tree before
@@ -582,10 +612,10 @@ cases `bypass_load_upper_beat` and `load_line_split` (see below).
   against -724.3 ps before (`make synth SYN_SMALL= SYN_LARGE=aby_rfc`,
   1,230,540 cells), with the same worst paths, from R2's hit entries to the
   valid, cause, beat, register, mask and sequence outputs of the two
-  write-queue ports, now 63 cells deep. `aby_lsu` has not been synthesized
-  since (design-review row G6), so its slack after the change is not
-  measured. The capture decision and the write-back source
-  read only flops, and no path runs from `wb_lsu.ready` to `mrfwr_lsu`.
+  write-queue ports, now 63 cells deep. `aby_lsu` itself meets the clock
+  with the held path (design-review row G6, see Measured results). The
+  capture decision and the write-back source read only flops, and no path
+  runs from `wb_lsu.ready` to `mrfwr_lsu`.
 - One part of the held path has no test: a bound on how long a tagged
   completion waits behind held results (design-review row G7). The
   register-path testbench's load-store model picks among due completions at
@@ -760,15 +790,6 @@ cases `bypass_load_upper_beat` and `load_line_split` (see below).
   full warp in the large build). Several warps with divides behind one busy
   divider could stop every warp of the small build for longer than 64
   cycles. No case measures it.
-- In the small build the MRF write counter does not count a load write that
-  arrives through the load-store unit's MRF port with all of its threads in
-  the second beat, although the MRF's RAMs take it. Values are right, but the
-  counter cross-check of `bypass_load_upper_beat` (threads 16 to 31 of a
-  divergent branch load, RFC bypassed) finds 33,024 RAM writes where 32
-  times the counter allows 29,184. A full-warp load with thread 31 alone on
-  a second line (`load_line_split`) also exceeds the bound. Both cases are
-  listed for the small build. With the RFC used, a load of one line takes
-  the held path, which sends its empty first beat, and passes.
 - For a kernel with a faulting memory instruction, counters 2, 3, 6 and 13
   include up to two discarded instructions per fault, a number that depends
   on timing (design-review row E2). The testbench compares the counters
@@ -781,6 +802,18 @@ cases `bypass_load_upper_beat` and `load_line_split` (see below).
   within bounds. Elided writes have only an upper bound, one for each
   register named by an issued DEAD hint, because an RFC entry that holds some
   threads of a register is elided on its own.
+- The counter cross-check holds the SM's MRF write count against the RAM
+  writes inside the MRF only as a range, one to 32 RAM writes for each
+  counted write, so a write the counter misses is caught only when the other
+  writes of a case leave no room. The load-store unit's return stage used to
+  skip the empty first beat of a line whose threads all sit in the second
+  beat of the small build, so counter 1 missed that write, and
+  `load_partial` and `bypass_load_partial` passed with it. Before the fix
+  `bypass_load_upper_beat` found 33,024 RAM writes where 32 times the
+  counter allowed 29,184, and `load_line_split` (thread 31 alone on a second
+  line) 14,756 against 14,720. These two and `bypass_load_high_lanes` leave
+  little or no room and pass with the fix (design-review row G14), but other
+  producers are covered only by their own checkers.
 - In random programs with a fault, a store of the killed CTA still in flight
   at the kill is checked only to leave its own or an older value, and words
   touched by an atomic in flight are left out of the final memory comparison.

@@ -61,8 +61,6 @@ module aby_regpath_formal
   localparam int unsigned SOURCES = 3;
   localparam int unsigned REGS_USED = 1 << REG_SEL_W;
   localparam int unsigned ROWS_PER_WARP = REGS_USED / MRF_BANKS * BEATS;
-  localparam int unsigned HOLDERS = COLLECTORS + ISSUE_W;
-  localparam int unsigned WQ_DEPTH = 8;
   localparam int unsigned NB_W = $clog2(MRF_BANKS);
   localparam int unsigned THREAD_W = $clog2(THREADS);
   localparam int unsigned LANE_W = $clog2(LANES);
@@ -604,7 +602,8 @@ module aby_regpath_formal
   // deepest write-queue state is a full queue (port 0 of the RFC refuses only
   // then), and the deepest flush is a walk that writes back every entry of the
   // slot and meets a full queue on the way.
-  localparam int unsigned FLUSH_COUNT_W = $clog2(RFC_ENTRIES + 1);
+  localparam int unsigned WALK_PUSHES = RFC_ENTRIES * BEATS;
+  localparam int unsigned FLUSH_COUNT_W = $clog2(WALK_PUSHES + 1);
 
   logic queue_full;
   logic [1:0] flush_pushes;
@@ -646,7 +645,7 @@ module aby_regpath_formal
       // Since the latest write
       if (slot.flush_done && flushing_warp == track_warp) begin
         flushed <= 1'b1;
-        if (32'(walk_writes) == RFC_ENTRIES && walk_met_full) begin
+        if (32'(walk_writes) == WALK_PUSHES && walk_met_full) begin
           flushed_deep <= 1'b1;
         end
       end
@@ -685,7 +684,7 @@ module aby_regpath_formal
     any_read = |read_track;
     reach[0] = queue_full;
     reach[1] = slot.flush_done && flushing_warp == track_warp
-             && 32'(walk_writes) == RFC_ENTRIES && walk_met_full;
+             && 32'(walk_writes) == WALK_PUSHES && walk_met_full;
     reach[2] = any_read && shadow != '0 && !wrote_load;
     reach[3] = any_read && shadow != '0 && wrote_partial;
     reach[4] = any_read && shadow != '0 && flushed;
@@ -695,6 +694,18 @@ module aby_regpath_formal
     reach[8] = any_read && shadow != '0 && killed;
     reach[9] = any_read && shadow != '0 && bypass;
   end
+
+`ifdef REACH_GUIDE
+  // A narrower environment for the deep reach tasks. Every trace under these
+  // extra assumptions is also a trace of the full environment, so the step a
+  // guided task reports is an upper bound on the depth of its point.
+  always_comb begin
+    if (rst_n) begin
+      assume (track_warp == '0 && track_reg == REG_SEL_W'(1) && track_thread == '0 && !bypass);
+      assume (!issue_dead && !issue_fma_acc && exec_ready == '1);
+    end
+  end
+`endif
 
 `ifdef REACH
   // A reach task asserts that its point is never met, so a bounded run that

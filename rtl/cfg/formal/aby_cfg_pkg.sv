@@ -21,8 +21,8 @@ package aby_cfg_pkg;
   localparam int unsigned CTAS = 2;
   localparam int unsigned SFU_LANES = 2;
   localparam int unsigned DIV_LANES = 2;
-  localparam int unsigned RFC_ENTRIES = 6;
-  localparam int unsigned MRF_WQ_DEPTH = 8;
+  localparam int unsigned RFC_ENTRIES = 3;
+  localparam int unsigned MRF_WQ_DEPTH = 4;
   localparam int unsigned MRF_WRITTEN_REGS = 8;
 
 endpackage

@@ -270,7 +270,7 @@ model:
 
 # Formal proofs at 4 warps and 2 lanes (rtl/cfg/formal). A bounded task states
 # its depth in its .sby file, and an undecided task fails.
-FORMAL_TASKS ?= sched:pool sched:issue sched:progress regpath:bmc regpath:reach_full regpath:reach_walk
+FORMAL_TASKS ?= sched:pool sched:issue sched:progress regpath:bmc regpath:reach_full regpath:reach_read regpath:reach_walk
 FORMAL_TIMEOUT ?= 900
 
 formal:

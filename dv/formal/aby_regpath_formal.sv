@@ -695,10 +695,10 @@ module aby_regpath_formal
     reach[9] = any_read && shadow != '0 && bypass;
   end
 
-`ifdef REACH_GUIDE
-  // A narrower environment for the deep reach tasks. Every trace under these
-  // extra assumptions is also a trace of the full environment, so the step a
-  // guided task reports is an upper bound on the depth of its point.
+`ifdef GUIDE
+  // A narrower environment for the guided tasks. Every trace under these
+  // extra assumptions is also a trace of the full environment, so a guided
+  // failure or reach point is real, while a guided pass covers less.
   always_comb begin
     if (rst_n) begin
       assume (track_warp == '0 && track_reg == REG_SEL_W'(1) && track_thread == '0 && !bypass);

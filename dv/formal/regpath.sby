@@ -1,14 +1,17 @@
 [tasks]
 prove
-bmc
+bmc check
+bmc_guided check
 reach_full reach
+reach_read reach
 reach_walk reach
 reach_deep reach
 
 [options]
 prove: mode prove
-bmc: mode bmc
+check: mode bmc
 bmc: depth 7
+bmc_guided: depth 30
 reach: mode bmc
 reach: depth 30
 reach: expect fail
@@ -16,15 +19,17 @@ aigsmt none
 
 [engines]
 prove: abc pdr
-bmc: abc bmc3
+check: abc bmc3
 reach: abc bmc3
 
 [script]
 prove: read_slang --top aby_regpath_formal -f files.f
 bmc: read_slang --top aby_regpath_formal -f files.f
+bmc_guided: read_slang -D GUIDE --top aby_regpath_formal -f files.f
 reach_full: read_slang -D REACH=0 --top aby_regpath_formal -f files.f
+reach_read: read_slang -D REACH=2 -D GUIDE --top aby_regpath_formal -f files.f
 reach_walk: read_slang -D REACH=1 --top aby_regpath_formal -f files.f
-reach_deep: read_slang -D REACH=5 -D REACH_GUIDE --top aby_regpath_formal -f files.f
+reach_deep: read_slang -D REACH=5 -D GUIDE --top aby_regpath_formal -f files.f
 prep -top aby_regpath_formal
 flatten
 memory_map -formal

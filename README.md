@@ -254,7 +254,7 @@ follow the first table.
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.7% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent (its extra loop iteration indexes out of range) | `make mutants` |
-| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 114 s, 10 s and 58 s in the clean-clone run below; register coherence not proved, bounded or unbounded (no `regpath` task decided within 15 minutes, see the known issues) | `make formal` |
+| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 114 s, 10 s and 58 s in the clean-clone run below; register coherence not proved for written values, bounded or unbounded: at 3 RFC entries a slot and a 4-place write queue `regpath:bmc` finds no counterexample on any path of up to 7 cycles (steps 0 to 6, 76 s), which holds no read of a value written by a unit (the first is at step 9 or 10, `reach_read`); a full write queue is reached at step 3 (`reach_full`) and the end of a full flush walk that met a full queue at step 8 (`reach_walk`), see the known issues | `make formal` |
 | SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
 | MRF write queue at two results a cycle under bypass | large 1.90 writes retired a cycle with no write-back stall | `make unit TEST=regpath` |
@@ -685,21 +685,21 @@ on the small build (see below).
   not found".
 - Yosys 0.69 crashes in `fsm_extract` on the flat small SM, so the flattened
   synthesis pass runs with `-nofsm`.
-- Register coherence is not proved, bounded or unbounded, and no `regpath`
-  task is in `make formal`. The harness in `dv/formal` observes the RFC and
-  the MRF at their ports only, and after it was made smaller (three-bit
-  register numbers, values only on the tracked thread's writes, and a tracked
-  global load that writes either through the load-store write-back port or
-  through the load-store unit's MRF port) the model still has 1,707 flops
-  and 36,700 AND gates. Within the 15 minutes a task
-  may take, `regpath:bmc` finds no counterexample in the first 7 cycles,
-  which is too short for a value to be written and read back, and
-  `regpath:prove` (`abc pdr`) leaves all 12 `read_returns_latest` outputs
-  undecided at frame 6. A bounded run of the full-queue reach point shows
-  only that the write queue cannot be full in the first 9 cycles. The
-  property is checked in simulation by `aby_mrf_coherence_checker` in every
-  top-level test, and `dv/formal/README.rst` describes a proof in two parts
-  as the next step.
+- Register coherence is not proved for written values, bounded or unbounded.
+  At 4 warps, 2 lanes, 3 RFC entries a slot and a 4-place write queue,
+  `regpath:bmc` in `make formal` shows that no path of up to 7 cycles from
+  reset breaks `read_returns_latest`, and step 7 had no answer after 3.5
+  minutes. The first read of a value written by a unit is not met by step 8
+  and is met at step 10 in a narrower environment (`reach_read`), so the bound
+  checks only reads of registers not yet written, under every order of writes,
+  pushes and stalls of the first 7 cycles. A full write queue is met at step
+  3, inside the bound, and a flush walk that writes back all three entries and
+  meets a full queue ends at step 8. Planted faults in the write-queue search
+  are not caught within the bound. The unbounded task `regpath:prove` was not
+  decided at the old sizes and has not been run at the new ones. The property
+  is checked in simulation by `aby_mrf_coherence_checker` in every top-level
+  test, and `dv/formal/README.rst` describes a proof in two parts as the next
+  step.
 - The load-store unit reserves a global-queue place and a return tag for every
   instruction it takes, so global atomics that hold the L1 also hold back
   shared accesses of other warps at acceptance (review row Q4). The delay

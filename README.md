@@ -254,7 +254,7 @@ follow the first table.
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.7% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent (its extra loop iteration indexes out of range) | `make mutants` |
-| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 114 s, 10 s and 58 s in the clean-clone run below; the MRF half of register coherence (every read of the MRF returns the latest queued value, at a write queue of 8 entries and registers 0 to 7, with the RFC's rules as assumptions) proved unbounded by k-induction in two tasks, 19 s and 37 s in `make formal` on a shared machine; register coherence of the whole register path not proved, bounded or unbounded (no `regpath` task decided within 15 minutes, see the known issues) | `make formal` |
+| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 114 s, 10 s and 58 s in the clean-clone run below; the MRF half of register coherence (every read of the MRF returns the latest queued value, registers 0 to 7, with the RFC's rules as assumptions) proved unbounded by k-induction in two tasks, at the formal configuration's 4-place write queue (`mrfpath:facts` 6 s, `mrfpath:prove` 15 s) and, before the queue was reduced, at 8 places (19 s and 37 s); register coherence of the whole register path not proved for written values, bounded or unbounded: at 3 RFC entries a slot and a 4-place write queue `regpath:bmc` finds no counterexample on any path of up to 7 cycles (steps 0 to 6, 68 s), which holds no read of a value written by a unit (the first is at step 9 or 10, `reach_read`); a full write queue is reached at step 3 (`reach_full`) and the end of a full flush walk that met a full queue at step 8 (`reach_walk`), see the known issues | `make formal` |
 | SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
 | MRF write queue at two results a cycle under bypass | large 1.90 writes retired a cycle with no write-back stall | `make unit TEST=regpath` |
@@ -283,7 +283,9 @@ the default run with the same run under RFC bypass, target 2 compares the
 default active limit (8, small build 4) with all warps active (48, small
 build 16), and target 3 is the FMA-issue counter over the cycle counter. The
 figures in parentheses are those of the tree before the memory-bound limit
-(design-review rows C1 and C2), from the same make target. The limit costs
+(design-review rows C1 and C2) and the load-store return fix of row G14,
+from the same make target, and the figures outside them were measured with
+both. The limit costs
 the large build's target 2 and 3 figures: `msgemm` now takes 396,158 cycles
 at 8 active against 362,927 with all warps active (9.2% over, where it was
 1.4% under), and `mbitonic` 181,474 against 163,401 (11.1% over, 5.9%
@@ -299,14 +301,14 @@ before).
 | msgemm4x4 | large |  |  |  | 45.9% (49.4%) |
 | mstencil | large | 60.6% (60.8%) | 53.0% (52.7%) | 16.7% (10.5%) |  |
 | suite | large | 42.3% (43.7%) | 31.9% (33.1%) | | |
-| mbitonic | small | 40.5% (40.1%) | 26.3% (26.5%) | 35.8% (33.9%) |  |
+| mbitonic | small | 40.3% (40.1%) | 25.9% (26.5%) | 35.8% (33.9%) |  |
 | mhistogram | small | 54.2% (55.2%) | 34.6% (34.6%) | 13.6% (15.1%) |  |
 | mreduction | small | 56.5% (56.3%) | 40.2% (40.3%) | 38.5% (40.1%) |  |
 | msaxpy | small | 59.4% (57.8%) | 56.2% (55.6%) | 22.4% (30.6%) |  |
 | msgemm_small | small | 26.9% (26.8%) | 11.8% (11.1%) | 10.2% (7.5%) | 12.1% (12.5%) |
 | msgemm4x4_small | small |  |  |  | 16.8% (17.1%) |
-| mstencil | small | 53.7% (53.0%) | 49.9% (49.5%) | 25.7% (25.0%) |  |
-| suite | small | 34.4% (34.1%) | 22.2% (21.7%) | | |
+| mstencil | small | 53.6% (53.0%) | 48.8% (49.5%) | 25.4% (25.0%) |  |
+| suite | small | 34.4% (34.1%) | 22.1% (21.7%) | | |
 
 `msgemm` and `msgemm_small` fill every warp slot (48 and 16) at about 21
 registers a thread, so they use a 2 x 4 register tile and serve targets 1
@@ -525,7 +527,7 @@ listed in `dv/tests/known_failures.txt`, which lists no test now.
 
 - Target 1 is met for reads in the large build's suite (42.3%) and missed
   for writes (31.9% against 45%), and missed on both in the small build
-  (34.4% and 22.2%), by `make measure` on the sums of the six suite kernels.
+  (34.4% and 22.1%), by `make measure` on the sums of the six suite kernels.
   Before the memory-bound limit the figures were 43.7% and 33.1% (large)
   and 34.1% and 21.7% (small), and before the held global-load path 40.9%
   and 29.8% (large) and 31.4% and 19.0% (small). In the large build `msaxpy`
@@ -729,23 +731,23 @@ listed in `dv/tests/known_failures.txt`, which lists no test now.
   not found".
 - Yosys 0.69 crashes in `fsm_extract` on the flat small SM, so the flattened
   synthesis pass runs with `-nofsm`.
-- Register coherence is not proved, bounded or unbounded, and no `regpath`
-  task is in `make formal`. The harness in `dv/formal` observes the RFC and
-  the MRF at their ports only, and after it was made smaller (three-bit
-  register numbers, values only on the tracked thread's writes, and a tracked
-  global load that writes either through the load-store write-back port or
-  through the load-store unit's MRF port) the model still has 1,707 flops
-  and 36,700 AND gates. Within the 15 minutes a task
-  may take, `regpath:bmc` finds no counterexample in the first 7 cycles,
-  which is too short for a value to be written and read back, and
-  `regpath:prove` (`abc pdr`) leaves all 12 `read_returns_latest` outputs
-  undecided at frame 6. A bounded run of the full-queue reach point shows
-  only that the write queue cannot be full in the first 9 cycles. The
-  property is checked in simulation by `aby_mrf_coherence_checker` in every
-  top-level test. `dv/formal/README.rst` describes a proof in two parts. Its
-  MRF half (`mrfpath:facts` and `mrfpath:prove`) is proved and runs in
+- Register coherence is not proved for written values, bounded or unbounded.
+  At 4 warps, 2 lanes, 3 RFC entries a slot and a 4-place write queue,
+  `regpath:bmc` in `make formal` shows that no path of up to 7 cycles from
+  reset breaks `read_returns_latest`, and step 7 had no answer after 3.5
+  minutes. The first read of a value written by a unit is not met by step 8
+  and is met at step 10 in a narrower environment (`reach_read`), so the bound
+  checks only reads of registers not yet written, under every order of writes,
+  pushes and stalls of the first 7 cycles. A full write queue is met at step
+  3, inside the bound, and a flush walk that writes back all three entries and
+  meets a full queue ends at step 8. Planted faults in the write-queue search
+  are not caught within the bound. The unbounded task `regpath:prove` was not
+  decided at the old sizes and has not been run at the new ones. The property
+  is checked in simulation by `aby_mrf_coherence_checker` in every top-level
+  test. `dv/formal/README.rst` describes a proof in two parts. Its MRF half
+  (`mrfpath:facts` and `mrfpath:prove`) is proved unbounded and runs in
   `make formal`, and the RFC half, which would take the MRF half's guarantee
-  as its assumption, is not proved.
+  as its assumption, is not written.
 - The load-store unit reserves a global-queue place and a return tag for every
   instruction it takes, so global atomics that hold the L1 also hold back
   shared accesses of other warps at acceptance (review row Q4). The delay

@@ -17,6 +17,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
 
 .PHONY: all lint elab test test-unit test-top isa-check random measure unit model mutants lane-timing formal \
         coverage synth synth-table pnr pnr-table gate-sim gate-cells gate-check-inputs gate-saxpy \
+        gate-saxpy-icarus gate-saxpy-verilator \
         gate-reset gate-cost clean
 
 all: lint elab test
@@ -151,8 +152,10 @@ pnr-table:
 	  $(PNR_DIR)/$(PNR_BUILD)/$(PNR_TOP)/pnr_status.txt
 
 # Gate-level runs of a synthesized aby_sm (after make synth): one top-level case
-# against the model's final memory in Verilator, and reset from unknown state in
-# Icarus. GATE_NETLIST picks the netlist, by default the small build's.
+# against the model's final memory, and reset from unknown state, both in Icarus
+# by default. GATE_SIM=verilator runs the case in Verilator instead, which does
+# not fit this machine for the whole SM. GATE_NETLIST picks the netlist, by
+# default the small build's.
 # dv/gate/aby_gate_expand.py rewrites every standard cell as its logic, with the
 # combinational functions read from the platform's Liberty files and the flops,
 # latches and clock gates from dv/gate/aby_gate_cells.v, because the platform's
@@ -162,12 +165,15 @@ pnr-table:
 GATE_DIR     ?= $(BUILD_DIR)/gate
 GATE_NETLIST ?= $(SYN_DIR)/small/aby_sm/results/asap7/small_aby_sm/base/1_2_yosys.v
 GATE_CASE    ?= saxpy
+GATE_SIM     ?= icarus
 GATE_TOP_DIR := $(BUILD_DIR)/small/top
 GATE_JOBS    ?= 4
 GATE_LIBERTY  = $(FLOW_HOME)/platforms/asap7/lib/NLDM
 GATE_EXPAND   = python3 dv/gate/aby_gate_expand.py --liberty-dir $(GATE_LIBERTY) --cells dv/gate/aby_gate_cells.v
 GATE_SOURCES := dv/gate/aby_gate_expand.py dv/gate/aby_gate_cells.v
 GATE_TIME    := /usr/bin/time -f "%e %M"
+GATE_PROGRESS ?= 500
+GATE_MAX_CYCLES ?=
 # Yosys writes a wide port connection as one concatenation on one line, which can
 # pass the preprocessor's default limit of 40,000 tokens. The C++ is compiled
 # unoptimized and in many groups, so that the compilers run in parallel and each
@@ -211,7 +217,50 @@ $(GATE_DIR)/aby_sm_udp.v: $(GATE_NETLIST) $(GATE_SOURCES)
 	@set -- $$(tail -n 1 $(GATE_DIR)/udp.time); t=$$1; m=$$2; echo "gate: cells written as UDPs in $$t s, $$((m / 1024)) MB peak"
 	@mv $@.tmp $@
 
-gate-saxpy: gate-check-inputs $(GATE_DIR)/aby_sm_expanded.v
+gate-saxpy: gate-saxpy-$(GATE_SIM)
+
+# The case's memory and launch registers are written to files for the Icarus
+# testbench, which has no DPI, and its final memory is checked against a model
+# run afterwards. The simulator itself does not depend on the case.
+GATE_MODEL_SRC := dv/model/aby_model.c dv/model/aby_fp.c dv/model/aby_mem.c dv/model/aby_case.c \
+                  dv/model/aby_golden.c
+GATE_RUN_DIR   := $(GATE_DIR)/$(GATE_CASE)_icarus
+
+$(GATE_DIR)/aby_gate_case: dv/gate/aby_gate_case.c dv/gate/aby_gate_dpi.c $(GATE_MODEL_SRC) dv/model/aby_case.h
+	@mkdir -p $(GATE_DIR)
+	$(CC) -O2 -Wall -Wextra -frounding-math -Idv/model -o $@ dv/gate/aby_gate_case.c dv/gate/aby_gate_dpi.c \
+	  $(GATE_MODEL_SRC) -lm
+
+$(GATE_DIR)/icarus/sim: $(GATE_DIR)/aby_sm_udp.v dv/gate/aby_gate_primitives.v dv/gate/fakeram7_256x32.v \
+                        dv/gate/tb_aby_gate_icarus.v
+	@mkdir -p $(GATE_DIR)/icarus
+	@$(GATE_TIME) -o $(GATE_DIR)/icarus/build.time \
+	iverilog -g2012 -o $@.tmp -s tb_aby_gate_icarus dv/gate/aby_gate_primitives.v \
+	  $(GATE_DIR)/aby_sm_udp_cells.v $(GATE_DIR)/aby_sm_udp.v dv/gate/fakeram7_256x32.v \
+	  dv/gate/tb_aby_gate_icarus.v > $(GATE_DIR)/icarus/build.log 2>&1 || \
+	  { grep -iE "error" $(GATE_DIR)/icarus/build.log | head -n 20; echo "FAIL gate-saxpy: does not build"; exit 1; }
+	@set -- $$(tail -n 1 $(GATE_DIR)/icarus/build.time); t=$$1; m=$$2; \
+	  echo "gate-saxpy: simulator built in $$t s, $$((m / 1024)) MB peak"
+	@mv $@.tmp $@
+
+gate-saxpy-icarus: gate-check-inputs $(GATE_DIR)/icarus/sim $(GATE_DIR)/aby_gate_case
+	$(MAKE) --no-print-directory -f dv/top.mk BUILD=small BUILD_DIR=$(BUILD_DIR) $(GATE_TOP_DIR)/cases/$(GATE_CASE).elf
+	@rm -rf $(GATE_RUN_DIR)
+	@mkdir -p $(GATE_RUN_DIR)
+	@cp $(GATE_TOP_DIR)/cases/$(GATE_CASE).elf $(GATE_TOP_DIR)/cases/$(GATE_CASE).cfg $(GATE_RUN_DIR)/
+	@cd $(GATE_RUN_DIR) && $(abspath $(GATE_DIR)/aby_gate_case) prepare $(GATE_CASE).cfg $(GATE_CASE).elf . || \
+	  { echo "FAIL gate-saxpy: case not prepared"; exit 1; }
+	@cd $(GATE_RUN_DIR) && $(GATE_TIME) -o run.time vvp -n $(abspath $(GATE_DIR)/icarus/sim) \
+	  +memory=memory.hex +launch=launch.hex +final=final.hex +progress=$(GATE_PROGRESS) \
+	  $(if $(GATE_MAX_CYCLES),+max_cycles=$(GATE_MAX_CYCLES)) > sim.log 2>&1; status=$$?; \
+	  set -- $$(tail -n 1 run.time); t=$$1; m=$$2; echo "gate-saxpy: $(GATE_CASE) ran in $$t s, $$((m / 1024)) MB peak"; \
+	  [ $$status -eq 0 ] && grep "^DONE" sim.log && ! grep -q "^FAIL" sim.log || \
+	  { tail -n 20 sim.log; echo "FAIL gate-saxpy"; exit 1; }
+	@cd $(GATE_RUN_DIR) && $(abspath $(GATE_DIR)/aby_gate_case) check $(GATE_CASE).cfg $(GATE_CASE).elf final.hex \
+	  > check.log 2>&1; status=$$?; \
+	  [ $$status -eq 0 ] && grep "^PASS" check.log || { tail -n 20 check.log; echo "FAIL gate-saxpy"; exit 1; }
+
+gate-saxpy-verilator: gate-check-inputs $(GATE_DIR)/aby_sm_expanded.v
 	$(MAKE) --no-print-directory -f dv/top.mk BUILD=small BUILD_DIR=$(BUILD_DIR) \
 	  $(GATE_TOP_DIR)/libabymodel.a $(GATE_TOP_DIR)/cases/$(GATE_CASE).elf
 	@mkdir -p $(GATE_DIR)/$(GATE_CASE)

@@ -5,14 +5,27 @@ set top $::env(SYN_TOP)
 set report $::env(REPORT)
 set path_count 10
 
-read_lef $platform/lef/asap7_tech_1x_201209.lef
-read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
-read_lef $platform/lef/fakeram7_256x32.lef
+# OpenSTA on its own has no database, so it reads no LEF and buffers nothing
+set openroad [llength [info commands initialize_floorplan]]
+set sta_start [clock seconds]
+proc stage {name} {
+  puts "stage $name at [expr {[clock seconds] - $::sta_start}] s"
+  flush stdout
+}
+
+if {$openroad} {
+  read_lef $platform/lef/asap7_tech_1x_201209.lef
+  read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+  read_lef $platform/lef/fakeram7_256x32.lef
+}
 foreach lib [split $::env(WC_LIBS)] {
   read_liberty $lib
 }
+stage "libraries read"
 read_verilog $netlist
+stage "netlist read"
 link_design $top
+stage "design linked"
 read_sdc $::env(SDC)
 
 # Counts as synthesized, before any buffering
@@ -20,6 +33,9 @@ set cells 0
 set flops 0
 set macros 0
 foreach inst [get_cells -hierarchical *] {
+  if {!$openroad && [get_property $inst is_hierarchical]} {
+    continue
+  }
   set master [get_property $inst ref_name]
   if {[string match TAPCELL* $master] || [string match FILLER* $master]} {
     continue
@@ -39,16 +55,25 @@ foreach inst [get_cells -hierarchical *] {
 #
 # STA_REPAIR=0 keeps ABC's buffers and only buffers the ports, for a netlist
 # too large for the repair step. The stock steps ran for over an hour past
-# 10 GB on the whole small build without finishing.
+# 10 GB on the whole small build without finishing. OpenSTA on its own keeps
+# ABC's buffers and leaves the ports as the SDC drives and loads them.
+stage "counted"
 set repair [expr {![info exists ::env(STA_REPAIR)] || $::env(STA_REPAIR) != 0}]
-initialize_floorplan -utilization 30 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
-set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
-if {$repair} {
-  remove_buffers
-  buffer_ports
-  repair_design -pre_placement -buffer_gain 4.0
+if {!$openroad} {
+  set buffering none
 } else {
-  buffer_ports
+  initialize_floorplan -utilization 30 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
+  set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+  if {$repair} {
+    remove_buffers
+    buffer_ports
+    repair_design -pre_placement -buffer_gain 4.0
+    set buffering repaired
+  } else {
+    buffer_ports
+    set buffering ports
+  }
+  stage "buffered"
 }
 
 set fh [open $report w]
@@ -58,9 +83,11 @@ puts $fh "top $top"
 puts $fh "cells $cells"
 puts $fh "flops $flops"
 puts $fh "macros $macros"
-puts $fh "buffering [expr {$repair ? {repaired} : {ports}}]"
+puts $fh "buffering $buffering"
 puts $fh [format "worst_setup_slack %.1f" [sta::worst_slack -max]]
+stage "setup timed"
 puts $fh [format "worst_hold_slack %.1f" [sta::worst_slack -min]]
+stage "hold timed"
 
 # Combinational cells between the launching and capturing flop or port
 proc logic_depth {path_end} {
@@ -89,6 +116,7 @@ foreach path $paths {
   set end [get_full_name [get_property $path endpoint]]
   puts $fh [format "%.1f %d %s %s" [get_property $path slack] [logic_depth $path] $start $end]
 }
+stage "worst paths"
 # Paths that leave one unit for another. The netlist is read
 # flat, so a unit is the set of cells whose names start with its instance name.
 # The load-store unit's line request through the L1's accept and back is the
@@ -139,6 +167,7 @@ if {$top == "aby_sm" || $top == "aby_lsu_l1d"} {
     set end [get_full_name [get_property $path endpoint]]
     puts $fh [format "%.1f %d %s %s %s" [get_property $path slack] [logic_depth $path] \
       [join $crossing ->] $start $end]
+    stage "crossing [join $crossing ->]"
   }
 }
 puts $fh "=== end"
@@ -146,3 +175,4 @@ close $fh
 
 report_checks -path_delay max -group_path_count $path_count -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > [file rootname $report].paths
+stage "done"

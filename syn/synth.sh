@@ -44,8 +44,45 @@ libs=$(make -s -C "$run_dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/c
   BUILD="$build" SYN_TOP="$top" WORK_HOME="$run_dir" SCRIPTS_DIR="$scripts" print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: *//')
 [ -n "$libs" ] || { echo "FAIL synth $top ($build): no slow-corner libraries"; exit 1; }
 
+# OpenROAD by default. STA_ENGINE=opensta times with OpenSTA alone, which keeps
+# no database and fits netlists that OpenROAD cannot time here. Either runs
+# under a memory guard of STA_MEMORY_GB, and the log keeps the stage reached
+# and the peak.
+case "${STA_ENGINE:-openroad}" in
+  openroad) engine=(openroad -exit -no_init) ;;
+  opensta) engine=(sta -no_init -no_splash -exit) ;;
+  *) echo "FAIL timing $top ($build): STA_ENGINE is openroad or opensta"; exit 1 ;;
+esac
+memory_limit_kb=$((${STA_MEMORY_GB:-20} * 1048576))
 (cd "$run_dir" && NETLIST=$results/1_2_yosys.v SDC=$root/syn/constraints.sdc BUILD=$build \
   SYN_TOP=$top WC_LIBS="$libs" REPORT=$run_dir/timing.rpt \
-  openroad -exit -no_init "$root/syn/sta.tcl" >"$run_dir/sta.log" 2>&1) ||
-  { tail -n 30 "$run_dir/sta.log"; echo "FAIL timing $top ($build)"; exit 1; }
+  exec setsid "${engine[@]}" "$root/syn/sta.tcl" >"$run_dir/sta.log" 2>&1) &
+pid=$!
+peak_kb=0
+stopped=
+start=$(date +%s)
+while kill -0 "$pid" 2>/dev/null; do
+  rss_kb=$(ps -o rss= --sid "$pid" 2>/dev/null | awk '{ total += $1 } END { print total + 0 }')
+  ((rss_kb > peak_kb)) && peak_kb=$rss_kb
+  if ((rss_kb > memory_limit_kb)); then
+    stopped=yes
+    kill -TERM -- "-$pid" 2>/dev/null
+    sleep 5
+    kill -KILL -- "-$pid" 2>/dev/null
+    break
+  fi
+  sleep 2
+done
+result=0
+wait "$pid" || result=$?
+usage="$((peak_kb / 1024)) MB peak, $(($(date +%s) - start)) s"
+echo "timing $top ($build) with ${engine[0]}: $usage" | tee -a "$run_dir/sta.log"
+if [ -n "$stopped" ]; then
+  echo "FAIL timing $top ($build): stopped at the memory guard of ${STA_MEMORY_GB:-20} GB after $(grep '^stage' "$run_dir/sta.log" | tail -n 1)"
+  exit 1
+elif [ "$result" -ne 0 ] || [ ! -f "$run_dir/timing.rpt" ]; then
+  tail -n 30 "$run_dir/sta.log"
+  echo "FAIL timing $top ($build)"
+  exit 1
+fi
 grep -A6 '^=== summary' "$run_dir/timing.rpt"

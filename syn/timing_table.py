@@ -9,7 +9,7 @@ CELL_LIMIT = 40000
 SUMMARY_KEYS = ("build", "top", "cells", "flops", "macros", "worst_setup_slack",
                 "worst_hold_slack")
 # A report of STA_REPAIR=0 says "buffering ports", one of the stock steps "buffering repaired"
-# or nothing
+# or nothing, and one of OpenSTA alone "buffering none"
 OPTIONAL_KEYS = ("buffering",)
 SECTIONS = ("summary", "paths", "end")
 BOUNDARY_TOPS = ("aby_sm", "aby_lsu_l1d")
@@ -136,6 +136,8 @@ def main():
             unit += " (over 40,000 cells)"
         if summary.get("buffering") == "ports":
             unit += " (ABC's buffers kept, ports buffered, no repair)"
+        elif summary.get("buffering") == "none":
+            unit += " (OpenSTA alone, nothing buffered)"
         print(f"| {summary['build']} | {unit} | {summary['cells']:,} | {summary['flops']:,} "
               f"| {summary['macros']} | {summary['worst_setup_slack']:.1f} "
               f"| {summary['worst_hold_slack']:.1f} | {summary['written']} |")

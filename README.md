@@ -155,7 +155,12 @@ with its interface ports flattened and 500 ps boundary delays.
 and buffering only the ports, and its report and table row say so.
 `SYN_REUSE=1` times the netlist of an earlier run again without synthesizing
 it, for example `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1
-STA_REPAIR=0`.
+STA_REPAIR=0`. `STA_ENGINE=opensta` times the netlist in OpenSTA alone, with
+the Liberty files, the netlist and the SDC and no OpenROAD database, so
+nothing is buffered and the ports are driven and loaded as the SDC says.
+Either engine runs under a memory guard of `STA_MEMORY_GB` (20 by default),
+and `sta.log` records the last stage reached and the peak. `SYN_TIMING=0`
+stops after synthesis, for a netlist wanted only for gate-level simulation.
 
 `make pnr` takes one top through the stock flow (`syn/pnr.sh`) from the same
 configuration and SDC, with placement and routing settings added, setup timed
@@ -172,12 +177,27 @@ units under Measured results).
 
 `make gate-sim` runs the small build's netlist in three steps. `make
 gate-cells` checks the cell rewrites described below. `make gate-saxpy` runs
-one top-level case (`GATE_CASE`, saxpy by default) in Verilator and compares
+one top-level case (`GATE_CASE`, saxpy by default) in Icarus and compares
 the whole final memory with a reference-model run of the case, because a
 netlist has no retire monitor. `make gate-reset` starts the netlist from
 unknown state in Icarus and checks that every control output is known from
 the last reset cycle on, for 33 cycles. Each step prints its wall-clock time
 and peak memory.
+
+Icarus has no DPI, so the case goes through files. `dv/gate/aby_gate_case.c`
+writes the case's global window (one 256-bit bus beat a line) and its launch
+registers before the run, and after it reads the window back and checks it
+against the model as the Verilator testbench does. The Icarus testbench
+(`dv/gate/tb_aby_gate_icarus.v`) holds the window in an array behind an
+in-order AXI4 slave with a 20-cycle read latency and an exclusive monitor,
+launches the kernel, waits for idle and checks `K_DONE` and `FAULT_CAUSE`.
+A bus access outside the window, a host access that times out, or a run
+past the case's cycle limit (200,000 cycles unless the case sets one, or
+`GATE_MAX_CYCLES`) fails the run. The testbench takes only cases of one
+accepted launch with no settings registers. On the RTL of the small build
+(built with Verilator, the bound checkers included) saxpy passes in 7,115
+cycles. `GATE_SIM=verilator` runs the case in Verilator with the DPI
+testbench instead (`dv/gate/tb_aby_gate.sv`).
 
 Neither tool takes the platform's cell models (Verilator rejects their UDPs,
 and their flops never load in Icarus), so `dv/gate/aby_gate_expand.py`

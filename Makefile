@@ -113,7 +113,8 @@ lane-timing:
 # Synthesis with the stock flow and slow-corner timing (outside CI). The small
 # build is synthesized whole, the large build unit by unit, one run at a time.
 # Either list can name units instead, and aby_lsu_l1d (syn/aby_lsu_l1d.sv) times
-# the load-store unit and the L1 together.
+# the load-store unit and the L1 together. SYN_TIMING=0 stops after synthesis
+# and leaves out the table.
 SYN_UNITS   := aby_sched aby_rfc aby_mrf aby_fetch aby_simt aby_alu aby_fpu aby_div aby_lsu \
                aby_l1d aby_ctrl
 SYN_SMALL   ?= aby_sm
@@ -126,7 +127,7 @@ synth:
 	@failed=; \
 	for t in $(SYN_SMALL); do syn/synth.sh $(SYN_DIR) small $$t || failed="$$failed $$t(small)"; done; \
 	for t in $(SYN_LARGE); do syn/synth.sh $(SYN_DIR) large $$t || failed="$$failed $$t(large)"; done; \
-	$(MAKE) --no-print-directory synth-table || failed="$$failed table"; \
+	[ "$${SYN_TIMING:-1}" = 0 ] || $(MAKE) --no-print-directory synth-table || failed="$$failed table"; \
 	[ -z "$$failed" ] || { echo "FAIL synth:$$failed"; exit 1; }
 
 # Every timing report in the build folder, with the expected tops that have none

@@ -226,32 +226,38 @@ gate-saxpy: gate-saxpy-$(GATE_SIM)
 GATE_MODEL_SRC := dv/model/aby_model.c dv/model/aby_fp.c dv/model/aby_mem.c dv/model/aby_case.c \
                   dv/model/aby_golden.c
 GATE_RUN_DIR   := $(GATE_DIR)/$(GATE_CASE)_icarus
+# Flops, latches and RAMs start at zero for the case, because in a 4-state
+# netlist an unknown that the logic masks can still reach a control flop
+# through reconverging gates. make gate-reset checks the start from unknown.
+GATE_ZERO_START ?= 1
+GATE_ICARUS_DIR := $(GATE_DIR)/icarus$(if $(filter 1,$(GATE_ZERO_START)),_zero_start)
 
 $(GATE_DIR)/aby_gate_case: dv/gate/aby_gate_case.c dv/gate/aby_gate_dpi.c $(GATE_MODEL_SRC) dv/model/aby_case.h
 	@mkdir -p $(GATE_DIR)
 	$(CC) -O2 -Wall -Wextra -frounding-math -Idv/model -o $@ dv/gate/aby_gate_case.c dv/gate/aby_gate_dpi.c \
 	  $(GATE_MODEL_SRC) -lm
 
-$(GATE_DIR)/icarus/sim: $(GATE_DIR)/aby_sm_udp.v dv/gate/aby_gate_primitives.v dv/gate/fakeram7_256x32.v \
+$(GATE_ICARUS_DIR)/sim: $(GATE_DIR)/aby_sm_udp.v dv/gate/aby_gate_primitives.v dv/gate/fakeram7_256x32.v \
                         dv/gate/tb_aby_gate_icarus.v
-	@mkdir -p $(GATE_DIR)/icarus
-	@$(GATE_TIME) -o $(GATE_DIR)/icarus/build.time \
-	iverilog -g2012 -o $@.tmp -s tb_aby_gate_icarus dv/gate/aby_gate_primitives.v \
+	@mkdir -p $(GATE_ICARUS_DIR)
+	@$(GATE_TIME) -o $(GATE_ICARUS_DIR)/build.time \
+	iverilog -g2012 $(if $(filter 1,$(GATE_ZERO_START)),-DABY_GATE_ZERO_START) -o $@.tmp -s tb_aby_gate_icarus \
+	  dv/gate/aby_gate_primitives.v \
 	  $(GATE_DIR)/aby_sm_udp_cells.v $(GATE_DIR)/aby_sm_udp.v dv/gate/fakeram7_256x32.v \
-	  dv/gate/tb_aby_gate_icarus.v > $(GATE_DIR)/icarus/build.log 2>&1 || \
-	  { grep -iE "error" $(GATE_DIR)/icarus/build.log | head -n 20; echo "FAIL gate-saxpy: does not build"; exit 1; }
-	@set -- $$(tail -n 1 $(GATE_DIR)/icarus/build.time); t=$$1; m=$$2; \
+	  dv/gate/tb_aby_gate_icarus.v > $(GATE_ICARUS_DIR)/build.log 2>&1 || \
+	  { grep -iE "error" $(GATE_ICARUS_DIR)/build.log | head -n 20; echo "FAIL gate-saxpy: does not build"; exit 1; }
+	@set -- $$(tail -n 1 $(GATE_ICARUS_DIR)/build.time); t=$$1; m=$$2; \
 	  echo "gate-saxpy: simulator built in $$t s, $$((m / 1024)) MB peak"
 	@mv $@.tmp $@
 
-gate-saxpy-icarus: gate-check-inputs $(GATE_DIR)/icarus/sim $(GATE_DIR)/aby_gate_case
+gate-saxpy-icarus: gate-check-inputs $(GATE_ICARUS_DIR)/sim $(GATE_DIR)/aby_gate_case
 	$(MAKE) --no-print-directory -f dv/top.mk BUILD=small BUILD_DIR=$(BUILD_DIR) $(GATE_TOP_DIR)/cases/$(GATE_CASE).elf
 	@rm -rf $(GATE_RUN_DIR)
 	@mkdir -p $(GATE_RUN_DIR)
 	@cp $(GATE_TOP_DIR)/cases/$(GATE_CASE).elf $(GATE_TOP_DIR)/cases/$(GATE_CASE).cfg $(GATE_RUN_DIR)/
 	@cd $(GATE_RUN_DIR) && $(abspath $(GATE_DIR)/aby_gate_case) prepare $(GATE_CASE).cfg $(GATE_CASE).elf . || \
 	  { echo "FAIL gate-saxpy: case not prepared"; exit 1; }
-	@cd $(GATE_RUN_DIR) && $(GATE_TIME) -o run.time vvp -n $(abspath $(GATE_DIR)/icarus/sim) \
+	@cd $(GATE_RUN_DIR) && $(GATE_TIME) -o run.time vvp -n $(abspath $(GATE_ICARUS_DIR)/sim) \
 	  +memory=memory.hex +launch=launch.hex +final=final.hex +progress=$(GATE_PROGRESS) \
 	  $(if $(GATE_MAX_CYCLES),+max_cycles=$(GATE_MAX_CYCLES)) > sim.log 2>&1; status=$$?; \
 	  set -- $$(tail -n 1 run.time); t=$$1; m=$$2; echo "gate-saxpy: $(GATE_CASE) ran in $$t s, $$((m / 1024)) MB peak"; \

@@ -2,12 +2,21 @@
 // Icarus keeps a UDP as one table functor, where an always block costs a thread
 // and its code. The edges that load a flop are those of posedge and negedge,
 // x edges included, as in the behavioural models.
+// ABY_GATE_ZERO_START starts every flop and data latch holding zero instead
+// of x (an inverted flop's output at one), for runs that check function
+// rather than reset. A clock gate's enable latch loads in the first low phase.
+`ifdef ABY_GATE_ZERO_START
+`define ABY_GATE_START(q, value) initial q = value;
+`else
+`define ABY_GATE_START(q, value)
+`endif
 
 // Rising-edge flops
 primitive aby_gate_dff_rise (q, clk, d);
   output q;
   reg q;
   input clk, d;
+  `ABY_GATE_START(q, 1'b0)
   table
     (01) 0 : ? : 0;
     (01) 1 : ? : 1;
@@ -26,6 +35,7 @@ primitive aby_gate_dff_rise_inverted (q, clk, d);
   output q;
   reg q;
   input clk, d;
+  `ABY_GATE_START(q, 1'b1)
   table
     (01) 0 : ? : 1;
     (01) 1 : ? : 0;
@@ -45,6 +55,7 @@ primitive aby_gate_dff_fall (q, clk, d);
   output q;
   reg q;
   input clk, d;
+  `ABY_GATE_START(q, 1'b0)
   table
     (10) 0 : ? : 0;
     (10) 1 : ? : 1;
@@ -63,6 +74,7 @@ primitive aby_gate_dff_fall_inverted (q, clk, d);
   output q;
   reg q;
   input clk, d;
+  `ABY_GATE_START(q, 1'b1)
   table
     (10) 0 : ? : 1;
     (10) 1 : ? : 0;
@@ -82,6 +94,7 @@ primitive aby_gate_latch_high (q, clk, d);
   output q;
   reg q;
   input clk, d;
+  `ABY_GATE_START(q, 1'b0)
   table
     1 0 : ? : 0;
     1 1 : ? : 1;
@@ -94,6 +107,7 @@ primitive aby_gate_latch_low (q, clk, d);
   output q;
   reg q;
   input clk, d;
+  `ABY_GATE_START(q, 1'b0)
   table
     0 0 : ? : 0;
     0 1 : ? : 1;

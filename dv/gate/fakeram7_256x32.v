@@ -13,6 +13,14 @@ module fakeram7_256x32 (
 
   reg [31:0] mem [0:255];
 
+`ifdef ABY_GATE_ZERO_START
+  integer i;
+  initial begin
+    rd_out = 32'd0;
+    for (i = 0; i < 256; i = i + 1) mem[i] = 32'd0;
+  end
+`endif
+
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin

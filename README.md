@@ -286,14 +286,43 @@ follow the first table.
 | L1 ordering model | 504,824 states, no error, no deadlock (tree before the eighth fill buffer, whose rules are unchanged) | `make model` |
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare/convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` |
 | synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -731.8 ps (1,230,540; 66,177; 0; -724.3 ps before the held global-load path), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +657.2 ps (598,199; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
-| synthesis of the whole small build, on this tree's RTL before the held global-load path (which changes the load-store unit's return path and the RFC's flush acceptance) | 2,801,724 cells (190,607 flops, 204 clock gates, 82 fakeram macros) and 347,551 um2 after the flow's synthesis step, which took 1 h 01 min at 6.1 GB peak, then 2 min 14 s at 7.3 GB to write the flow's database; on the tree before, 2,408,503 cells and 303,012 um2 | `make synth SYN_SMALL=aby_sm SYN_LARGE=` |
-| timing of the whole small build at 2,500 ps, slow corner, ports buffered only | not finished: OpenROAD was ended by the out-of-memory killer after about 10 minutes at 14.2 GB, in the first timing update after the ports were buffered | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_REPAIR=0` |
-| reset of the whole small build's netlist from unknown state, in Icarus, on the netlist of the row above | passes: the 11 control outputs are known from the last reset cycle on for 33 cycles; rewrite as UDPs 28 s, compile 490 s at 8.1 GB, run 60 s at 2.2 GB | `make gate-reset` |
-| saxpy on the whole small build's netlist, in Verilator | not run, because the build does not fit this machine (see the known issues) | `make gate-saxpy` |
+| synthesis of the whole small build, RTL of commit ced70fa | 2,821,865 cells (191,705 flops, 204 clock gates, 82 fakeram macros) and 349,467 um2 after the flow's synthesis step, which took 43 min 13 s at 6.2 GB peak, then 1 min 36 s at 7.3 GB to write the flow's database; before the held global-load path, 2,801,724 cells and 347,551 um2 | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_TIMING=0` |
+| timing of the whole small build at 2,500 ps, slow corner, OpenSTA alone (ABC's buffers kept, nothing buffered or repaired, no wire delay), on the netlist of the row above | worst setup slack -1,782.5 ps, from the RFC's R-stage operand register to the enables of the MRF's write-queue entries (92 cells), and hold +47.9 ps; 831 s at 10.4 GB peak under a 12 GB guard; the paths across unit boundaries are in the table below | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_ENGINE=opensta STA_MEMORY_GB=12` |
+| reset of the whole small build's netlist from unknown state, in Icarus, on the netlist before the held global-load path | passes: the 11 control outputs are known from the last reset cycle on for 33 cycles; rewrite as UDPs 28 s, compile 490 s at 8.1 GB, run 60 s at 2.2 GB | `make gate-reset` |
+| saxpy on the whole small build's netlist, in Icarus | GATESAXPY | `make gate-saxpy` |
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to Yosys's reading of the Liberty functions, and all 185 cells agree between the assignment and UDP forms (combinational cells over every vector with up to two unknown inputs, sequential cells over 4,000 random steps from unknown state) | `make gate-cells` |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
 | layout of the large build unit by unit, at reduced parameters | `aby_sched`, `aby_div` and `aby_simt` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` |
 | `.ci/run` on a clean clone, 8 cores | passed in 1,950 s on a quiet machine: lint and elaboration 177 s, `make test` 1,064 s with `make formal` beside it (both done at 1,241 s), then `make mutants`; not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
+
+The table below gives the whole small build's worst path across each unit
+boundary, from the OpenSTA run in the table above (commit ced70fa). Each is
+the worst path from a flop of the first unit to a flop of the last, through
+the outputs of the unit between where there is one. Nothing is buffered or
+repaired, so a wide net keeps ABC's buffer chains, and there is no wire
+delay. The load-store unit and L1 figures are close to those of the
+ports-only run of `aby_lsu_l1d` (+470.5, +918.8 and +800.1 ps).
+
+| boundary | units | slack (ps) | cells on the path |
+|---|---|---:|---:|
+| line request to the L1 | `u_lsu` to `u_l1d` | +471.3 | 42 |
+| line return from the L1 | `u_l1d` to `u_lsu` | +920.6 | 39 |
+| line request through the L1's accept and back | `u_lsu` to `u_l1d` to `u_lsu` | +805.9 | 41 |
+| dispatch to the integer lanes | `u_mrf` to `u_alu` | -146.8 | 41 |
+| dispatch to the FP lanes | `u_mrf` to `u_fpu` | -941.6 | 55 |
+| dispatch to the divider | `u_mrf` to `u_div` | +1,031.5 | 33 |
+| dispatch to the load-store unit | `u_mrf` to `u_lsu` | +632.9 | 39 |
+| write-back to the RFC from the integer lanes | `u_alu` to `u_rfc` | -365.8 | 63 |
+| write-back to the RFC from the FP lanes | `u_fpu` to `u_rfc` | -371.9 | 63 |
+| write-back to the RFC from the divider | `u_div` to `u_rfc` | -372.9 | 63 |
+| write-back to the RFC from the load-store unit | `u_lsu` to `u_rfc` | -894.6 | 75 |
+| RFC write queue to the MRF | `u_rfc` to `u_mrf` | -1,782.5 | 92 |
+| MRF to the RFC | `u_mrf` to `u_rfc` | -553.6 | 45 |
+| scheduler to the RFC | `u_sched` to `u_rfc` | -275.3 | 61 |
+| fetch to the scheduler | `u_fetch` to `u_sched` | +796.0 | 38 |
+| SIMT stack to the scheduler | `u_simt` to `u_sched` | +1,463.6 | 21 |
+| load-store unit to the scheduler | `u_lsu` to `u_sched` | -1,186.0 | 90 |
+| control to the scheduler | `u_ctrl` to `u_sched` | -849.5 | 85 |
 
 The targets were measured by `make measure` on the measurement cases of
 `dv/tests/cases/measure`, each run against a fixed 200-cycle L2 with no
@@ -631,17 +660,26 @@ on the small build (see below).
   not finish on the register-path and L1 units in an hour. The slacks are
   somewhat pessimistic for it (about 9% more delay on an integer lane) and
   optimistic for the lack of placement, wire delay and clock skew.
-- The paths across unit boundaries of the whole small build (the load-store
-  unit's line request through the L1's accept and back, dispatch to the
-  lanes, write-back to the RFC) are still timed only per unit and in
-  `aby_lsu_l1d`. The stock timing step of the whole small build was stopped
-  at its start to leave the memory to `make gate-reset`, because on the tree
-  before it ran for over an hour past 10.7 GB without finishing. The
-  ports-only step (`STA_REPAIR=0`) then reached 14.2 GB in its first timing
-  update and was ended by the out-of-memory killer, so timing the whole SM
-  needs more memory than this shared machine had free. The first synthesis
-  run of this tree was also ended by the out-of-memory killer, after 45
-  minutes at 4.8 GB, while other jobs held most of the machine's 23 GB.
+- The whole small build misses 2,500 ps by 1,782.5 ps in OpenSTA alone
+  (`make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_ENGINE=opensta
+  STA_MEMORY_GB=12`, commit ced70fa), and 11 of its 18 unit crossings have
+  negative slack (see the crossing table). The worst paths start at the RFC's
+  R-stage operand register (`u_rfc/u_rstage/operand.inst`) and end at the
+  enables of the MRF's write-queue entries (`u_mrf/u_wq/entry_enable_q`), 92
+  cells deep. The path report puts 64 of them in the RFC (its tag lookup, its
+  W stage and the write-queue port that `aby_rfc` misses by 731.8 ps on its
+  own) and 28 in the MRF write queue's entry allocation, in the same cycle.
+  The unit runs see only the 500 ps output delay at that port. Write-back into
+  the RFC's slot data (-365.8 to -894.6 ps), dispatch to the FP lanes
+  (-941.6 ps) and the load-store unit's and the control unit's paths into
+  the scheduler's in-flight count (-1,186.0 and -849.5 ps) also miss. This
+  run buffers and repairs nothing and has no wire delay, and it has not been
+  compared with the stock step on the whole SM, because OpenROAD does not
+  fit here: the stock step ran for over an hour past 10.7 GB on the tree
+  before the held global-load path, and the ports-only step (`STA_REPAIR=0`)
+  was ended by the out-of-memory killer at 14.2 GB in its first timing
+  update. OpenSTA alone peaked at 10.4 GB. On `aby_lsu_l1d` the ports-only
+  step gave crossing slacks within 6 ps of the whole-SM figures here.
 - `make gate-saxpy` has not been run on the whole small build, because its
   build does not fit this machine yet. With blocks, Verilator's first pass
   held 5.9 GB for the million cells of `aby_lsu_l1d`, and each block's own

@@ -223,7 +223,12 @@ links, so the C++ compilers stay small. Verilator's first pass still reads
 the whole netlist. The block build has been checked on unit netlists, and the
 saxpy testbench builds and passes with blocks on the RTL of the small build
 (`aby_sched_age` as a block, built by hand with the `make gate-saxpy` flags),
-but not yet on a netlist. `GATE_BLOCK_CELLS=0` builds one model.
+but not yet on a netlist. `GATE_BLOCK_CELLS=0` builds one model. Verilator
+hands every block's own process all the source files of the command line,
+and on the `aby_ctrl` netlist with each module in its own file, found
+through `-y`, every block process still read all four modules, because the
+testbench file it is given instantiates the top. The top cannot be left to
+`-y` either, since `--top-module` is not looked up there.
 
 `make gate-cost` measures every build step on any synthesized top, and with
 `GATE_COMPARE=1` it also checks the block build against one model over 3,000
@@ -288,8 +293,8 @@ follow the first table.
 | synthesis at 2,500 ps, ASAP7 slow corner, no wire delay, large build, unit by unit (worst setup slack; cells, flops, macros) | `aby_rfc` -731.8 ps (1,230,540; 66,177; 0; -724.3 ps before the held global-load path), `aby_sched` +19.7 ps (173,134; 19,101; 0), `aby_lsu` +657.2 ps (598,199; 50,193; 64), `aby_fetch` +115.0 ps (172,113; 18,152; 16), `aby_simt` +545.9 ps (133,288; 12,360; 9), `aby_alu` +248.1 ps (320,396; 6,719; 0), `aby_l1d` +185.4 ps (685,793; 46,108; 39), `aby_mrf` +593.3 ps (851,296; 31,593; 128), `aby_ctrl` +989.8 ps (66,335; 6,723; 0); on the tree before, whose RTL of these units this tree keeps: `aby_fpu` +369.8 ps (752,085; 43,257; 0), `aby_div` +947.0 ps (51,092; 4,771; 0) | `make synth SYN_SMALL= SYN_LARGE=<unit>` |
 | synthesis of the whole small build, RTL of commit ced70fa | 2,821,865 cells (191,705 flops, 204 clock gates, 82 fakeram macros) and 349,467 um2 after the flow's synthesis step, which took 43 min 13 s at 6.2 GB peak, then 1 min 36 s at 7.3 GB to write the flow's database; before the held global-load path, 2,801,724 cells and 347,551 um2 | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_TIMING=0` |
 | timing of the whole small build at 2,500 ps, slow corner, OpenSTA alone (ABC's buffers kept, nothing buffered or repaired, no wire delay), on the netlist of the row above | worst setup slack -1,782.5 ps, from the RFC's R-stage operand register to the enables of the MRF's write-queue entries (92 cells), and hold +47.9 ps; 831 s at 10.4 GB peak under a 12 GB guard; the paths across unit boundaries are in the table below | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_ENGINE=opensta STA_MEMORY_GB=12` |
-| reset of the whole small build's netlist from unknown state, in Icarus, on the netlist before the held global-load path | passes: the 11 control outputs are known from the last reset cycle on for 33 cycles; rewrite as UDPs 28 s, compile 490 s at 8.1 GB, run 60 s at 2.2 GB | `make gate-reset` |
-| saxpy on the whole small build's netlist, in Icarus | GATESAXPY | `make gate-saxpy` |
+| reset of the whole small build's netlist from unknown state, in Icarus, on the netlist of commit ced70fa | passes: the 11 control outputs are known from the last reset cycle on for 33 cycles; rewrite as UDPs 23 s, compile 350 s at 8.2 GB, run 49 s at 2.2 GB (it also passed on the netlist before the held global-load path) | `make gate-reset` |
+| saxpy on the whole small build's netlist, in Icarus, on the netlist of commit ced70fa | not finished: compile 349 s at 8.2 GB, then about 2.5 cycles a second at 2.2 GB from the zero start, so the 7,115 cycles that saxpy takes on the RTL in this testbench need about 48 minutes, and the run had not ended when these figures were written (see the known issues) | `make gate-saxpy` |
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to Yosys's reading of the Liberty functions, and all 185 cells agree between the assignment and UDP forms (combinational cells over every vector with up to two unknown inputs, sequential cells over 4,000 random steps from unknown state) | `make gate-cells` |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
 | layout of the large build unit by unit, at reduced parameters | `aby_sched`, `aby_div` and `aby_simt` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` |
@@ -680,14 +685,21 @@ on the small build (see below).
   was ended by the out-of-memory killer at 14.2 GB in its first timing
   update. OpenSTA alone peaked at 10.4 GB. On `aby_lsu_l1d` the ports-only
   step gave crossing slacks within 6 ps of the whole-SM figures here.
-- `make gate-saxpy` has not been run on the whole small build, because its
-  build does not fit this machine yet. With blocks, Verilator's first pass
-  held 5.9 GB for the million cells of `aby_lsu_l1d`, and each block's own
-  Verilator process held about 4 GB whatever the block's size (26,645 cells
-  or 278,892), because every process reads the whole netlist. The whole SM
-  (2.8 million cells) would need about 16 GB for the first pass and as much
-  again for each block in parallel. Writing each module to its own file, so
-  that each process reads only the modules it compiles, is the next step.
+- `make gate-saxpy` runs in Icarus, because the Verilator build does not fit
+  this machine. With blocks, Verilator's first pass held 5.9 GB for the
+  million cells of `aby_lsu_l1d`, and each block's own Verilator process held
+  about 4 GB whatever the block's size, because every process reads the
+  whole netlist, so the whole SM (2.8 million cells) would need about 16 GB
+  for the first pass. Writing each module to its own file does not help (see
+  Build and test). The Icarus route compiles at 8.2 GB and runs at 2.2 GB.
+  On the netlist of commit ced70fa the Icarus run from a zero start runs
+  at about 2.5 cycles a second, so saxpy (7,115 cycles on the RTL in the
+  same testbench) takes about 48 minutes, and its first run had not ended
+  when these figures were written, so no gate-level pass is claimed. The
+  same netlist started from unknown state ran 11,000 cycles at about 17 a
+  second without finishing the kernel and was stopped by hand. We take that
+  to be unknowns that the gates cannot resolve, but it was not traced to a
+  flop. `make gate-reset` still starts from unknown state.
 - The ports-only timing step (`STA_REPAIR=0`) keeps ABC's buffers and
   buffers only the ports, so it lacks the repair step's buffering and sizing
   of wide nets, besides placement and wire delay, and it is pessimistic for

@@ -190,14 +190,17 @@ registers before the run, and after it reads the window back and checks it
 against the model as the Verilator testbench does. The Icarus testbench
 (`dv/gate/tb_aby_gate_icarus.v`) holds the window in an array behind an
 in-order AXI4 slave with a 20-cycle read latency and an exclusive monitor,
-launches the kernel, waits for idle and checks `K_DONE` and `FAULT_CAUSE`.
-A bus access outside the window, a host access that times out, or a run
-past the case's cycle limit (200,000 cycles unless the case sets one, or
+launches the kernel, waits for idle and checks `K_DONE` and `FAULT_CAUSE`. A
+bus access outside the window, a host access that times out, or a run past
+the case's cycle limit (200,000 cycles unless the case sets one, or
 `GATE_MAX_CYCLES`) fails the run. The testbench takes only cases of one
-accepted launch with no settings registers. On the RTL of the small build
-(built with Verilator, the bound checkers included) saxpy passes in 7,115
-cycles. `GATE_SIM=verilator` runs the case in Verilator with the DPI
-testbench instead (`dv/gate/tb_aby_gate.sv`).
+accepted launch with no settings registers. The netlist built for it starts
+every flop, latch and RAM word at zero (`GATE_ZERO_START=1`, the default),
+because from unknown state the run did not finish (see the known issues),
+and the start from unknown is what `make gate-reset` checks. On the RTL of
+the small build (built with Verilator, the bound checkers included) saxpy
+passes in 7,115 cycles. `GATE_SIM=verilator` runs the case in Verilator with
+the DPI testbench instead (`dv/gate/tb_aby_gate.sv`).
 
 Neither tool takes the platform's cell models (Verilator rejects their UDPs,
 and their flops never load in Icarus), so `dv/gate/aby_gate_expand.py`

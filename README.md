@@ -860,7 +860,12 @@ listed in `dv/tests/known_failures.txt`, which lists no test now.
   target 2, except `msaxpy`, which gains 8. A dispatch register for memory
   instructions alone (design-review row C5), or a release when the
   load-store unit takes the instruction rather than at its address check,
-  would shorten what is counted. Neither is built.
+  would shorten what is counted. Neither is built. The probes do not see the
+  limit, so a warp it holds shows as ready and not picked. In the large
+  build's `msgemm` ready FP work not picked rose from 19.2% to 35.2% of
+  cycles while waits for operands fell from 20.4% to 5.2%, because the FMAs
+  picked behind an unchecked FLW count against the limit, so the bottleneck
+  moved from the collectors to the limit (review row C4).
 - Divides can hold the collectors and dispatch registers in the same way,
   since the divider takes one warp instruction at a time (about 142 cycles a
   full warp in the large build). Several warps with divides behind one busy

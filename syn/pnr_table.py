@@ -67,24 +67,76 @@ def load_power(report_dir):
 
 
 def load_status(path):
-    """Run time and peak memory of a run that reached the end of its finish stage."""
+    """Stages done, run time, peak memory and the line of a stop, if any."""
     if not os.path.exists(path):
         raise SystemExit(f"FAIL pnr table: no status file {path}")
     with open(path, encoding="utf-8") as handle:
         lines = [line.strip() for line in handle if line.strip()]
     peak_gb = 0.0
     elapsed = None
-    finished = False
+    done = []
+    stop = None
     for line in lines[1:]:
         fields = line.replace(",", "").split()
-        if fields[0] != "DONE" or fields[2] != "peak" or fields[4] != "GB" or fields[6] != "s":
-            raise SystemExit(f"FAIL pnr table: the run did not finish ({line})")
-        peak_gb = max(peak_gb, float(fields[3]))
-        elapsed = int(fields[5])
-        finished = fields[1] == "finish:"
-    if not finished:
-        raise SystemExit(f"FAIL pnr table: no finish stage in {path}")
-    return elapsed, peak_gb
+        if (len(fields) < 7 or fields[0] not in ("DONE", "STOP", "FAIL")
+                or fields[-5] != "peak" or fields[-3] != "GB" or fields[-1] != "s"):
+            raise SystemExit(f"FAIL pnr table: unparsed line in {path}: {line}")
+        peak_gb = max(peak_gb, float(fields[-4]))
+        elapsed = int(fields[-2])
+        if fields[0] == "DONE":
+            done.append(fields[1].rstrip(":"))
+        else:
+            stop = line
+    return done, elapsed, peak_gb, stop
+
+
+# Metrics prefix of each stage that reports the design's timing and size
+STAGE_METRICS = {
+    "floorplan": "floorplan",
+    "place": "detailedplace",
+    "cts": "cts",
+    "grt": "globalroute",
+}
+
+
+def print_rows(rows):
+    width = max(len(name) for name, _ in rows)
+    print(f"| {'result':<{width}} | figure |")
+    print(f"|{'-' * (width + 2)}|--------|")
+    for name, value in rows:
+        print(f"| {name:<{width}} | {value} |")
+
+
+def reached_rows(metrics, done, elapsed, peak_gb, stop):
+    """Figures of a run that ended before its finish stage, after its last timed stage.
+
+    They come from the flow's metrics, because the corner report is written
+    only by the finish stage.
+    """
+    timed = [stage for stage in done if stage in STAGE_METRICS]
+    if not timed:
+        raise SystemExit("FAIL pnr table: the run reached no stage with metrics")
+    stage = timed[-1]
+    prefix = STAGE_METRICS[stage]
+
+    def metric(name):
+        key = f"{prefix}__{name}"
+        if key not in metrics:
+            raise SystemExit(f"FAIL pnr table: the flow reported no {key}")
+        return metrics[key]
+
+    return [
+        ("last stage done", stage),
+        ("stopped", stop if stop else "no stop recorded"),
+        ("area (um^2)", f"{metric('design__instance__area'):.1f}"),
+        ("utilization", f"{100 * metric('design__instance__utilization'):.1f}%"),
+        ("standard cells", f"{metric('design__instance__count__stdcell')}"),
+        ("setup WNS (ps)", f"{metric('timing__setup__ws'):.1f}"),
+        ("setup TNS (ps)", f"{metric('timing__setup__tns'):.1f}"),
+        ("hold WNS (ps)", f"{metric('timing__hold__ws'):.1f}"),
+        ("run time (s)", f"{elapsed:,}"),
+        ("peak memory (GB)", f"{peak_gb:.1f}"),
+    ]
 
 
 def main():
@@ -93,6 +145,14 @@ def main():
         return 2
     report_dir, log_dir = sys.argv[1:3]
     metrics = load_metrics(log_dir)
+    status = load_status(sys.argv[3]) if len(sys.argv) == 4 else None
+
+    # A run that ended early gets its figures so far, and still fails
+    if status is not None and "finish" not in status[0]:
+        print_rows(reached_rows(metrics, *status))
+        print("FAIL pnr table: the run did not reach the end of its finish stage", file=sys.stderr)
+        return 1
+
     corners = load_corners(report_dir)
 
     def metric(name):
@@ -121,16 +181,11 @@ def main():
         if scene not in power:
             raise SystemExit(f"FAIL pnr table: no total power at {scene} in 6_finish.rpt")
         rows.append((f"power at {scene} (mW)", f"{1000 * power[scene]:.2f}"))
-    if len(sys.argv) == 4:
-        elapsed, peak_gb = load_status(sys.argv[3])
+    if status is not None:
+        _, elapsed, peak_gb, _ = status
         rows.append(("run time (s)", f"{elapsed:,}"))
         rows.append(("peak memory (GB)", f"{peak_gb:.1f}"))
-
-    width = max(len(name) for name, _ in rows)
-    print(f"| {'result':<{width}} | figure |")
-    print(f"|{'-' * (width + 2)}|--------|")
-    for name, value in rows:
-        print(f"| {name:<{width}} | {value} |")
+    print_rows(rows)
     return 0
 
 

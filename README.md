@@ -272,7 +272,7 @@ follow the first table.
 | saxpy on the whole small build's netlist, in Verilator | not run, because the build does not fit this machine (see the known issues) | `make gate-saxpy` |
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to Yosys's reading of the Liberty functions, and all 185 cells agree between the assignment and UDP forms (combinational cells over every vector with up to two unknown inputs, sequential cells over 4,000 random steps from unknown state) | `make gate-cells` |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
-| layout of the large build unit by unit, at reduced parameters | `aby_sched`, `aby_div` and `aby_simt` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` |
+| layout of the large build unit by unit, at reduced parameters | `aby_sched`, `aby_div`, `aby_simt`, `aby_alu` and `aby_ctrl` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` |
 | `.ci/run` on a clean clone, 8 cores | passed in 1,950 s on a quiet machine: lint and elaboration 177 s, `make test` 1,064 s with `make formal` beside it (both done at 1,241 s), then `make mutants`; not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
 
 The targets were measured by `make measure` on the measurement cases of
@@ -473,7 +473,7 @@ parameters. `rtl/cfg/layout` has 4 threads on 2 lanes, 4 warps, 2 RFC slots,
 lanes, a 2 KB L1 with 4 MSHRs and 2 fill buffers, and 1 KB of shared memory.
 `rtl/cfg/narrow` is the same on one lane and 2 warps, with one divider lane
 and one MRF lane a bank. We use it for units whose detailed routing at 2
-lanes would outgrow the 8 GB a run may take here. `aby_simt` at 2 lanes
+lanes would outgrow the 10 GB a run may take here. `aby_simt` at 2 lanes
 reached 6.2 GB halfway through its first pass, and `aby_ctrl` at 29,456
 cells passed 8 GB in its first pass.
 
@@ -513,6 +513,7 @@ run time covers synthesis through the finish stage with 3 threads (2 for
 | `aby_simt` | `narrow` (11,886 cells) | 1,636.8 | 12,959 | 31.9% | 0 | +524.3 / 0 | +45.2 | 0 | 1.94 / 3.07 | 2,808 | 4.7 | `make pnr PNR_BUILD=narrow PNR_TOP=aby_simt`, then `make pnr-table` with the same settings |
 | `aby_div` | `layout` (11,303 cells) | 1,456.9 | 13,201 | 33.2% | 0 | +598.9 / 0 | +46.2 | 0 | 2.87 / 4.60 | 2,940 | 5.5 | `make pnr PNR_BUILD=layout PNR_TOP=aby_div`, then `make pnr-table` with the same settings |
 | `aby_alu` | `narrow` (11,965 cells) | 1,547.8 | 13,435 | 32.1% | 0 | +682.4 / 0 | +31.2 | 0 | 3.13 / 5.16 | 1,638 (609 to global routing in a first run that was stopped at the start of detailed routing, then 1,029 for detailed routing and the finish stage on its result) | 4.6 | `make pnr PNR_BUILD=narrow PNR_TOP=aby_alu`, then `PNR_STAGES="route finish" make pnr PNR_BUILD=narrow PNR_TOP=aby_alu` and `make pnr-table` with the same settings |
+| `aby_ctrl` | `narrow` (29,205 cells) | 4,229.5 | 33,439 | 32.7% | 0 | +652.0 / 0 | +46.4 | 0 | 3.89 / 6.15 | 3,103 | 10.5 | `PNR_MEMORY_GB=12 PNR_TIME_LIMIT=9000 make pnr PNR_BUILD=narrow PNR_TOP=aby_ctrl`, then `make pnr-table` with the same settings |
 
 ## Known issues
 
@@ -639,10 +640,11 @@ on the small build (see below).
   load-store unit) and +800.1 ps (through the L1's accept and back) against
   +916.9, +1,012.8 and +1,064.7 ps. It was run by hand as `syn/synth.sh`
   runs it.
-- `make pnr` has routed 4 of the large build's 11 units, all at reduced
+- `make pnr` has routed 5 of the large build's 11 units, all at reduced
   parameters and none at full size: `aby_sched` and `aby_div` in
-  `rtl/cfg/layout` and `aby_simt` and `aby_alu` in `rtl/cfg/narrow` (see
-  Layout of the units). The other attempts did not route.
+  `rtl/cfg/layout` and `aby_simt`, `aby_alu` and `aby_ctrl` in
+  `rtl/cfg/narrow` (see Layout of the units). The other attempts did not
+  route.
   - `aby_simt` in `rtl/cfg/layout` (21,000 cells) was stopped by hand in its
     first detailed routing pass after 1,832 s. It had reached 6.2 GB and was
     still growing, and the machine was down to 2 GB free with a second run
@@ -659,8 +661,8 @@ on the small build (see below).
     memory limit 40% of the way through its first detailed routing pass,
     after 1,628 s at 8.1 GB. After global routing it had 33,768 standard
     cells at 32.7% utilization, a worst setup slack of +636.8 ps and hold of
-    +46.1 ps. `rtl/cfg/narrow` hardly shrinks it (29,205 cells), and no
-    second attempt was made before the deadline.
+    +46.1 ps. Its second attempt in `rtl/cfg/narrow` (29,205 cells) routed
+    with a 12 GB limit and peaked at 10.5 GB in the first two passes.
   - `aby_fetch`, `aby_rfc`, `aby_fpu`, `aby_mrf`, `aby_lsu` and `aby_l1d`
     were not run. In their smaller configuration they are 36,503 to 276,064
     cells. The routed units took 47 to 64 minutes and 4.6 to 5.5 GB for

@@ -164,8 +164,9 @@ memory limit (`PNR_TIME_LIMIT`, `PNR_MEMORY_GB`) and records in
 `pnr_status.txt` the stage it reached, its peak memory and what stopped it.
 `make pnr-table` reads the flow's reports and the run's status into one
 table (area, utilization, macros, setup WNS and TNS, hold WNS, DRC count,
-power, run time, peak memory) and fails on a missing section or a run that
-did not finish. `PNR_BUILD=small` selects the whole small build,
+power, run time, peak memory) and fails on a missing section. For a run that
+did not finish it prints the stop, the run time, the peak memory and the
+figures of the last stage it completed from the flow's metrics, then fails. `PNR_BUILD=small` selects the whole small build,
 `PNR_BUILD=layout` the reduced configuration of `rtl/cfg/layout` and
 `PNR_BUILD=narrow` the smaller one of `rtl/cfg/narrow` (see Layout of the
 units under Measured results).

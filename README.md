@@ -664,15 +664,43 @@ on the small build (see below).
     cells at 32.7% utilization, a worst setup slack of +636.8 ps and hold of
     +46.1 ps. Its second attempt in `rtl/cfg/narrow` (29,205 cells) routed
     with a 12 GB limit and peaked at 10.5 GB in the first two passes.
-  - `aby_fetch`, `aby_rfc`, `aby_fpu`, `aby_mrf`, `aby_lsu` and `aby_l1d`
-    were not run. In their smaller configuration they are 36,503 to 276,064
-    cells. The routed units took 47 to 64 minutes and 4.6 to 5.5 GB for
-    10,000 to 12,000 cells after synthesis, and `aby_ctrl` passed 8 GB at
-    29,456, so each of these would need several hours and more than the
-    8 GB a run may take here. No time was left for them after the units
-    above. The line paths of the load-store unit and the L1 do not shrink
-    with the parameters, which keeps the load-store unit at 128,527 cells
-    even on one lane.
+  - `aby_fetch` in `rtl/cfg/narrow` (36,503 cells) failed in clock tree
+    synthesis after 786 s at 1.0 GB. The hold repair after the clock tree
+    found 1,997 endpoints at up to -366 ps, inserted 7,736 buffers and
+    stopped at the repairer's buffer limit ("RSZ-0060 Max buffer count
+    reached") with -93.8 ps left. The endpoints are the instruction cache's
+    line buffer and the fetch PCs, which are loaded straight from ports (see
+    the next item). After placement it had 38,015 standard cells at 30.1%
+    utilization with its 16 macros, and a worst setup slack of +41.6 ps and
+    hold of +46.1 ps with ideal clocks. A smaller configuration would not
+    help, because the line buffer is as wide in every configuration.
+  - `aby_mrf` in `rtl/cfg/layout` (99,818 cells) was run through global
+    routing only (`PNR_STAGES="floorplan place cts grt"`), because its
+    detailed routing would need far more than 10 GB (`aby_ctrl` took
+    10.5 GB for 29,205 cells). It failed in clock tree synthesis the same
+    way as `aby_fetch`. The hold repair found 4,477 endpoints at up to
+    -369 ps (the operand holders, the write queue and the debug request),
+    inserted 20,146 buffers (12.8% more area) and stopped at the buffer
+    limit with -118.5 ps left. Before that, the setup repair had left one of
+    793 output endpoints at -1.0 ps from -252.1 ps. After placement it had
+    99,602 standard cells at 29.8% utilization, with a worst setup slack of
+    +66.3 ps and hold of +51.3 ps with ideal clocks. It took 2,646 s at a
+    peak of 2.0 GB (1,155 s to placement in a first run, which was stopped
+    in its clock tree step to leave memory for a routing run, then 1,491 s
+    for the clock tree step on its result with `PNR_STAGES="cts grt"`).
+  - `aby_rfc`, `aby_fpu`, `aby_lsu` and `aby_l1d` have not been run yet.
+- Unit layouts time their ports against the ideal clock edge
+  (`syn/constraints.sdc`: 50 ps minimum input delay, 500 ps maximum output
+  delay), while after clock tree synthesis the unit's flops see about
+  300 ps of insertion delay (283 to 318 ps in `aby_ctrl`). Every path from a
+  port into a flop therefore needs about 300 ps of hold buffers, and every
+  path from a flop to a port loses as much setup slack. `aby_ctrl` was
+  given 2,814 hold buffers on 1,777 endpoints, about a tenth of its cells,
+  and `aby_fetch` and `aby_mrf` run out of the repairer's buffer budget.
+  Inside the SM the driving and receiving flops of every unit sit on the
+  same clock tree, so these paths are not real. The port delays would have
+  to be taken against a virtual clock that carries the expected insertion
+  delay.
 - The whole small build stopped after synthesis (design-review row D5). The
   reduced whole SM (`rtl/cfg/layout`) is still 690,366 cells, because the L1,
   the instruction cache and the 128-byte line paths do not shrink with lanes

@@ -688,7 +688,18 @@ on the small build (see below).
     peak of 2.0 GB (1,155 s to placement in a first run, which was stopped
     in its clock tree step to leave memory for a routing run, then 1,491 s
     for the clock tree step on its result with `PNR_STAGES="cts grt"`).
-  - `aby_rfc`, `aby_fpu`, `aby_lsu` and `aby_l1d` have not been run yet.
+  - `aby_fpu` in `rtl/cfg/narrow` (39,571 cells) was stopped by its 10 GB
+    memory limit 70% of the way through its first detailed routing pass,
+    after 2,267 s. It ran with 2 router threads (`NUM_CORES=2`) to see
+    whether fewer threads lower the peak. Per 1,000 cells it held 0.23 GB
+    at 70% of the first pass against 0.26 GB for `aby_ctrl` with 3 threads,
+    which is too small a saving to fit the unit, and the pass ran at about
+    half the speed. After global routing it had 42,702 standard cells at
+    31.7% utilization, a worst setup slack of +165.2 ps and hold of
+    +21.1 ps. `rtl/cfg/narrow` is its smallest configuration, and most of
+    it is the SFU's table of constants, which does not shrink with lanes or
+    warps.
+  - `aby_rfc`, `aby_lsu` and `aby_l1d` have not been run yet.
 - Unit layouts time their ports against the ideal clock edge
   (`syn/constraints.sdc`: 50 ps minimum input delay, 500 ps maximum output
   delay), while after clock tree synthesis the unit's flops see about

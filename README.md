@@ -696,9 +696,9 @@ on the small build (see below).
     which is too small a saving to fit the unit, and the pass ran at about
     half the speed. After global routing it had 42,702 standard cells at
     31.7% utilization, a worst setup slack of +165.2 ps and hold of
-    +21.1 ps. `rtl/cfg/narrow` is its smallest configuration, and most of
-    it is the SFU's table of constants, which does not shrink with lanes or
-    warps.
+    +21.1 ps. `rtl/cfg/narrow` is its smallest configuration. Over half of
+    the unit is its single SFU lane (16,124 cells after synthesis) and that
+    lane's table of constants (6,271), which no parameter makes smaller.
   - `aby_rfc`, `aby_lsu` and `aby_l1d` have not been run yet.
 - Unit layouts time their ports against the ideal clock edge
   (`syn/constraints.sdc`: 50 ps minimum input delay, 500 ps maximum output

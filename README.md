@@ -490,10 +490,10 @@ The cell counts below are after the flow's synthesis step
 | `aby_alu` | 320,396 | 22,276 | 11,965 |
 | `aby_ctrl` | 66,335 | 29,456 | 29,205 |
 | `aby_fetch` | 172,113 | 42,303 | 36,503 |
-| `aby_rfc` | 1,230,899 | 44,571 | 42,292 |
+| `aby_rfc` | 1,230,899 | 44,571 | 42,372 |
 | `aby_fpu` | 752,085 | 54,701 | 39,571 |
 | `aby_mrf` | 851,296 | 99,818 | |
-| `aby_lsu` | 598,199 | 129,758 | 128,527 |
+| `aby_lsu` | 598,199 | 129,758 | 131,709 |
 | `aby_l1d` | 685,793 | 276,064 | |
 
 Some units shrink far less than the lanes and warps. The instruction cache
@@ -699,7 +699,24 @@ on the small build (see below).
     +21.1 ps. `rtl/cfg/narrow` is its smallest configuration. Over half of
     the unit is its single SFU lane (16,124 cells after synthesis) and that
     lane's table of constants (6,271), which no parameter makes smaller.
-  - `aby_rfc`, `aby_lsu` and `aby_l1d` have not been run yet.
+  - `aby_lsu` in `rtl/cfg/narrow` (131,709 cells) was run through global
+    routing only, because its detailed routing would need several times
+    the 10 GB a run may take. Its clock tree step closed hold on 4,952
+    endpoints (up to -510 ps before repair) with 4,821 buffers and left
+    setup at +0.5 ps. After it, the unit had 138,334 standard cells at
+    32.3% utilization, and the step finished after 2,227 s at a peak of
+    2.2 GB. Global routing was still running when these notes were written.
+  - `aby_rfc` in `rtl/cfg/narrow` (42,372 cells) was still in its clock tree
+    step when these notes were written, with 2 router threads and a 10 GB
+    limit. After placement it had 47,758 standard cells at 31.5%
+    utilization, a worst setup slack of -445.6 ps with ideal clocks and a
+    hold slack of +48.2 ps. Its detailed routing is expected to pass 10 GB
+    like `aby_fpu`.
+  - `aby_l1d` (276,064 cells in `rtl/cfg/layout`) has not been run. Its
+    global-routing run was to follow `aby_lsu` on the one slot kept for such
+    runs beside the routing runs, and `aby_mrf` and `aby_lsu` took 44 and
+    over 50 minutes there, most of it in the hold repair after the clock
+    tree. It was not synthesized in `rtl/cfg/narrow` either.
 - Unit layouts time their ports against the ideal clock edge
   (`syn/constraints.sdc`: 50 ps minimum input delay, 500 ps maximum output
   delay), while after clock tree synthesis the unit's flops see about

@@ -676,8 +676,9 @@ on the small build (see below).
     help, because the line buffer is as wide in every configuration.
   - `aby_mrf` in `rtl/cfg/layout` (99,818 cells) was run through global
     routing only (`PNR_STAGES="floorplan place cts grt"`), because its
-    detailed routing would need far more than 10 GB (`aby_ctrl` took
-    10.5 GB for 29,205 cells). It failed in clock tree synthesis the same
+    detailed routing would need far more than 10 GB. `aby_ctrl` peaked at
+    10.5 GB with 33,439 cells after global routing, about 0.31 GB for every
+    1,000 cells, which puts this unit near 31 GB. It failed in clock tree synthesis the same
     way as `aby_fetch`. The hold repair found 4,477 endpoints at up to
     -369 ps (the operand holders, the write queue and the debug request),
     inserted 20,146 buffers (12.8% more area) and stopped at the buffer
@@ -700,8 +701,8 @@ on the small build (see below).
     the unit is its single SFU lane (16,124 cells after synthesis) and that
     lane's table of constants (6,271), which no parameter makes smaller.
   - `aby_lsu` in `rtl/cfg/narrow` (131,709 cells) was run through global
-    routing only, because its detailed routing would need several times
-    the 10 GB a run may take. Its clock tree step closed hold on 4,952
+    routing only, because its detailed routing would need about 43 GB at
+    the rate of `aby_ctrl`. Its clock tree step closed hold on 4,952
     endpoints (up to -510 ps before repair) with 4,821 buffers and left
     setup at +0.5 ps. After it, the unit had 138,334 standard cells at
     32.3% utilization, and the step finished after 2,227 s at a peak of

@@ -706,10 +706,10 @@ on the small build (see below).
     endpoints (up to -510 ps before repair) with 4,821 buffers and left
     setup at +0.5 ps. After it, the unit had 138,334 standard cells at
     32.3% utilization, and the step finished after 2,227 s at a peak of
-    2.2 GB. Global routing was still running when these notes were written.
-  - `aby_rfc` in `rtl/cfg/narrow` (42,372 cells) was still in its clock tree
-    step when these notes were written, with 2 router threads and a 10 GB
-    limit. After placement it had 47,758 standard cells at 31.5%
+    2.2 GB. Its global routing was still running at the time of writing.
+  - `aby_rfc` in `rtl/cfg/narrow` (42,372 cells) was still in the setup
+    repair of its clock tree step at the time of writing, with 2 router
+    threads and a 10 GB limit. After placement it had 47,758 standard cells at 31.5%
     utilization, a worst setup slack of -445.6 ps with ideal clocks and a
     hold slack of +48.2 ps. Its detailed routing is expected to pass 10 GB
     like `aby_fpu`.

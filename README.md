@@ -726,10 +726,10 @@ on the small build (see below).
   path from a flop to a port loses as much setup slack. `aby_ctrl` was
   given 2,814 hold buffers on 1,777 endpoints, about a tenth of its cells,
   and `aby_fetch` and `aby_mrf` run out of the repairer's buffer budget.
-  Inside the SM the driving and receiving flops of every unit sit on the
-  same clock tree, so these paths are not real. The port delays would have
-  to be taken against a virtual clock that carries the expected insertion
-  delay.
+  Inside the SM the flops on both sides of a unit's port sit on the same
+  clock tree, so these hold violations and lost slack do not arise there.
+  The port delays would have to be taken against a virtual clock that
+  carries the expected insertion delay.
 - The whole small build stopped after synthesis (design-review row D5). The
   reduced whole SM (`rtl/cfg/layout`) is still 690,366 cells, because the L1,
   the instruction cache and the 128-byte line paths do not shrink with lanes

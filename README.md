@@ -678,8 +678,8 @@ on the small build (see below).
     routing only (`PNR_STAGES="floorplan place cts grt"`), because its
     detailed routing would need far more than 10 GB. `aby_ctrl` peaked at
     10.5 GB with 33,439 cells after global routing, about 0.31 GB for every
-    1,000 cells, which puts this unit near 31 GB. It failed in clock tree synthesis the same
-    way as `aby_fetch`. The hold repair found 4,477 endpoints at up to
+    1,000 cells, which puts this unit near 31 GB. It failed in clock tree
+    synthesis the same way as `aby_fetch`. The hold repair found 4,477 endpoints at up to
     -369 ps (the operand holders, the write queue and the debug request),
     inserted 20,146 buffers (12.8% more area) and stopped at the buffer
     limit with -118.5 ps left. Before that, the setup repair had left one of
@@ -709,8 +709,8 @@ on the small build (see below).
     2.2 GB. Its global routing was still running at the time of writing.
   - `aby_rfc` in `rtl/cfg/narrow` (42,372 cells) was still in the setup
     repair of its clock tree step at the time of writing, with 2 router
-    threads and a 10 GB limit. After placement it had 47,758 standard cells at 31.5%
-    utilization, a worst setup slack of -445.6 ps with ideal clocks and a
+    threads and a 10 GB limit. After placement it had 47,758 standard
+    cells at 31.5% utilization, a worst setup slack of -445.6 ps with ideal clocks and a
     hold slack of +48.2 ps. Its detailed routing is expected to pass 10 GB
     like `aby_fpu`.
   - `aby_l1d` (276,064 cells in `rtl/cfg/layout`) has not been run. Its

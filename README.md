@@ -168,8 +168,9 @@ memory limit (`PNR_TIME_LIMIT`, `PNR_MEMORY_GB`) and records in
 `pnr_status.txt` the stage it reached, its peak memory and what stopped it.
 `make pnr-table` reads the flow's reports and the run's status into one
 table (area, utilization, macros, setup WNS and TNS, hold WNS, DRC count,
-power, run time, peak memory) and fails on a missing section or a run that
-did not finish. `PNR_BUILD=small` selects the whole small build,
+power, run time, peak memory) and fails on a missing section. For a run that
+did not finish it prints the stop, the run time, the peak memory and the
+figures of the last stage it completed from the flow's metrics, then fails. `PNR_BUILD=small` selects the whole small build,
 `PNR_BUILD=layout` the reduced configuration of `rtl/cfg/layout` and
 `PNR_BUILD=narrow` the smaller one of `rtl/cfg/narrow` (see Layout of the
 units under Measured results).
@@ -301,7 +302,7 @@ follow the first table.
 | saxpy on the whole small build's netlist, in Icarus, on the netlist of commit ced70fa | not finished: compile 349 s at 8.2 GB, then 2,000 cycles in 16 minutes at 2.2 GB from the zero start (2.5 cycles a second during launch, 1.8 once the kernel runs), so the 7,115 cycles that saxpy takes on the RTL in this testbench need about an hour, and the run had not ended when these figures were written (see the known issues) | `make gate-saxpy` |
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to Yosys's reading of the Liberty functions, and all 185 cells agree between the assignment and UDP forms (combinational cells over every vector with up to two unknown inputs, sequential cells over 4,000 random steps from unknown state) | `make gate-cells` |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
-| layout of the large build unit by unit, at reduced parameters | `aby_sched`, `aby_div` and `aby_simt` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` |
+| layout of the large build unit by unit, at reduced parameters | `aby_sched`, `aby_div`, `aby_simt`, `aby_alu` and `aby_ctrl` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` |
 | `.ci/run` on a clean clone, 8 cores | passed in 1,950 s on a quiet machine: lint and elaboration 177 s, `make test` 1,064 s with `make formal` beside it (both done at 1,241 s), then `make mutants`; not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
 
 The table below gives the whole small build's worst path across each unit
@@ -535,7 +536,7 @@ parameters. `rtl/cfg/layout` has 4 threads on 2 lanes, 4 warps, 2 RFC slots,
 lanes, a 2 KB L1 with 4 MSHRs and 2 fill buffers, and 1 KB of shared memory.
 `rtl/cfg/narrow` is the same on one lane and 2 warps, with one divider lane
 and one MRF lane a bank. We use it for units whose detailed routing at 2
-lanes would outgrow the 8 GB a run may take here. `aby_simt` at 2 lanes
+lanes would outgrow the 10 GB a run may take here. `aby_simt` at 2 lanes
 reached 6.2 GB halfway through its first pass, and `aby_ctrl` at 29,456
 cells passed 8 GB in its first pass.
 
@@ -551,10 +552,10 @@ The cell counts below are after the flow's synthesis step
 | `aby_alu` | 320,396 | 22,276 | 11,965 |
 | `aby_ctrl` | 66,335 | 29,456 | 29,205 |
 | `aby_fetch` | 172,113 | 42,303 | 36,503 |
-| `aby_rfc` | 1,230,899 | 44,571 | 42,292 |
+| `aby_rfc` | 1,230,899 | 44,571 | 42,372 |
 | `aby_fpu` | 752,085 | 54,701 | 39,571 |
 | `aby_mrf` | 851,296 | 99,818 | |
-| `aby_lsu` | 598,199 | 129,758 | 128,527 |
+| `aby_lsu` | 598,199 | 129,758 | 131,709 |
 | `aby_l1d` | 685,793 | 276,064 | |
 
 Some units shrink far less than the lanes and warps. The instruction cache
@@ -575,6 +576,7 @@ run time covers synthesis through the finish stage with 3 threads (2 for
 | `aby_simt` | `narrow` (11,886 cells) | 1,636.8 | 12,959 | 31.9% | 0 | +524.3 / 0 | +45.2 | 0 | 1.94 / 3.07 | 2,808 | 4.7 | `make pnr PNR_BUILD=narrow PNR_TOP=aby_simt`, then `make pnr-table` with the same settings |
 | `aby_div` | `layout` (11,303 cells) | 1,456.9 | 13,201 | 33.2% | 0 | +598.9 / 0 | +46.2 | 0 | 2.87 / 4.60 | 2,940 | 5.5 | `make pnr PNR_BUILD=layout PNR_TOP=aby_div`, then `make pnr-table` with the same settings |
 | `aby_alu` | `narrow` (11,965 cells) | 1,547.8 | 13,435 | 32.1% | 0 | +682.4 / 0 | +31.2 | 0 | 3.13 / 5.16 | 1,638 (609 to global routing in a first run that was stopped at the start of detailed routing, then 1,029 for detailed routing and the finish stage on its result) | 4.6 | `make pnr PNR_BUILD=narrow PNR_TOP=aby_alu`, then `PNR_STAGES="route finish" make pnr PNR_BUILD=narrow PNR_TOP=aby_alu` and `make pnr-table` with the same settings |
+| `aby_ctrl` | `narrow` (29,205 cells) | 4,229.5 | 33,439 | 32.7% | 0 | +652.0 / 0 | +46.4 | 0 | 3.89 / 6.15 | 3,103 | 10.5 | `PNR_MEMORY_GB=12 PNR_TIME_LIMIT=9000 make pnr PNR_BUILD=narrow PNR_TOP=aby_ctrl`, then `make pnr-table` with the same settings |
 
 ## Known issues
 
@@ -759,10 +761,11 @@ listed in `dv/tests/known_failures.txt`, which lists no test now.
   load-store unit) and +800.1 ps (through the L1's accept and back) against
   +916.9, +1,012.8 and +1,064.7 ps. It was run by hand as `syn/synth.sh`
   runs it.
-- `make pnr` has routed 4 of the large build's 11 units, all at reduced
+- `make pnr` has routed 5 of the large build's 11 units, all at reduced
   parameters and none at full size: `aby_sched` and `aby_div` in
-  `rtl/cfg/layout` and `aby_simt` and `aby_alu` in `rtl/cfg/narrow` (see
-  Layout of the units). The other attempts did not route.
+  `rtl/cfg/layout` and `aby_simt`, `aby_alu` and `aby_ctrl` in
+  `rtl/cfg/narrow` (see Layout of the units). The other attempts did not
+  route.
   - `aby_simt` in `rtl/cfg/layout` (21,000 cells) was stopped by hand in its
     first detailed routing pass after 1,832 s. It had reached 6.2 GB and was
     still growing, and the machine was down to 2 GB free with a second run
@@ -779,17 +782,74 @@ listed in `dv/tests/known_failures.txt`, which lists no test now.
     memory limit 40% of the way through its first detailed routing pass,
     after 1,628 s at 8.1 GB. After global routing it had 33,768 standard
     cells at 32.7% utilization, a worst setup slack of +636.8 ps and hold of
-    +46.1 ps. `rtl/cfg/narrow` hardly shrinks it (29,205 cells), and no
-    second attempt was made before the deadline.
-  - `aby_fetch`, `aby_rfc`, `aby_fpu`, `aby_mrf`, `aby_lsu` and `aby_l1d`
-    were not run. In their smaller configuration they are 36,503 to 276,064
-    cells. The routed units took 47 to 64 minutes and 4.6 to 5.5 GB for
-    10,000 to 12,000 cells after synthesis, and `aby_ctrl` passed 8 GB at
-    29,456, so each of these would need several hours and more than the
-    8 GB a run may take here. No time was left for them after the units
-    above. The line paths of the load-store unit and the L1 do not shrink
-    with the parameters, which keeps the load-store unit at 128,527 cells
-    even on one lane.
+    +46.1 ps. Its second attempt in `rtl/cfg/narrow` (29,205 cells) routed
+    with a 12 GB limit and peaked at 10.5 GB in the first two passes.
+  - `aby_fetch` in `rtl/cfg/narrow` (36,503 cells) failed in clock tree
+    synthesis after 786 s at 1.0 GB. The hold repair after the clock tree
+    found 1,997 endpoints at up to -366 ps, inserted 7,736 buffers and
+    stopped at the repairer's buffer limit ("RSZ-0060 Max buffer count
+    reached") with -93.8 ps left. The endpoints are the instruction cache's
+    line buffer and the fetch PCs, which are loaded straight from ports (see
+    the next item). After placement it had 38,015 standard cells at 30.1%
+    utilization with its 16 macros, and a worst setup slack of +41.6 ps and
+    hold of +46.1 ps with ideal clocks. A smaller configuration would not
+    help, because the line buffer is as wide in every configuration.
+  - `aby_mrf` in `rtl/cfg/layout` (99,818 cells) was run through global
+    routing only (`PNR_STAGES="floorplan place cts grt"`), because its
+    detailed routing would need far more than 10 GB. `aby_ctrl` peaked at
+    10.5 GB with 33,439 cells after global routing, about 0.31 GB for every
+    1,000 cells, which puts this unit near 31 GB. It failed in clock tree
+    synthesis the same way as `aby_fetch`. The hold repair found 4,477 endpoints at up to
+    -369 ps (the operand holders, the write queue and the debug request),
+    inserted 20,146 buffers (12.8% more area) and stopped at the buffer
+    limit with -118.5 ps left. Before that, the setup repair had left one of
+    793 output endpoints at -1.0 ps from -252.1 ps. After placement it had
+    99,602 standard cells at 29.8% utilization, with a worst setup slack of
+    +66.3 ps and hold of +51.3 ps with ideal clocks. It took 2,646 s at a
+    peak of 2.0 GB (1,155 s to placement in a first run, which was stopped
+    in its clock tree step to leave memory for a routing run, then 1,491 s
+    for the clock tree step on its result with `PNR_STAGES="cts grt"`).
+  - `aby_fpu` in `rtl/cfg/narrow` (39,571 cells) was stopped by its 10 GB
+    memory limit 70% of the way through its first detailed routing pass,
+    after 2,267 s. It ran with 2 router threads (`NUM_CORES=2`) to see
+    whether fewer threads lower the peak. Per 1,000 cells it held 0.23 GB
+    at 70% of the first pass against 0.26 GB for `aby_ctrl` with 3 threads,
+    which is too small a saving to fit the unit, and the pass ran at about
+    half the speed. After global routing it had 42,702 standard cells at
+    31.7% utilization, a worst setup slack of +165.2 ps and hold of
+    +21.1 ps. `rtl/cfg/narrow` is its smallest configuration. Over half of
+    the unit is its single SFU lane (16,124 cells after synthesis) and that
+    lane's table of constants (6,271), which no parameter makes smaller.
+  - `aby_lsu` in `rtl/cfg/narrow` (131,709 cells) was run through global
+    routing only, because its detailed routing would need about 43 GB at
+    the rate of `aby_ctrl`. Its clock tree step closed hold on 4,952
+    endpoints (up to -510 ps before repair) with 4,821 buffers and left
+    setup at +0.5 ps. After it, the unit had 138,334 standard cells at
+    32.3% utilization, and the step finished after 2,227 s at a peak of
+    2.2 GB. Its global routing was still running at the time of writing.
+  - `aby_rfc` in `rtl/cfg/narrow` (42,372 cells) was still in the setup
+    repair of its clock tree step at the time of writing, with 2 router
+    threads and a 10 GB limit. After placement it had 47,758 standard
+    cells at 31.5% utilization, a worst setup slack of -445.6 ps with ideal clocks and a
+    hold slack of +48.2 ps. Its detailed routing is expected to pass 10 GB
+    like `aby_fpu`.
+  - `aby_l1d` (276,064 cells in `rtl/cfg/layout`) has not been run. Its
+    global-routing run was to follow `aby_lsu` on the one slot kept for such
+    runs beside the routing runs, and `aby_mrf` and `aby_lsu` took 44 and
+    over 50 minutes there, most of it in the hold repair after the clock
+    tree. It was not synthesized in `rtl/cfg/narrow` either.
+- Unit layouts time their ports against the ideal clock edge
+  (`syn/constraints.sdc`: 50 ps minimum input delay, 500 ps maximum output
+  delay), while after clock tree synthesis the unit's flops see about
+  300 ps of insertion delay (283 to 318 ps in `aby_ctrl`). Every path from a
+  port into a flop therefore needs about 300 ps of hold buffers, and every
+  path from a flop to a port loses as much setup slack. `aby_ctrl` was
+  given 2,814 hold buffers on 1,777 endpoints, about a tenth of its cells,
+  and `aby_fetch` and `aby_mrf` run out of the repairer's buffer budget.
+  Inside the SM the flops on both sides of a unit's port sit on the same
+  clock tree, so these hold violations and lost slack do not arise there.
+  The port delays would have to be taken against a virtual clock that
+  carries the expected insertion delay.
 - The whole small build stopped after synthesis (design-review row D5). The
   reduced whole SM (`rtl/cfg/layout`) is still 690,366 cells, because the L1,
   the instruction cache and the 128-byte line paths do not shrink with lanes

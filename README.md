@@ -277,13 +277,13 @@ follow the first table.
 | result | figure | make target |
 |---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` (in `.ci/run`) |
-| top-level tests against the reference model, both builds | 166 of 167 runs pass (84 large, 83 small), the random programs of seeds 1 to 8, `held_load_x0` and the 18 load cases of the held global-load path among them; `atomic_fp_issue` failed on the small build (it passes since the memory-bound limit, next row); the reference model alone passes all 182 of its runs, the DEAD-hint liveness check of the six suite kernels among them. The 14 cases added after that run (`fp_issue_*`, `held_flush*`, `held_many*`, `held_kill_exit*`, `load_upper_beat*`, `bypass_load_upper_beat` and `load_line_split`) with the random programs of seeds 1 to 8: 37 of 44 runs of the SM pass, and 7 failed (`fp_issue_bank_storm` and `fp_issue_scatter` on both builds, `fp_issue_atomic_one`, `bypass_load_upper_beat` and `load_line_split` on the small build, `load_line_split` from a second run after it was cut down to the failing offset), of which the five `fp_issue_*` runs pass since the memory-bound limit and the two others are listed; the model alone passes all 44. After the return-path fix of design-review row G14, `bypass_load_upper_beat`, `load_line_split`, `load_upper_beat` and `load_upper_beat_slow` pass on both builds and leave the known failures, and the 18 load cases, `held_load_x0`, `load_high_lanes`, `bypass_load_high_lanes` and the random programs of seeds 1 to 4 pass on both builds (25 of 25 runs a build); the other cases were not run again | `make -f dv/top.mk` (in `make test`); the added cases by `make -f dv/top.mk BUILDS="large small" TOP_TESTS="random_1 ... random_8 <cases>" MODEL_TESTS=<same>` |
-| top-level cases of the memory-bound limit (design-review rows C1 to C7), both builds, this tree's RTL | `atomic_fp_issue`, random programs 1 to 4, `sgemm_l2_200`, `histogram`, `histogram_limit2` (small build only), `saxpy`, `stencil`, `fault_younger_window`, `fence_mixed` and `load_demote`: 25 of 25 runs of the SM and 26 of 26 model runs pass; the 14 cases added by the verification team (the four `fp_issue_*` cases among them): 26 of 28 runs of the SM pass and the 2 listed MRF write-counter failures of the small build fail as listed, 28 of 28 model runs pass. Longest FP stall (bound 64) small / large: `atomic_fp_issue` 28 / 5 (416 / 10 before), `fp_issue_atomic_one` 16 / 5, `fp_issue_bank_storm` 22 / 3, `fp_issue_scatter` 32 / 11, `fp_issue_atomic_data` 30 / 4. The `sched` and `regpath` unit testbenches pass on both builds, and lint and elaboration pass | `make -f dv/top.mk BUILDS="small large" TOP_TESTS=<cases> MODEL_TESTS=<same>`; `make unit TEST=sched`, `make unit TEST=regpath`, `make lint elab` |
+| top-level tests against the reference model, both builds | 199 of 199 runs of the SM pass (100 large, 99 small) and the reference model alone passes all 214 of its runs, with no test listed as a known failure: the random programs of seeds 1 to 8, the kernel suite, the directed cases, the 18 load cases of the held global-load path, the verification team's 14 cases of memory work beside FP issue, held loads under flushes, kills and exits and loads of the small build's second beat (`fp_issue_*`, `held_flush*`, `held_many*`, `held_kill_exit*`, `load_upper_beat*`, `bypass_load_upper_beat`, `load_line_split`), and `load_high_lanes` and `bypass_load_high_lanes` among them. Before the memory-bound limit and the return-path fix of design-review row G14, `atomic_fp_issue` and four runs of the `fp_issue_*` cases failed their FP-stall bound and `bypass_load_upper_beat` and `load_line_split` failed the small build's MRF write-counter check | `make -f dv/top.mk` (in `make test`, clean-clone `.ci/run` below) |
+| top-level cases of the memory-bound limit (design-review rows C1 to C7), both builds, this tree's RTL | `atomic_fp_issue`, random programs 1 to 4, `sgemm_l2_200`, `histogram`, `histogram_limit2` (small build only), `saxpy`, `stencil`, `fault_younger_window`, `fence_mixed` and `load_demote`: 25 of 25 runs of the SM and 26 of 26 model runs pass; the 14 cases added by the verification team (the four `fp_issue_*` cases among them): 26 of 28 runs of the SM pass on the limit alone, the other 2 being the MRF write-counter cases that the return-path fix of row G14 makes pass, 28 of 28 model runs pass. Longest FP stall (bound 64) small / large: `atomic_fp_issue` 28 / 5 (416 / 10 before), `fp_issue_atomic_one` 16 / 5, `fp_issue_bank_storm` 22 / 3, `fp_issue_scatter` 32 / 11, `fp_issue_atomic_data` 30 / 4. The `sched` and `regpath` unit testbenches pass on both builds, and lint and elaboration pass | `make -f dv/top.mk BUILDS="small large" TOP_TESTS=<cases> MODEL_TESTS=<same>`; `make unit TEST=sched`, `make unit TEST=regpath`, `make lint elab` |
 | random programs outside CI | large and small seeds 57 to 72 and 73 to 88, 64 of 64 runs of the SM pass against the model on this tree (the model alone 64 of 64); seeds 9 to 16, 16 of 16 runs of the SM pass against the model on this tree, and seeds 41 to 56, 32 of 32 runs, on this tree's RTL before a commit that only reformats two RTL files; seeds 17 to 40 (with their generator weights, faults and bus errors among them, twelve programs of 9 to 40 carrying one), 48 of 48 runs on the tree before the held global-load path and the checker rule of design-review row E5; the monitor rejects a third instruction issued past a warp's own fault | `make random SEEDS=57-72`, `make random SEEDS=73-88`, `make random SEEDS=9-16`, `make random SEEDS=9-24`, `make random SEEDS=25-40` |
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.7% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent (its extra loop iteration indexes out of range) | `make mutants` |
-| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 114 s, 10 s and 58 s in the clean-clone run below; the MRF half of register coherence (every read of the MRF returns the latest queued value, registers 0 to 7, with the RFC's rules as assumptions) proved unbounded by k-induction in two tasks, at the formal configuration's 4-place write queue (`mrfpath:facts` 6 s, `mrfpath:prove` 15 s) and, before the queue was reduced, at 8 places (19 s and 37 s); register coherence of the whole register path not proved for written values, bounded or unbounded: at 3 RFC entries a slot and a 4-place write queue `regpath:bmc` finds no counterexample on any path of up to 7 cycles (steps 0 to 6, 68 s), which holds no read of a value written by a unit (the first is at step 9 or 10, `reach_read`); a full write queue is reached at step 3 (`reach_full`) and the end of a full flush walk that met a full queue at step 8 (`reach_walk`), see the known issues | `make formal` |
+| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 285 s, 12 s and 93 s in the clean-clone run below (on a machine also running layouts); the MRF half of register coherence (every read of the MRF returns the latest queued value, registers 0 to 7, with the RFC's rules as assumptions) proved unbounded by k-induction in two tasks, at the formal configuration's 4-place write queue (`mrfpath:facts` 28 s, `mrfpath:prove` 70 s in the clean-clone run) and, before the queue was reduced, at 8 places (19 s and 37 s); register coherence of the whole register path not proved for written values, bounded or unbounded: at 3 RFC entries a slot and a 4-place write queue `regpath:bmc` finds no counterexample on any path of up to 7 cycles (steps 0 to 6, 331 s in the clean-clone run), which holds no read of a value written by a unit (the first is at step 9 or 10, `reach_read`); a full write queue is reached at step 3 (`reach_full`) and the end of a full flush walk that met a full queue at step 8 (`reach_walk`), see the known issues | `make formal` |
 | SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
 | MRF write queue at two results a cycle under bypass | large 1.90 writes retired a cycle with no write-back stall | `make unit TEST=regpath` |
@@ -303,7 +303,7 @@ follow the first table.
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to Yosys's reading of the Liberty functions, and all 185 cells agree between the assignment and UDP forms (combinational cells over every vector with up to two unknown inputs, sequential cells over 4,000 random steps from unknown state) | `make gate-cells` |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
 | layout of the large build unit by unit, at reduced parameters | `aby_sched`, `aby_div`, `aby_simt`, `aby_alu` and `aby_ctrl` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` |
-| `.ci/run` on a clean clone, 8 cores | passed in 1,950 s on a quiet machine: lint and elaboration 177 s, `make test` 1,064 s with `make formal` beside it (both done at 1,241 s), then `make mutants`; not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | 2,221 s on a machine that also ran a layout and a gate-level simulation: lint and elaboration 129 s, `make test` 1,512 s with `make formal` beside it (both done at 1,641 s), then `make mutants`, which failed only because the load-store return fix had moved the line of mutant M23 by two lines; with the table's line corrected, M23 is killed (`scripts/mutants.py run --ids M23`). On a quiet machine the tree before took 1,950 s. Not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
 
 The table below gives the whole small build's worst path across each unit
 boundary, from the OpenSTA run in the table above (commit ced70fa). Each is

@@ -826,7 +826,10 @@ listed in `dv/tests/known_failures.txt`, which lists no test now.
     endpoints (up to -510 ps before repair) with 4,821 buffers and left
     setup at +0.5 ps. After it, the unit had 138,334 standard cells at
     32.3% utilization, and the step finished after 2,227 s at a peak of
-    2.2 GB. Its global routing was still running at the time of writing.
+    2.2 GB. Its global routing then finished in 1,479 s at 3.5 GB (read
+    from the flow's own log, because the run's status file lost its last
+    line when the run's script was stopped): 138,348 standard cells at 32.3%
+    utilization, a worst setup slack of -2.2 ps and hold of +44.0 ps.
   - `aby_rfc` in `rtl/cfg/narrow` (42,372 cells) was still in the setup
     repair of its clock tree step at the time of writing, with 2 router
     threads and a 10 GB limit. After placement it had 47,758 standard

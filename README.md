@@ -283,7 +283,7 @@ follow the first table.
 | single-thread kernels against qemu-riscv32 | 6 of 6 programs agree register by register | `make isa-check` (in `make test`) |
 | coverage of `rtl/` over the unit tests and top-level runs of `make test`, both builds | 98.7% of line points and 99.6% of branches (lowest unit `aby_fetch`, 97.0% of lines), with one exclusion (see the known issues); 16 of 16 cover points hit, the five corner cases of the requirements and a full MRF write queue among them | `make test` |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent (its extra loop iteration indexes out of range) | `make mutants` |
-| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 285 s, 12 s and 93 s in the clean-clone run below (on a machine also running layouts); the MRF half of register coherence (every read of the MRF returns the latest queued value, registers 0 to 7, with the RFC's rules as assumptions) proved unbounded by k-induction in two tasks, at the formal configuration's 4-place write queue (`mrfpath:facts` 28 s, `mrfpath:prove` 70 s in the clean-clone run) and, before the queue was reduced, at 8 places (19 s and 37 s); register coherence of the whole register path not proved for written values, bounded or unbounded: at 3 RFC entries a slot and a 4-place write queue `regpath:bmc` finds no counterexample on any path of up to 7 cycles (steps 0 to 6, 331 s in the clean-clone run), which holds no read of a value written by a unit (the first is at step 9 or 10, `reach_read`); a full write queue is reached at step 3 (`reach_full`) and the end of a full flush walk that met a full queue at step 8 (`reach_walk`), see the known issues | `make formal` |
+| proofs at 4 warps and 2 lanes | pool conservation, the issue bound and the promotion bound (with lazy barrier demotion) proved unbounded by k-induction, 130 s, 6 s and 59 s in the clean-clone run below; the MRF half of register coherence (every read of the MRF returns the latest queued value, registers 0 to 7, with the RFC's rules as assumptions) proved unbounded by k-induction in two tasks, at the formal configuration's 4-place write queue (`mrfpath:facts` 18 s, `mrfpath:prove` 38 s in the clean-clone run) and, before the queue was reduced, at 8 places (19 s and 37 s); register coherence of the whole register path not proved for written values, bounded or unbounded: at 3 RFC entries a slot and a 4-place write queue `regpath:bmc` finds no counterexample on any path of up to 7 cycles (steps 0 to 6, 158 s in the clean-clone run), which holds no read of a value written by a unit (the first is at step 9 or 10, `reach_read`); a full write queue is reached at step 3 (`reach_full`) and the end of a full flush walk that met a full queue at step 8 (`reach_walk`), see the known issues | `make formal` |
 | SFU error, worst over a dense sweep (limit 2 ulp) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` |
 | SFU throughput | 64 back-to-back beats in 265 cycles | `make unit TEST=sfu` |
 | MRF write queue at two results a cycle under bypass | large 1.90 writes retired a cycle with no write-back stall | `make unit TEST=regpath` |
@@ -303,7 +303,7 @@ follow the first table.
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to Yosys's reading of the Liberty functions, and all 185 cells agree between the assignment and UDP forms (combinational cells over every vector with up to two unknown inputs, sequential cells over 4,000 random steps from unknown state) | `make gate-cells` |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
 | layout of the large build unit by unit, at reduced parameters | `aby_sched`, `aby_div`, `aby_simt`, `aby_alu` and `aby_ctrl` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` |
-| `.ci/run` on a clean clone, 8 cores | 2,221 s on a machine that also ran a layout and a gate-level simulation: lint and elaboration 129 s, `make test` 1,512 s with `make formal` beside it (both done at 1,641 s), then `make mutants`, which failed only because the load-store return fix had moved the line of mutant M23 by two lines; with the table's line corrected, M23 is killed (`scripts/mutants.py run --ids M23`). On a quiet machine the tree before took 1,950 s. Not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
+| `.ci/run` on a clean clone, 8 cores | passed in 1,668 s with a gate-level simulation beside it: lint and elaboration 120 s, `make test` 968 s with `make formal` beside it (both done at 1,088 s), then `make mutants` (29 of 30 killed, M18 waived). An earlier run on this tree before mutant M23's line was corrected in the table (the load-store return fix had moved it by two lines) took 2,221 s beside a layout and failed only on M23. Not timed on a 2-core machine, which takes two to three times as long | `.ci/run` |
 
 The table below gives the whole small build's worst path across each unit
 boundary, from the OpenSTA run in the table above (commit ced70fa). Each is

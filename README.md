@@ -299,7 +299,7 @@ follow the first table.
 | synthesis of the whole small build, RTL of commit ced70fa | 2,821,865 cells (191,705 flops, 204 clock gates, 82 fakeram macros) and 349,467 um2 after the flow's synthesis step, which took 43 min 13 s at 6.2 GB peak, then 1 min 36 s at 7.3 GB to write the flow's database; before the held global-load path, 2,801,724 cells and 347,551 um2 | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_TIMING=0` |
 | timing of the whole small build at 2,500 ps, slow corner, OpenSTA alone (ABC's buffers kept, nothing buffered or repaired, no wire delay), on the netlist of the row above | worst setup slack -1,782.5 ps, from the RFC's R-stage operand register to the enables of the MRF's write-queue entries (92 cells), and hold +47.9 ps; 831 s at 10.4 GB peak under a 12 GB guard; the paths across unit boundaries are in the table below | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_ENGINE=opensta STA_MEMORY_GB=12` |
 | reset of the whole small build's netlist from unknown state, in Icarus, on the netlist of commit ced70fa | passes: the 11 control outputs are known from the last reset cycle on for 33 cycles; rewrite as UDPs 23 s, compile 350 s at 8.2 GB, run 49 s at 2.2 GB (it also passed on the netlist before the held global-load path) | `make gate-reset` |
-| saxpy on the whole small build's netlist, in Icarus, on the netlist of commit ced70fa | not finished: compile 349 s at 8.2 GB, then 2,000 cycles in 16 minutes at 2.2 GB from the zero start (2.5 cycles a second during launch, 1.8 once the kernel runs), so the 7,115 cycles that saxpy takes on the RTL in this testbench need about an hour, and the run had not ended when these figures were written (see the known issues) | `make gate-saxpy` |
+| saxpy on the whole small build's netlist, in Icarus, on the netlist of commit ced70fa | passes: the kernel ends in 7,115 cycles, the same count as the RTL in this testbench, and the final memory matches the reference model; compile 349 s at 8.2 GB, run 3,648 s at 2.2 GB from the zero start (about 2 cycles a second) | `make gate-saxpy` |
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to Yosys's reading of the Liberty functions, and all 185 cells agree between the assignment and UDP forms (combinational cells over every vector with up to two unknown inputs, sequential cells over 4,000 random steps from unknown state) | `make gate-cells` |
 | synthesis of the small build's load-store unit and L1 together (`aby_lsu_l1d`), no wire delay | 1,024,520 cells, 84,015 flops, 31 macros, worst setup slack +642.6 ps and hold +68.4 ps; worst path from the load-store unit to the L1 +916.9 ps, from the L1 to the load-store unit +1,012.8 ps, and from the load-store unit through the L1's accept and back +1,064.7 ps | `make synth SYN_SMALL=aby_lsu_l1d SYN_LARGE=` |
 | layout of the large build unit by unit, at reduced parameters | `aby_sched`, `aby_div`, `aby_simt`, `aby_alu` and `aby_ctrl` routed with no DRC violations and positive setup and hold slack (see Layout of the units) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` |
@@ -744,10 +744,8 @@ listed in `dv/tests/known_failures.txt`, which lists no test now.
   for the first pass. Writing each module to its own file does not help (see
   Build and test). The Icarus route compiles at 8.2 GB and runs at 2.2 GB.
   On the netlist of commit ced70fa the Icarus run from a zero start runs
-  at about 1.8 cycles a second once the kernel runs, so saxpy (7,115 cycles
-  on the RTL in the same testbench) takes about an hour, and its first run
-  had not ended when these figures were written, so no gate-level pass is
-  claimed. The
+  at about 2 cycles a second, so saxpy takes about an hour. It passed in
+  3,648 s, ending in 7,115 cycles as the RTL does in the same testbench. The
   same netlist started from unknown state ran 11,000 cycles at about 17 a
   second without finishing the kernel and was stopped by hand. We take that
   to be unknowns that the gates cannot resolve, but it was not traced to a

@@ -117,20 +117,23 @@ foreach path $paths {
   puts $fh [format "%.1f %d %s %s" [get_property $path slack] [logic_depth $path] $start $end]
 }
 stage "worst paths"
-# Paths that leave one unit for another. The netlist is read
-# flat, so a unit is the set of cells whose names start with its instance name.
-# The load-store unit's line request through the L1's accept and back is the
-# only crossing of three units. aby_lsu_l1d holds just those two units.
-set crossings {
-  {u_lsu u_l1d} {u_l1d u_lsu} {u_lsu u_l1d u_lsu}
-  {u_mrf u_alu} {u_mrf u_fpu} {u_mrf u_div} {u_mrf u_lsu}
-  {u_alu u_rfc} {u_fpu u_rfc} {u_div u_rfc} {u_lsu u_rfc}
-  {u_rfc u_mrf} {u_mrf u_rfc} {u_sched u_rfc} {u_fetch u_sched} {u_simt u_sched}
-  {u_lsu u_sched} {u_ctrl u_sched}
+# Paths that leave one unit for another, one for each boundary in
+# syn/crossings.txt. The netlist is read flat, so a unit is the set of cells
+# whose names start with its instance name. aby_lsu_l1d holds just the
+# load-store unit and the L1, so it gets the boundaries between those two.
+set crossings {}
+set handle [open $::env(CROSSINGS)]
+foreach line [split [read $handle] \n] {
+  set units [regexp -all -inline {\mu_[a-z0-9_]+} $line]
+  if {[string match #* [string trim $line]] || [llength $units] == 0} {
+    continue
+  }
+  if {$top == "aby_lsu_l1d" && [llength [lsearch -all -not -regexp $units {^u_(lsu|l1d)$}]] > 0} {
+    continue
+  }
+  lappend crossings $units
 }
-if {$top == "aby_lsu_l1d"} {
-  set crossings [lrange $crossings 0 2]
-}
+close $handle
 if {$top == "aby_sm" || $top == "aby_lsu_l1d"} {
   puts $fh "=== boundaries"
   set registers [dict create]

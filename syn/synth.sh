@@ -54,8 +54,8 @@ case "${STA_ENGINE:-openroad}" in
   *) echo "FAIL timing $top ($build): STA_ENGINE is openroad or opensta"; exit 1 ;;
 esac
 memory_limit_kb=$((${STA_MEMORY_GB:-20} * 1048576))
-(cd "$run_dir" && NETLIST=$results/1_2_yosys.v SDC=$root/syn/constraints.sdc BUILD=$build \
-  SYN_TOP=$top WC_LIBS="$libs" REPORT=$run_dir/timing.rpt \
+(cd "$run_dir" && NETLIST=$results/1_2_yosys.v SDC=$root/syn/constraints.sdc \
+  CROSSINGS=$root/syn/crossings.txt BUILD=$build SYN_TOP=$top WC_LIBS="$libs" REPORT=$run_dir/timing.rpt \
   exec setsid "${engine[@]}" "$root/syn/sta.tcl" >"$run_dir/sta.log" 2>&1) &
 pid=$!
 peak_kb=0

@@ -3,6 +3,7 @@
 import argparse
 import datetime
 import os
+import re
 import sys
 
 CELL_LIMIT = 40000
@@ -13,13 +14,31 @@ SUMMARY_KEYS = ("build", "top", "cells", "flops", "macros", "worst_setup_slack",
 OPTIONAL_KEYS = ("buffering",)
 SECTIONS = ("summary", "paths", "end")
 BOUNDARY_TOPS = ("aby_sm", "aby_lsu_l1d")
+CROSSINGS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "crossings.txt")
+
+
+def read_crossings(path):
+    """Boundaries that each joining top must report, keyed by top."""
+    try:
+        with open(path, encoding="utf-8") as handle:
+            lines = handle.read().splitlines()
+    except OSError as error:
+        raise ReportError(f"{path}: cannot be read ({error.strerror})") from error
+    every = []
+    for line in lines:
+        units = re.findall(r"\bu_[a-z0-9_]+", line)
+        if line.strip().startswith("#") or not units:
+            continue
+        every.append("->".join(units))
+    pair = [name for name in every if set(name.split("->")) <= {"u_lsu", "u_l1d"}]
+    return {"aby_sm": every, "aby_lsu_l1d": pair}
 
 
 class ReportError(Exception):
     pass
 
 
-def read_report(path, wanted):
+def read_report(path, wanted, expected_crossings):
     try:
         with open(path, encoding="utf-8") as handle:
             lines = handle.read().splitlines()
@@ -96,8 +115,21 @@ def read_report(path, wanted):
                               fields[3], fields[4]))
         except ValueError as error:
             raise ReportError(f"{path}:{number}: slack or depth does not parse") from error
-    if summary["top"] in BOUNDARY_TOPS and not crossings:
-        raise ReportError(f"{path}: {summary['top']} has no section 'boundaries'")
+    if summary["top"] in BOUNDARY_TOPS:
+        if "boundaries" not in sections:
+            raise ReportError(f"{path}: {summary['top']} has no section 'boundaries'")
+        reported = [crossing for _, _, crossing, _, _, _ in crossings]
+        expected = expected_crossings[summary["top"]]
+        for name in expected:
+            if reported.count(name) != 1:
+                raise ReportError(f"{path}: boundary {name} is reported "
+                                  f"{reported.count(name)} times")
+        for name in reported:
+            if name not in expected:
+                raise ReportError(f"{path}: boundary {name} is not in {CROSSINGS}")
+        for slack, _, name, _, _, _ in crossings:
+            if slack is None:
+                raise ReportError(f"{path}: boundary {name} has no timed path")
     return summary, sorted(paths), crossings
 
 
@@ -112,9 +144,14 @@ def main():
     # Every report that reads goes into the table, and any that does not fails the run
     summaries = []
     errors = []
+    try:
+        expected_crossings = read_crossings(CROSSINGS)
+    except ReportError as error:
+        print(f"FAIL timing table: {error}", file=sys.stderr)
+        return 1
     for path in args.reports:
         try:
-            summary, paths, crossings = read_report(path, args.worst)
+            summary, paths, crossings = read_report(path, args.worst, expected_crossings)
         except ReportError as error:
             errors.append(str(error))
             continue

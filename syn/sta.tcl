@@ -121,20 +121,21 @@ stage "worst paths"
 # syn/crossings.txt. The netlist is read flat, so a unit is the set of cells
 # whose names start with its instance name. aby_lsu_l1d holds just the
 # load-store unit and the L1, so it gets the boundaries between those two.
-set crossings {}
-set handle [open $::env(CROSSINGS)]
-foreach line [split [read $handle] \n] {
-  set units [regexp -all -inline {\mu_[a-z0-9_]+} $line]
-  if {[string match #* [string trim $line]] || [llength $units] == 0} {
-    continue
-  }
-  if {$top == "aby_lsu_l1d" && [llength [lsearch -all -not -regexp $units {^u_(lsu|l1d)$}]] > 0} {
-    continue
-  }
-  lappend crossings $units
-}
-close $handle
 if {$top == "aby_sm" || $top == "aby_lsu_l1d"} {
+  set crossings {}
+  set handle [open $::env(CROSSINGS)]
+  foreach line [split [read $handle] \n] {
+    set units [regexp -all -inline {\mu_[a-z0-9_]+} $line]
+    if {[string match #* [string trim $line]] || [llength $units] == 0} {
+      continue
+    }
+    if {$top == "aby_lsu_l1d" && [llength [lsearch -all -not -regexp $units {^u_(lsu|l1d)$}]] > 0} {
+      continue
+    }
+    lappend crossings $units
+  }
+  close $handle
+
   puts $fh "=== boundaries"
   set registers [dict create]
   set cells [dict create]

@@ -76,8 +76,10 @@ rtl/lsu/aby_lsu_return.sv
 rtl/lsu/aby_lsu.sv
 rtl/l1d/aby_l1d_atomic.sv
 rtl/l1d/aby_l1d_data.sv
+rtl/l1d/aby_l1d_array.sv
 rtl/l1d/aby_l1d_fill.sv
 rtl/l1d/aby_l1d_mshr.sv
+rtl/l1d/aby_l1d_report.sv
 rtl/l1d/aby_l1d_reader.sv
 rtl/l1d/aby_l1d_store_line.sv
 rtl/l1d/aby_l1d_wq.sv

@@ -1,7 +1,7 @@
 // Integer and branch lanes. A beat enters stage 1 when it is accepted and
 // leaves stage 2 on write-back two cycles later, in order. A control
 // instruction resolves its lanes in stage 1 and sends the outcome to SIMT
-// control as the beat moves to stage 2, a cycle ahead of its write-back.
+// control from the stage 1 registers in the cycle after it is accepted.
 // While write-back holds off, both stages keep their beats and exec.ready falls.
 module aby_alu
   import aby_pkg::*;
@@ -28,10 +28,8 @@ module aby_alu
     logic        rd_en;
     logic        rd_fp;
     logic        fma_acc;
-    logic        is_ctrl;
     beat_t       beat;
     lane_mask_t  lanes;
-    logic [31:0] target;
     lane_mask_t  group;
   } header_t;
 
@@ -82,13 +80,15 @@ module aby_alu
   id_sel_e           id_sel;
   logic              is_mul;
   logic              lane_data;
+  logic              lane_target;
   lane_mask_t        lanes;
   logic       [31:0] pc_imm;
 
   assign op = alu_op_e'(exec.inst.uop.op);
   assign id_sel = id_sel_e'(exec.inst.uop.imm[3:0]);
   assign is_mul = op inside {ALU_MUL, ALU_MULH, ALU_MULHSU, ALU_MULHU};
-  assign lane_data = !(op inside {ALU_JAL, ALU_SSY, ALU_SYNC, ALU_BAR, ALU_EXIT, ALU_NOP});
+  assign lane_data = !(op inside {ALU_SSY, ALU_SYNC, ALU_BAR, ALU_EXIT, ALU_NOP});
+  assign lane_target = lane_data || (op == ALU_SSY);
   assign lanes = beat_lanes(exec.inst.mask, exec.beat);
   assign pc_imm = exec.inst.uop.pc + exec.inst.uop.imm;
 
@@ -168,11 +168,13 @@ module aby_alu
     endcase
   end
 
+  // A branch, JAL or SSY keeps its target in the lanes' stage 1 result
   always_comb begin
     case (op)
-      ALU_LUI:   uniform = exec.inst.uop.imm;
-      ALU_AUIPC: uniform = pc_imm;
-      default:   uniform = identity;
+      ALU_LUI: uniform = exec.inst.uop.imm;
+      ALU_AUIPC, ALU_JAL, ALU_SSY, ALU_BEQ, ALU_BNE, ALU_BLT, ALU_BGE, ALU_BLTU, ALU_BGEU:
+      uniform = pc_imm;
+      default: uniform = identity;
     endcase
   end
 
@@ -191,28 +193,44 @@ module aby_alu
       stage1.rd_en     <= exec.inst.uop.rd_en;
       stage1.rd_fp     <= exec.inst.uop.rd_fp;
       stage1.fma_acc   <= exec.inst.uop.fma_acc;
-      stage1.is_ctrl   <= exec.inst.uop.is_ctrl;
       stage1.beat      <= exec.beat;
       stage1.lanes     <= lanes;
-      stage1.target    <= pc_imm;
       stage1.group     <= jalr_in ? group_in : lanes;
       stage1_lane_data <= lane_data;
     end
   end
 
-  // Stage 2 header and link address
-  logic [31:0] stage2_link;
+  // Stage 2 header, with the write-back mask narrowed to the jumping lanes
+  // of a JALR
+  logic        stage1_link;
+  logic [31:0] link_address;
+  mask_t       link_mask;
+  mask_t       stage2_mask;
+  logic        stage2_fma_acc;
+
+  assign stage1_link  = stage1.op inside {ALU_JAL, ALU_JALR};
+  assign link_address = stage1.pc + LINK_OFFSET;
+
+  always_comb begin
+    link_mask = stage1.mask;
+    for (int i = 0; i < BEATS; i++) begin
+      if (32'(stage1.beat) == i) begin
+        link_mask[i*LANES+:LANES] = stage1.group;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (stage2_load) begin
-      stage2      <= stage1;
-      stage2_link <= stage1.pc + LINK_OFFSET;
+      stage2         <= stage1;
+      stage2_mask    <= link_mask;
+      stage2_fma_acc <= stage1.fma_acc || (stage1.op == ALU_JALR);
     end
   end
 
   // Lanes
   lane_data_t value;
-  lane_mask_t taken;
+  lane_mask_t taken_next;
   lane_data_t jump_target;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -220,7 +238,7 @@ module aby_alu
         .LANE(lane)
     ) u_lane (
         .clk          (clk),
-        .stage1_en    (stage1_load && lanes[lane] && lane_data && !is_mul),
+        .stage1_en    (stage1_load && lanes[lane] && lane_target && !is_mul),
         .stage1_mul_en(stage1_load && lanes[lane] && is_mul),
         .stage2_en    (stage2_load && stage1.lanes[lane] && stage1_lane_data),
         .op           (op),
@@ -232,73 +250,57 @@ module aby_alu
         .a            (exec.a[lane]),
         .b            (exec.b[lane]),
         .stage1_op    (stage1.op),
+        .link         (stage1_link),
+        .link_address (link_address),
         .value        (value[lane]),
-        .taken        (taken[lane]),
+        .taken_next   (taken_next[lane]),
         .jump_target  (jump_target[lane])
     );
   end
 
   // Write-back
-  logic link;
-
-  assign link = stage2.op inside {ALU_JAL, ALU_JALR};
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      wb.data[lane] = link ? stage2_link : value[lane];
-    end
-  end
-
-  // Write-back mask, narrowed to the jumping lanes for a JALR
-  logic  jalr;
-  mask_t link_mask;
-
-  assign jalr = (stage2.op == ALU_JALR);
-
-  always_comb begin
-    link_mask = stage2.mask;
-    for (int i = 0; i < BEATS; i++) begin
-      if (32'(stage2.beat) == i) begin
-        link_mask[i*LANES+:LANES] = stage2.group;
-      end
-    end
-  end
-
   assign wb.valid = stage2_valid;
   assign wb.warp = stage2.warp;
   assign wb.seq = stage2.seq;
   assign wb.pc = stage2.pc;
-  assign wb.mask = link_mask;
+  assign wb.mask = stage2_mask;
   assign wb.rd = stage2.rd;
   assign wb.rd_en = stage2.rd_en;
   assign wb.rd_fp = stage2.rd_fp;
   assign wb.wr_en = stage2.rd_en;
-  assign wb.fma_acc = stage2.fma_acc || jalr;
+  assign wb.fma_acc = stage2_fma_acc;
   assign wb.global_load = 1'b0;
   assign wb.beat = stage2.beat;
   assign wb.last = (32'(stage2.beat) == BEATS - 1);
+  assign wb.data = value;
 
-  // Control outcome, sent once as the beat leaves stage 1
-  assign branch.valid = stage2_load && stage1.is_ctrl;
+  // Control outcome, sent once in the cycle after its beat is accepted while
+  // the beat is held in stage 1
+  logic       branch_valid;
+  lane_mask_t branch_taken;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      branch_valid <= 1'b0;
+    end else begin
+      branch_valid <= stage1_load && exec.inst.uop.is_ctrl;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage1_load) begin
+      branch_taken <= lanes & taken_next;
+    end
+  end
+
+  assign branch.valid = branch_valid;
   assign branch.warp = stage1.warp;
   assign branch.op = stage1.op;
   assign branch.pc = stage1.pc;
   assign branch.imm = stage1.imm;
   assign branch.mask = stage1.mask;
   assign branch.beat = stage1.beat;
-
-  logic jump;
-  logic condition;
-
-  assign jump = (stage1.op == ALU_JAL);
-  assign condition = stage1.op inside {ALU_BEQ, ALU_BNE, ALU_BLT, ALU_BGE, ALU_BLTU, ALU_BGEU,
-                                       ALU_JALR, ALU_PRED};
-
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      branch.taken[lane]  = stage1.lanes[lane] && (jump || (condition && taken[lane]));
-      branch.target[lane] = (stage1.op == ALU_JALR) ? jump_target[lane] : stage1.target;
-    end
-  end
+  assign branch.taken = branch_taken;
+  assign branch.target = jump_target;
 
 endmodule

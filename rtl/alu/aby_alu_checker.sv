@@ -15,8 +15,7 @@ module aby_alu_checker
     input logic                      wb_last,
     input logic       [HEADER_W-1:0] wb_header,
     input lane_data_t                wb_data,
-    input logic                      branch_valid,
-    input logic                      stage2_load
+    input logic                      branch_valid
 );
 
   localparam int unsigned DEPTH = 2;
@@ -86,9 +85,9 @@ module aby_alu_checker
   assert property (@(posedge clk) disable iff (!rst_n) exec_fire |-> exec_beat == exec_expected)
   else $error("exec beat out of order");
 
-  // Control outcome goes out as its beat enters stage 2
-  assert property (@(posedge clk) disable iff (!rst_n) branch_valid |-> stage2_load)
-  else $error("branch outcome without a beat moving to stage 2");
+  // Control outcome goes out in the cycle after its beat is accepted
+  assert property (@(posedge clk) disable iff (!rst_n) branch_valid |-> $past(exec_fire))
+  else $error("branch outcome without a beat accepted in the cycle before");
 
 endmodule
 
@@ -104,6 +103,5 @@ bind aby_alu aby_alu_checker u_checker (
     .wb_last(wb.last),
     .wb_header({wb.warp, wb.seq, wb.pc, wb.mask, wb.rd, wb.rd_en, wb.rd_fp, wb.wr_en, wb.fma_acc}),
     .wb_data(wb.data),
-    .branch_valid(branch.valid),
-    .stage2_load(stage2_load)
+    .branch_valid(branch.valid)
 );

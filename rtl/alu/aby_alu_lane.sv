@@ -1,8 +1,9 @@
 // One integer lane. Stage 1 does the add, compare, shift and logic work and
 // forms the four 17 x 17 partial products of a multiply. Stage 2 sums the
-// partial products and picks the lane result. Each stage's registers sit on
-// their own gated clock, so a lane that is masked off does not toggle. The
-// branch outcome and a JALR target leave from the stage 1 registers.
+// partial products and picks the lane result or the link address. Each
+// stage's registers sit on their own gated clock, so a lane that is masked
+// off does not toggle. A control target leaves from the stage 1 result, and
+// the taken bit goes to a register outside the lane.
 module aby_alu_lane
   import aby_pkg::*;
 #(
@@ -21,8 +22,10 @@ module aby_alu_lane
     input  logic    [31:0] a,
     input  logic    [31:0] b,
     input  alu_op_e        stage1_op,
+    input  logic           link,
+    input  logic    [31:0] link_address,
     output logic    [31:0] value,
-    output logic           taken,
+    output logic           taken_next,
     output logic    [31:0] jump_target
 );
 
@@ -104,7 +107,8 @@ module aby_alu_lane
       ALU_AND: result1 = a & operand_b;
       ALU_SLL: result1 = shift_left;
       ALU_SRL, ALU_SRA: result1 = shift_right;
-      ALU_LUI, ALU_AUIPC: result1 = uniform;
+      ALU_LUI, ALU_AUIPC, ALU_JAL, ALU_SSY, ALU_BEQ, ALU_BNE, ALU_BLT, ALU_BGE, ALU_BLTU, ALU_BGEU:
+      result1 = uniform;
       ALU_GETID: result1 = thread_field;
       ALU_JALR: result1 = {sum[31:1], 1'b0};
       default: result1 = '0;
@@ -151,7 +155,6 @@ module aby_alu_lane
   logic stage1_clk;
   logic stage1_mul_clk;
   logic [31:0] stage1_result;
-  logic stage1_taken;
   logic [PART_W-1:0] stage1_low_low;
   logic [PART_W-1:0] stage1_low_high;
   logic [PART_W-1:0] stage1_high_low;
@@ -173,10 +176,9 @@ module aby_alu_lane
 
   always_ff @(posedge stage1_clk) begin
     stage1_result <= result1;
-    stage1_taken  <= taken1;
   end
 
-  assign taken = stage1_taken;
+  assign taken_next  = taken1;
   assign jump_target = stage1_result;
 
   always_ff @(posedge stage1_mul_clk) begin
@@ -206,6 +208,9 @@ module aby_alu_lane
       ALU_MULH, ALU_MULHSU, ALU_MULHU: result2 = product[63:32];
       default: result2 = stage1_result;
     endcase
+    if (link) begin
+      result2 = link_address;
+    end
   end
 
   // Stage 2 registers

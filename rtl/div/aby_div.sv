@@ -2,8 +2,9 @@
 // an operand buffer, then DIV_LANES lanes work through the warp one pass at a
 // time, skipping passes with no active thread, and each pass writes its
 // results back over the dividends. The finished warp goes out on write-back
-// in beat order, with the FP flags of each beat sent to the fcsr owner in the
-// same cycle. The unit takes no new beat until the last one has gone out.
+// in beat order from output registers, and the FP flags of each beat follow
+// to the fcsr owner a cycle after it is taken. The unit takes no new beat
+// until the last one has gone out.
 module aby_div
   import aby_pkg::*;
 (
@@ -23,10 +24,12 @@ module aby_div
 
   typedef enum logic [2:0] {
     STATE_COLLECT,
+    STATE_ROUNDING,
     STATE_PREPARE,
     STATE_STEP,
     STATE_FINISH,
     STATE_WRITE,
+    STATE_LOAD,
     STATE_SEND
   } state_e;
 
@@ -36,6 +39,7 @@ module aby_div
   beat_t                send_beat;
   logic    [      31:0] pc;
   div_op_e              op;
+  logic    [       2:0] rm;
   reg_t                 rd;
   logic                 rd_en;
   logic                 rd_fp;
@@ -49,6 +53,8 @@ module aby_div
   logic                 exec_fire;
   logic                 wb_fire;
   logic                 send_last;
+  logic                 send_valid;
+  logic                 incoming_fp;
 
   assign is_fp = op inside {DIV_FDIV, DIV_FSQRT};
   assign last_pass = (32'(pass) == PASSES - 1);
@@ -56,6 +62,7 @@ module aby_div
   assign exec_fire = exec.valid && exec.ready;
   assign wb_fire = wb.valid && wb.ready;
   assign send_last = (32'(send_beat) == BEATS - 1);
+  assign incoming_fp = div_op_e'(exec.inst.uop.op) inside {DIV_FDIV, DIV_FSQRT};
 
   assign exec.ready = rst_n && (state == STATE_COLLECT);
 
@@ -70,17 +77,19 @@ module aby_div
       case (state)
         STATE_COLLECT: begin
           if (exec_fire && 32'(exec.beat) == BEATS - 1) begin
-            state <= STATE_PREPARE;
+            state <= incoming_fp ? STATE_ROUNDING : STATE_PREPARE;
             pass  <= '0;
           end
+        end
+        STATE_ROUNDING: begin
+          state <= STATE_PREPARE;
         end
         STATE_PREPARE: begin
           if (pass_active) begin
             state <= STATE_STEP;
             steps_left <= is_fp ? FP_STEPS : INT_STEPS;
           end else if (last_pass) begin
-            state <= STATE_SEND;
-            send_beat <= '0;
+            state <= STATE_LOAD;
           end else begin
             pass <= pass + 1'b1;
           end
@@ -96,12 +105,15 @@ module aby_div
         end
         STATE_WRITE: begin
           if (last_pass) begin
-            state <= STATE_SEND;
-            send_beat <= '0;
+            state <= STATE_LOAD;
           end else begin
             state <= STATE_PREPARE;
             pass  <= pass + 1'b1;
           end
+        end
+        STATE_LOAD: begin
+          state <= STATE_SEND;
+          send_beat <= '0;
         end
         STATE_SEND: begin
           if (wb_fire) begin
@@ -117,21 +129,26 @@ module aby_div
     end
   end
 
-  // Operand, rounding mode and result buffers
+  // Operand and result buffers
   warp_data_t                       first;
   warp_data_t                       second;
-  logic       [  THREADS-1:0][ 2:0] rounding;
   logic       [  THREADS-1:0][ 4:0] exceptions;
   logic       [DIV_LANES-1:0][31:0] lane_result;
   logic       [DIV_LANES-1:0][ 4:0] lane_flags;
 
-  assign fcsr.frm_warp = exec.inst.warp;
+  // Dynamic rounding modes are read from the fcsr owner's register of the
+  // held warp, which is valid from the second cycle after beat 0 is taken,
+  // so an FP instruction waits a cycle in STATE_ROUNDING. The scheduler holds
+  // a warp's fcsr accesses until its FP results are written back, so the modes
+  // cannot change while the instruction is here.
+  assign fcsr.frm_warp = warp;
 
   always_ff @(posedge clk) begin
     if (exec_fire) begin
       if (exec.beat == '0) begin
         pc <= exec.inst.uop.pc;
         op <= div_op_e'(exec.inst.uop.op);
+        rm <= exec.inst.uop.rm;
         rd <= exec.inst.uop.rd;
         rd_en <= exec.inst.uop.rd_en;
         rd_fp <= exec.inst.uop.rd_fp;
@@ -143,10 +160,8 @@ module aby_div
       for (int lane = 0; lane < LANES; lane++) begin
         for (int beat = 0; beat < BEATS; beat++) begin
           if (32'(exec.beat) == beat) begin
-            first[beat*LANES+lane] <= exec.a[lane];
+            first[beat*LANES+lane]  <= exec.a[lane];
             second[beat*LANES+lane] <= exec.b[lane];
-            rounding[beat*LANES+lane] <= (exec.inst.uop.rm == RM_DYN)
-                ? fcsr.frm[beat*LANES+lane] : exec.inst.uop.rm;
           end
         end
       end
@@ -166,7 +181,7 @@ module aby_div
         .step   (state == STATE_STEP),
         .finish (state == STATE_FINISH),
         .op     (op),
-        .rm     (rounding[{pass, DIV_LANE_W'(lane)}]),
+        .rm     ((rm == RM_DYN) ? fcsr.frm[{pass, DIV_LANE_W'(lane)}] : rm),
         .a      (first[{pass, DIV_LANE_W'(lane)}]),
         .b      (second[{pass, DIV_LANE_W'(lane)}]),
         .result (lane_result[lane]),
@@ -175,26 +190,50 @@ module aby_div
   end
 
   // Write-back in beat order
+  beat_t       load_beat;
+  lane_data_t  beat_data;
+  lane_flags_t beat_flags;
+  lane_mask_t  beat_lanes;
   lane_data_t  send_data;
-  lane_flags_t send_flags;
-  lane_mask_t  send_lanes;
+
+  assign load_beat = (state == STATE_SEND) ? send_beat + 1'b1 : '0;
 
   always_comb begin
-    send_data  = '0;
-    send_flags = '0;
-    send_lanes = '0;
+    beat_data  = '0;
+    beat_flags = '0;
+    beat_lanes = '0;
     for (int beat = 0; beat < BEATS; beat++) begin
       if (32'(send_beat) == beat) begin
         for (int lane = 0; lane < LANES; lane++) begin
-          send_data[lane]  = first[beat*LANES+lane];
-          send_flags[lane] = exceptions[beat*LANES+lane];
-          send_lanes[lane] = mask[beat*LANES+lane];
+          beat_flags[lane] = exceptions[beat*LANES+lane];
+          beat_lanes[lane] = mask[beat*LANES+lane];
+        end
+      end
+      if (32'(load_beat) == beat) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          beat_data[lane] = first[beat*LANES+lane];
         end
       end
     end
   end
 
-  assign wb.valid = (state == STATE_SEND);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      send_valid <= 1'b0;
+    end else if (state == STATE_LOAD) begin
+      send_valid <= 1'b1;
+    end else if (wb_fire && send_last) begin
+      send_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == STATE_LOAD || (wb_fire && !send_last)) begin
+      send_data <= beat_data;
+    end
+  end
+
+  assign wb.valid = send_valid;
   assign wb.warp = warp;
   assign wb.seq = seq;
   assign wb.pc = pc;
@@ -209,11 +248,34 @@ module aby_div
   assign wb.last = send_last;
   assign wb.data = send_data;
 
-  // Flags of FP results, in the cycle their beat is written back
-  assign fcsr.flags_valid = wb_fire && is_fp;
+  // Flags of FP results, a cycle after their beat is written back. The warp
+  // register holds until the next instruction's beat 0 is taken, which is no
+  // earlier than that cycle.
+  logic        flags_valid;
+  beat_t       flags_beat;
+  lane_mask_t  flags_lanes;
+  lane_flags_t flags;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flags_valid <= 1'b0;
+    end else begin
+      flags_valid <= wb_fire && is_fp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wb_fire) begin
+      flags_beat  <= send_beat;
+      flags_lanes <= beat_lanes;
+      flags       <= beat_flags;
+    end
+  end
+
+  assign fcsr.flags_valid = flags_valid;
   assign fcsr.flags_warp = warp;
-  assign fcsr.flags_beat = send_beat;
-  assign fcsr.flags_mask = send_lanes;
-  assign fcsr.flags = send_flags;
+  assign fcsr.flags_beat = flags_beat;
+  assign fcsr.flags_mask = flags_lanes;
+  assign fcsr.flags = flags;
 
 endmodule

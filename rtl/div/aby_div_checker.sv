@@ -16,7 +16,9 @@ module aby_div_checker
     input logic       [HEADER_W-1:0] wb_header,
     input lane_data_t                wb_data,
     input logic                      flags_valid,
-    input beat_t                     flags_beat
+    input beat_t                     flags_beat,
+    input warp_t                     flags_warp,
+    input warp_t                     wb_warp
 );
 
   logic  exec_fire;
@@ -79,9 +81,14 @@ module aby_div_checker
   assert property (@(posedge clk) disable iff (!rst_n) exec_fire |-> exec_beat == exec_expected)
   else $error("exec beat out of order");
 
-  // Flags go out with their beat
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flags_valid |-> wb_fire && flags_beat == wb_beat)
+  // Flags follow their beat by a cycle
+  assert property (@(posedge clk) disable iff (!rst_n) flags_valid |-> $past(
+      wb_fire
+  ) && flags_beat == $past(
+      wb_beat
+  ) && flags_warp == $past(
+      wb_warp
+  ))
   else $error("flags without their result beat");
 
 endmodule
@@ -99,5 +106,7 @@ bind aby_div aby_div_checker u_checker (
     .wb_header({wb.warp, wb.seq, wb.pc, wb.mask, wb.rd, wb.rd_en, wb.rd_fp, wb.wr_en, wb.fma_acc}),
     .wb_data(wb.data),
     .flags_valid(fcsr.flags_valid),
-    .flags_beat(fcsr.flags_beat)
+    .flags_beat(fcsr.flags_beat),
+    .flags_warp(fcsr.flags_warp),
+    .wb_warp(wb.warp)
 );

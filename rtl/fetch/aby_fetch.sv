@@ -44,6 +44,7 @@ module aby_fetch
   logic [WARPS-1:0] ctrl_pending;
   logic [WARPS-1:0] guess_fetched;
   logic [WARPS-1:0] guess_held;
+  logic [WARPS-1:0] guess_held_next;
   logic [WARPS-1:0] guess_ctrl;
   logic [WARPS-1:0] refill;
   logic [WARPS-1:0] squash;
@@ -322,7 +323,7 @@ module aby_fetch
       .rst_n      (rst_n),
       .flush      (flush),
       .pop        (pop),
-      .hold       (guess_held),
+      .hold_next  (guess_held_next),
       .write_valid(write_valid),
       .write_warp (d_warp),
       .write_pair (write_pair),
@@ -428,12 +429,31 @@ module aby_fetch
     end
   end
 
+  // Held guess of the next cycle, which the buffer needs for its head valid
+  always_comb begin
+    for (int w = 0; w < WARPS; w++) begin
+      guess_held_next[w] = guess_held[w];
+      if (!rst_n || flush[w]) begin
+        guess_held_next[w] = 1'b0;
+      end else begin
+        if (release_guess[w]) begin
+          guess_held_next[w] = 1'b0;
+        end
+        for (int b = 0; b < BANKS; b++) begin
+          if ((d_warp[b] == warp_t'(w)) && hold_write[b]) begin
+            guess_held_next[w] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // Control wait update
   always_ff @(posedge clk) begin
+    guess_held <= guess_held_next;
     if (!rst_n) begin
       ctrl_pending <= '0;
       guess_fetched <= '0;
-      guess_held <= '0;
       guess_ctrl <= '0;
       refill <= '0;
     end else begin
@@ -441,7 +461,6 @@ module aby_fetch
         if (flush[w]) begin
           ctrl_pending[w] <= 1'b0;
           guess_fetched[w] <= 1'b0;
-          guess_held[w] <= 1'b0;
           guess_ctrl[w] <= 1'b0;
           refill[w] <= !(launch.valid && (launch.warp == warp_t'(w)));
         end else begin
@@ -452,7 +471,6 @@ module aby_fetch
 
           // A kept guess that is itself a control instruction starts the next wait
           if (release_guess[w]) begin
-            guess_held[w] <= 1'b0;
             guess_ctrl[w] <= 1'b0;
             if (!guess_ctrl[w]) begin
               ctrl_pending[w] <= 1'b0;
@@ -463,9 +481,6 @@ module aby_fetch
             if (d_warp[b] == warp_t'(w)) begin
               if (start_first[b] || start_second[b]) begin
                 ctrl_pending[w] <= 1'b1;
-              end
-              if (hold_write[b]) begin
-                guess_held[w] <= 1'b1;
               end
               if (guess_is_ctrl[b]) begin
                 guess_ctrl[w] <= 1'b1;
@@ -502,8 +517,9 @@ module aby_fetch
     end
   end
 
-  // Debug
-  assign dbg.pc = ibuf.head_valid[dbg.sel_warp] ? ibuf.head[dbg.sel_warp].pc
-    : fetch_pc[dbg.sel_warp];
+  // Debug PC of the selected warp, a cycle after the selection
+  always_ff @(posedge clk) begin
+    dbg.pc <= ibuf.head_valid[dbg.sel_warp] ? ibuf.head[dbg.sel_warp].pc : fetch_pc[dbg.sel_warp];
+  end
 
 endmodule

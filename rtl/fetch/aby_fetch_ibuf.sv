@@ -1,9 +1,9 @@
-// Two-entry instruction buffer per warp. Entries are a small ring, so a pop
-// only moves the read pointer and an idle warp's entries hold still. A pair
-// is written only into an empty buffer, because fetch asks for two
-// instructions only when nothing is buffered or in flight for the warp. A
-// held warp keeps its youngest entry, the guess behind a control instruction,
-// out of the head until fetch releases it.
+// Two-entry instruction buffer per warp, held as a head register and the
+// entry behind it, so the scheduler sees the head and its valid bit straight
+// from flops. A pair is written only into an empty buffer, because fetch asks
+// for two instructions only when nothing is buffered or in flight for the
+// warp. A held warp keeps its youngest entry, the guess behind a control
+// instruction, out of the head until fetch releases it.
 module aby_fetch_ibuf
   import aby_pkg::*;
 #(
@@ -13,7 +13,7 @@ module aby_fetch_ibuf
     input  logic                   rst_n,
     input  logic  [WARPS-1:0]      flush,
     input  logic  [WARPS-1:0]      pop,
-    input  logic  [WARPS-1:0]      hold,
+    input  logic  [WARPS-1:0]      hold_next,
     input  logic  [PORTS-1:0]      write_valid,
     input  warp_t [PORTS-1:0]      write_warp,
     input  logic  [PORTS-1:0]      write_pair,
@@ -23,14 +23,15 @@ module aby_fetch_ibuf
     output logic  [WARPS-1:0][1:0] occupancy
 );
 
-  localparam int unsigned ENTRIES = 2;
   localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
 
   for (genvar w = 0; w < WARPS; w++) begin : g_warp
     logic [1:0] count;
-    logic read_ptr;
-    logic write_ptr;
-    uop_t entry[ENTRIES];
+    logic [1:0] count_next;
+    logic [1:0] remaining;
+    uop_t head_entry;
+    uop_t second_entry;
+    logic head_ready;
     logic written;
     logic [PORT_W-1:0] port;
     logic pair;
@@ -48,46 +49,39 @@ module aby_fetch_ibuf
     end
 
     assign pair = write_pair[port];
+    assign remaining = count - 2'(pop[w]);
+    assign count_next = flush[w] ? 2'd0 : remaining + (written ? (pair ? 2'd2 : 2'd1) : 2'd0);
 
     // Control
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         count <= '0;
-        read_ptr <= 1'b0;
-        write_ptr <= 1'b0;
-      end else if (flush[w]) begin
-        count <= '0;
-        read_ptr <= 1'b0;
-        write_ptr <= 1'b0;
+        head_ready <= 1'b0;
       end else begin
-        count <= count + (written ? (pair ? 2'd2 : 2'd1) : 2'd0) - 2'(pop[w]);
-        if (written && pair) begin
-          read_ptr <= 1'b0;
-        end else if (pop[w]) begin
-          read_ptr <= !read_ptr;
-        end
-        if (written && pair) begin
-          write_ptr <= 1'b0;
-        end else if (written) begin
-          write_ptr <= !write_ptr;
-        end
+        count <= count_next;
+        head_ready <= (count_next != '0) && !(hold_next[w] && (count_next == 2'd1));
       end
     end
 
-    // Storage, written only when this warp receives instructions
+    // Storage. What stays after a pop moves up, and new instructions go behind it.
     always_ff @(posedge clk) begin
-      if (written) begin
+      if (remaining == 2'd1) begin
+        if (pop[w]) begin
+          head_entry <= second_entry;
+        end
+        if (written) begin
+          second_entry <= write_uop[port][0];
+        end
+      end else if (remaining == 2'd0 && written) begin
+        head_entry <= write_uop[port][0];
         if (pair) begin
-          entry[0] <= write_uop[port][0];
-          entry[1] <= write_uop[port][1];
-        end else begin
-          entry[write_ptr] <= write_uop[port][0];
+          second_entry <= write_uop[port][1];
         end
       end
     end
 
-    assign head_valid[w] = (count != '0) && !(hold[w] && (count == 2'd1));
-    assign head[w] = entry[read_ptr];
+    assign head_valid[w] = head_ready;
+    assign head[w] = head_entry;
     assign occupancy[w] = count;
   end
 

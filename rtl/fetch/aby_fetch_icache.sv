@@ -95,10 +95,15 @@ module aby_fetch_icache
   assign lookup_ready = !write_now;
   assign fill_done = fill_complete;
   assign fill_done_id = fill_head;
-  assign idle = (fill_count == '0);
+  // The fill request leaves from registers a cycle after its head entry is
+  // known. An entry stays the head until its request has been taken.
+  logic  request_valid;
+  line_t request_line;
+  logic  fill_idle;
 
-  assign ifill.req_valid = fill_valid[fill_head] && !fill_requested;
-  assign ifill.req_line = head_line;
+  assign idle = fill_idle;
+  assign ifill.req_valid = request_valid;
+  assign ifill.req_line = request_line;
 
   // Tag compare
   set_t [BANKS-1:0] lookup_set;
@@ -222,6 +227,8 @@ module aby_fetch_icache
       beats_seen <= '0;
       words_written <= '0;
       fill_err <= 1'b0;
+      fill_idle <= 1'b1;
+      request_valid <= 1'b0;
     end else begin
       logic [FILL_W:0] added;
 
@@ -233,8 +240,11 @@ module aby_fetch_icache
           added = added + 1'b1;
         end
       end
-      fill_tail  <= fill_t'(fill_tail + fill_t'(added));
+      fill_tail <= fill_t'(fill_tail + fill_t'(added));
       fill_count <= fill_count + added - (FILL_W + 1)'(fill_complete);
+      fill_idle <= (fill_count + added - (FILL_W + 1)'(fill_complete)) == '0;
+      request_valid <= fill_valid[fill_head] && !fill_requested
+        && !(ifill.req_valid && ifill.req_ready);
 
       if (kernel_start) begin
         fill_cancel <= '1;
@@ -274,6 +284,7 @@ module aby_fetch_icache
         fill_line[allocate_id[b]] <= lookup_line[b];
       end
     end
+    request_line <= head_line;
   end
 
   // Victim: the lowest invalid way, else the set's round-robin pointer

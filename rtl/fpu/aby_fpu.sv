@@ -90,7 +90,11 @@ module aby_fpu
   header_t [STAGES-1:0] stage;
   logic out_is_sfu;
   logic wb_fire;
+  // The output stage's op is not read, because the lanes' output registers
+  // already hold the chosen result
+  // verilator lint_off UNUSEDSIGNAL
   header_t out;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign advance = !stage_valid[STAGES-1] || wb.ready;
   assign exec.ready = rst_n && (is_sfu ? sfu_ready : advance && (sfu_beats == '0));
@@ -220,9 +224,14 @@ module aby_fpu
       .div_flags      (fcsr.flags)
   );
 
-  // FMA and misc lanes
+  // FMA and misc lanes, whose output registers also take the SFU results
   lane_data_t  lane_result;
   lane_flags_t lane_flags;
+  lane_data_t  sfu_result;
+  lane_flags_t sfu_flags;
+  lane_mask_t  sfu_lanes;
+
+  assign sfu_lanes = sfu_header[sfu_header_read].lanes;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [STAGES-1:0] fma_enable;
@@ -248,15 +257,15 @@ module aby_fpu
         .a          (lane_a[lane]),
         .b          (exec.b[lane]),
         .c          (exec.c[lane]),
-        .out_is_fma (is_fma_op(out.op)),
+        .sfu_enable (sfu_take && sfu_lanes[lane]),
+        .sfu_result (sfu_result[lane]),
+        .sfu_flags  (sfu_flags[lane]),
         .result     (lane_result[lane]),
         .flags      (lane_flags[lane])
     );
   end
 
   // Special-function unit
-  lane_data_t  sfu_result;
-  lane_flags_t sfu_flags;
 
   aby_fpu_sfu #(
       .MAX_BEATS(SFU_BEATS)
@@ -275,7 +284,7 @@ module aby_fpu
   );
 
   // Write-back
-  assign out_flags = out_is_sfu ? sfu_flags : lane_flags;
+  assign out_flags = lane_flags;
   assign wb.valid = stage_valid[STAGES-1];
   assign wb.warp = out.warp;
   assign wb.seq = out.seq;
@@ -289,6 +298,6 @@ module aby_fpu
   assign wb.global_load = 1'b0;
   assign wb.beat = out.beat;
   assign wb.last = 32'(out.beat) == BEATS - 1;
-  assign wb.data = out_is_sfu ? sfu_result : lane_result;
+  assign wb.data = lane_result;
 
 endmodule

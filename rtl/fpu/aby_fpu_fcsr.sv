@@ -44,7 +44,10 @@ module aby_fpu_fcsr
     end
   end
 
-  assign div_frm = frm[div_warp];
+  // The divider's modes leave from a register, a cycle after its warp
+  always_ff @(posedge clk) begin
+    div_frm <= frm[div_warp];
+  end
 
   // Update words, placed at their beat's threads
   logic [THREADS-1:0][2:0] frm_keep;

@@ -1,13 +1,14 @@
 // Fused multiply-add datapath of one FP lane, binary32 with subnormals.
 // Stage 1 unpacks and normalizes the multiplicands, stage 2 multiplies and
 // aligns the addend in a 77-bit window, stage 3 adds or subtracts, and stage 4
-// normalizes, rounds and packs. FADD, FSUB and FMUL reuse the same path with a
-// unit multiplicand or a zero addend that carries the product's sign.
+// normalizes, rounds and packs into the lane's output register. FADD, FSUB and
+// FMUL reuse the same path with a unit multiplicand or a zero addend that
+// carries the product's sign.
 module aby_fpu_fma
   import aby_pkg::*;
   import aby_fpu_pkg::*;
 (
-    input  logic    [3:0] stage_clk,
+    input  logic    [2:0] stage_clk,
     input  fpu_op_e       op,
     input  logic    [2:0] rm,
     input  word_t         a,
@@ -321,9 +322,7 @@ module aby_fpu_fma
     end
   end
 
-  always_ff @(posedge stage_clk[3]) begin
-    result <= value;
-    flags  <= value_flags;
-  end
+  assign result = value;
+  assign flags  = value_flags;
 
 endmodule

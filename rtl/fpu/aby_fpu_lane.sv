@@ -1,5 +1,6 @@
 // One FP lane: the FMA path and the misc path, each with its own clock gate
 // per stage so that a stage only toggles for an active thread on its path.
+// Both paths and the SFU end in one output register, which drives write-back.
 module aby_fpu_lane
   import aby_pkg::*;
 (
@@ -11,7 +12,9 @@ module aby_fpu_lane
     input  word_t         a,
     input  word_t         b,
     input  word_t         c,
-    input  logic          out_is_fma,
+    input  logic          sfu_enable,
+    input  word_t         sfu_result,
+    input  logic    [4:0] sfu_flags,
     output word_t         result,
     output logic    [4:0] flags
 );
@@ -19,10 +22,11 @@ module aby_fpu_lane
   localparam int unsigned STAGES = 4;
 
   // Clock gates
-  logic [STAGES-1:0] fma_clk;
-  logic [STAGES-1:0] misc_clk;
+  logic [STAGES-2:0] fma_clk;
+  logic [STAGES-2:0] misc_clk;
+  logic              out_clk;
 
-  for (genvar stage = 0; stage < STAGES; stage++) begin : g_gate
+  for (genvar stage = 0; stage < STAGES - 1; stage++) begin : g_gate
     aby_clock_gate u_fma_gate (
         .clk    (clk),
         .en     (fma_enable[stage]),
@@ -58,8 +62,6 @@ module aby_fpu_lane
   logic  [4:0] misc_flags;
   word_t       misc_stage3_result;
   logic  [4:0] misc_stage3_flags;
-  word_t       misc_stage4_result;
-  logic  [4:0] misc_stage4_flags;
 
   aby_fpu_misc u_misc (
       .stage_clk(misc_clk[1:0]),
@@ -76,12 +78,25 @@ module aby_fpu_lane
     misc_stage3_flags  <= misc_flags;
   end
 
-  always_ff @(posedge misc_clk[3]) begin
-    misc_stage4_result <= misc_stage3_result;
-    misc_stage4_flags  <= misc_stage3_flags;
-  end
+  // Output register
+  aby_clock_gate u_out_gate (
+      .clk    (clk),
+      .en     (fma_enable[STAGES-1] || misc_enable[STAGES-1] || sfu_enable),
+      .test_en(1'b0),
+      .gclk   (out_clk)
+  );
 
-  assign result = out_is_fma ? fma_result : misc_stage4_result;
-  assign flags  = out_is_fma ? fma_flags : misc_stage4_flags;
+  always_ff @(posedge out_clk) begin
+    if (sfu_enable) begin
+      result <= sfu_result;
+      flags  <= sfu_flags;
+    end else if (fma_enable[STAGES-1]) begin
+      result <= fma_result;
+      flags  <= fma_flags;
+    end else begin
+      result <= misc_stage3_result;
+      flags  <= misc_stage3_flags;
+    end
+  end
 
 endmodule

@@ -57,10 +57,7 @@ module aby_l1d
   localparam int unsigned COLUMNS = L1_READ_BYTES / 4;
   localparam int unsigned SEGMENTS = LINE_WORDS / COLUMNS;
   localparam int unsigned SEG_W = (SEGMENTS > 1) ? $clog2(SEGMENTS) : 1;
-  localparam int unsigned ROWS = SETS * L1_WAYS * SEGMENTS;
-  localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned WORD_W = $clog2(LINE_WORDS);
-  localparam int unsigned BEAT_WORDS = AXI_DATA_W / 32;
   localparam int unsigned MSHR_W = $clog2(L1_MSHRS);
   localparam int unsigned TARGETS = 4;
   localparam int unsigned TARGET_W = $clog2(TARGETS);
@@ -151,7 +148,6 @@ module aby_l1d
   logic wq_pending;
   logic atomic_slot_free;
   logic atomic_busy;
-  logic atomic_write_pending;
   logic hit_full;
   logic hit_set_pending;
   logic fence_resp_pending;
@@ -222,13 +218,6 @@ module aby_l1d
       store_seg <= '0;
     end
   end
-
-  // Miss and hit reports
-  assign dmem.miss_valid = accept_merge || accept_alloc || accept_atomic;
-  assign dmem.miss_tag = dmem.req_tag;
-  assign count.l1_hits = 3'(accept && req_hit && (dmem.req_kind == DMEM_LOAD || dmem.req_kind == DMEM_STORE));
-  assign count.l1_misses = 3'(accept && (dmem.req_kind == DMEM_ATOMIC
-      || (!req_hit && (dmem.req_kind == DMEM_LOAD || dmem.req_kind == DMEM_STORE))));
 
   // Tags and MSHR file
   logic invalidate_all;
@@ -403,12 +392,10 @@ module aby_l1d
   assign r_last_beat = m_axi_rlast;
   assign r_error = m_axi_rresp[1];
 
-  // Instruction fills pass through, fetch takes every beat
-  assign ifill.resp_valid = r_beat && mshr_ifill[r_mshr];
-  assign ifill.resp_beat = r_index;
-  assign ifill.resp_data = m_axi_rdata;
-  assign ifill.resp_last = r_last_beat;
-  assign ifill.resp_err = r_error;
+  // Instruction fill beats go to fetch a cycle later, and fetch takes every beat
+  logic ifill_beat;
+
+  assign ifill_beat = r_beat && mshr_ifill[r_mshr];
 
   // Data reader and responses
   logic issue_read;
@@ -475,73 +462,40 @@ module aby_l1d
       .resp_err           (dmem.resp_err)
   );
 
-  // Data array port: queued direct beats first, then store hits, installs and reads
-  logic [COLUMNS-1:0] array_en;
-  logic array_we;
-  logic [ROW_W-1:0] array_row;
-  logic [COLUMNS-1:0][31:0] array_wdata;
-
-  function automatic logic [ROW_W-1:0] row_of(logic [SET_W-1:0] set, logic [WAY_W-1:0] way,
-                                              logic [SEG_W-1:0] seg);
-    if (SEGMENTS > 1) begin
-      return ROW_W'({set, way, seg});
-    end else begin
-      return ROW_W'({set, way});
-    end
-  endfunction
-
+  // Data array port
   assign array_store_free = !direct_write;
   assign store_hit_write_now = running && dmem.req_valid && (dmem.req_kind == DMEM_STORE) && store_hit_write
       && array_store_free && !wq_full && !req_completing && !hit_set_pending;
 
-  always_comb begin
-    array_en = '0;
-    array_we = 1'b0;
-    array_row = '0;
-    array_wdata = '0;
-    if (direct_write) begin
-      array_we = 1'b1;
-      array_row = row_of(
-        mshr_line[direct_mshr][SET_W-1:0],
-        mshr_way[direct_mshr],
-        SEG_W'((int'(direct_index) * BEAT_WORDS) / COLUMNS)
-      );
-      for (int c = 0; c < COLUMNS; c++) begin
-        if (c / BEAT_WORDS == (int'(direct_index) * BEAT_WORDS % COLUMNS) / BEAT_WORDS) begin
-          array_en[c] = 1'b1;
-          array_wdata[c] = direct_data[(c%BEAT_WORDS)*32+:32];
-        end
-      end
-    end else if (store_hit_write_now) begin
-      array_we  = 1'b1;
-      array_row = row_of(req_set, req_hit_way, store_seg);
-      for (int c = 0; c < COLUMNS; c++) begin
-        array_en[c] = store_words[int'(store_seg)*COLUMNS+c];
-        array_wdata[c] = store_data[int'(store_seg)*COLUMNS+c];
-      end
-    end else if (install_write) begin
-      array_we  = 1'b1;
-      array_row = row_of(mshr_line[install_mshr][SET_W-1:0], mshr_way[install_mshr], install_seg);
-      array_en  = '1;
-      for (int c = 0; c < COLUMNS; c++) begin
-        array_wdata[c] = fb_data[install_fb][int'(install_seg)*COLUMNS+c];
-      end
-    end else if (issue_read) begin
-      array_row = row_of(issue_set, issue_way, issue_seg);
-      array_en  = '1;
-    end
-  end
-
-  aby_l1d_data #(
-      .COLUMNS(COLUMNS),
-      .ROWS   (ROWS)
-  ) u_data (
-      .clk  (clk),
-      .en   (array_en),
-      .we   (array_we),
-      .row  (array_row),
-      .wdata(array_wdata),
-      .rdata(array_rdata)
+  aby_l1d_array #(
+      .SETS        (SETS),
+      .COLUMNS     (COLUMNS),
+      .SEGMENTS    (SEGMENTS),
+      .FILL_BUFFERS(FILL_BUFFERS)
+  ) u_array (
+      .clk          (clk),
+      .direct_write (direct_write),
+      .direct_mshr  (direct_mshr),
+      .direct_index (direct_index),
+      .direct_data  (direct_data),
+      .store_write  (store_hit_write_now),
+      .store_set    (req_set),
+      .store_way    (req_hit_way),
+      .store_seg    (store_seg),
+      .store_words  (store_words),
+      .store_data   (store_data),
+      .install_write(install_write),
+      .install_mshr (install_mshr),
+      .install_fb   (install_fb),
+      .install_seg  (install_seg),
+      .issue_read   (issue_read),
+      .issue_set    (issue_set),
+      .issue_way    (issue_way),
+      .issue_seg    (issue_seg),
+      .mshr_line    (mshr_line),
+      .mshr_way     (mshr_way),
+      .fb_data      (fb_data),
+      .rdata        (array_rdata)
   );
 
   // Write path and atomics
@@ -631,7 +585,6 @@ module aby_l1d
       .write_data         (atomic_write_data),
       .write_strobe       (atomic_write_strobe),
       .write_sent         (atomic_write_sent),
-      .write_pending      (atomic_write_pending),
       .b_valid            (atomic_b_valid),
       .b_id               (m_axi_bid),
       .b_resp             (atomic_b_resp),
@@ -645,32 +598,37 @@ module aby_l1d
       .done_mshr          (atomic_done_mshr)
   );
 
-  // Status and faults
-  assign ctx.l1_writes_pending = wq_pending || atomic_write_pending;
+  // Reports to the load-store unit, fetch and control
+  aby_l1d_report u_report (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .accept        (accept),
+      .req_kind      (dmem.req_kind),
+      .req_hit       (req_hit),
+      .req_tag       (dmem.req_tag),
+      .accept_store  (accept_store),
+      .accept_atomic (accept_atomic),
+      .fill_beat     (ifill_beat),
+      .fill_index    (r_index),
+      .fill_data     (m_axi_rdata),
+      .fill_last     (r_last_beat),
+      .fill_error    (r_error),
+      .store_error   (store_error),
+      .wq_pending    (wq_pending),
+      .atomic_busy   (atomic_busy),
+      .miss_valid    (dmem.miss_valid),
+      .miss_tag      (dmem.miss_tag),
+      .l1_hits       (count.l1_hits),
+      .l1_misses     (count.l1_misses),
+      .ifill_valid   (ifill.resp_valid),
+      .ifill_beat    (ifill.resp_beat),
+      .ifill_data    (ifill.resp_data),
+      .ifill_last    (ifill.resp_last),
+      .ifill_err     (ifill.resp_err),
+      .fault_valid   (fault.valid),
+      .writes_pending(ctx.l1_writes_pending)
+  );
 
-  // Instruction fill errors. The icache has one fill in flight, so one flag
-  // collects the error over its beats. A fill error that ends in the cycle of a
-  // store error waits one cycle, so that each is recorded and counted.
-  logic ifill_error_seen;
-  logic ifill_fault_due;
-  logic ifill_fault_pending;
-
-  assign ifill_fault_due = (ifill.resp_valid && ifill.resp_last && (r_error || ifill_error_seen))
-                        || ifill_fault_pending;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ifill_error_seen <= 1'b0;
-      ifill_fault_pending <= 1'b0;
-    end else begin
-      if (ifill.resp_valid) begin
-        ifill_error_seen <= !ifill.resp_last && (ifill_error_seen || r_error);
-      end
-      ifill_fault_pending <= ifill_fault_due && store_error;
-    end
-  end
-
-  assign fault.valid = store_error || ifill_fault_due;
   assign fault.cause = FAULT_BUS;
   assign fault.pc = '0;
   assign fault.lane = '0;

@@ -48,7 +48,6 @@ module aby_l1d_atomic
     output logic [ LINE_WORDS-1:0][31:0] write_data,
     output logic [ LINE_BYTES-1:0]       write_strobe,
     input  logic                         write_sent,
-    output logic                         write_pending,
     input  logic                         b_valid,
     input  logic [   AXI_ID_W-1:0]       b_id,
     input  logic [            1:0]       b_resp,
@@ -370,15 +369,11 @@ module aby_l1d_atomic
   always_comb begin
     read_again = 1'b0;
     again_mshr = '0;
-    write_pending = 1'b0;
     busy = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       if (b_hit[s] && b_resp == RESP_OKAY) begin
         read_again = 1'b1;
         again_mshr = mshr[s];
-      end
-      if (state[s] == ATOM_WRITE || state[s] == ATOM_WAIT_B) begin
-        write_pending = 1'b1;
       end
       if (state[s] != ATOM_IDLE) begin
         busy = 1'b1;

@@ -191,6 +191,8 @@ module tb_div;
   } expect_t;
 
   expect_t     expected      [$];
+  logic        flags_due;
+  expect_t     flags_expected;
 
   int unsigned ready_percent;
   int unsigned next_case;
@@ -247,18 +249,21 @@ module tb_div;
     end
   endtask
 
+  // Rounding modes of a case, set as its first beat is taken. The divider
+  // reads them while it works, and a warp's modes cannot change then.
+  task automatic set_rounding(case_t c);
+    for (int w = 0; w < WARPS; w++) begin
+      for (int t = 0; t < THREADS; t++) begin
+        frm_table[w][t] = 3'($urandom_range(4));
+      end
+    end
+    frm_table[c.inst.warp] = c.thread_rm;
+  endtask
+
   // Driver: beats of each case in order, held until accepted
   task automatic drive_beat();
     case_t c;
     c = cases[next_case];
-    if (beat_index == 0) begin
-      for (int w = 0; w < WARPS; w++) begin
-        for (int t = 0; t < THREADS; t++) begin
-          frm_table[w][t] = 3'($urandom_range(4));
-        end
-      end
-      frm_table[c.inst.warp] = c.thread_rm;
-    end
     exec.valid <= 1'b1;
     exec.inst  <= c.inst;
     exec.beat  <= beat_t'(beat_index);
@@ -281,6 +286,9 @@ module tb_div;
       end
     end else begin
       if (exec.valid && exec.ready) begin
+        if (beat_index == 0) begin
+          set_rounding(cases[next_case]);
+        end
         expected.push_back('{index: next_case, beat: exec.beat});
         beat_index++;
         if (beat_index == BEATS) begin
@@ -308,8 +316,40 @@ module tb_div;
   always @(posedge clk) begin
     if (!rst_n) begin
       if (exec.ready) fail("exec ready during reset");
+      flags_due = 1'b0;
     end else begin
-      if (fcsr.flags_valid && !(wb.valid && wb.ready)) fail("flags without a write-back");
+      // Flags of the beat taken in the cycle before
+      if (fcsr.flags_valid !== flags_due) begin
+        fail($sformatf("flags valid %b, expected %b", fcsr.flags_valid, flags_due));
+      end else if (flags_due) begin
+        case_t c;
+        c = cases[flags_expected.index];
+        if (fcsr.flags_warp !== c.inst.warp || fcsr.flags_beat !== flags_expected.beat
+            || fcsr.flags_mask !== c.inst.mask[32'(flags_expected.beat)*LANES+:LANES]) begin
+          fail($sformatf("case %0d: flags header mismatch", flags_expected.index));
+        end
+        for (int lane = 0; lane < LANES; lane++) begin
+          int unsigned t;
+          t = 32'(flags_expected.beat) * LANES + lane;
+          if (c.inst.mask[t]) begin
+            flags_checked++;
+            if (fcsr.flags[lane] !== c.flags[t]) begin
+              fail($sformatf(
+                   "case %0d %s rm %0d thread %0d: %08h, %08h flags %05b expected %05b",
+                   flags_expected.index,
+                   div_op_e'(c.inst.uop.op),
+                   c.thread_rm[t],
+                   t,
+                   c.a[t],
+                   c.b[t],
+                   fcsr.flags[lane],
+                   c.flags[t]
+                   ));
+            end
+          end
+        end
+      end
+      flags_due = 1'b0;
       if (wb.valid && wb.ready) begin
         if (expected.size() == 0) begin
           fail("write-back beat with nothing expected");
@@ -330,13 +370,8 @@ module tb_div;
               || wb.last !== (32'(e.beat) == BEATS - 1)) begin
             fail($sformatf("header mismatch in case %0d beat %0d", e.index, e.beat));
           end
-          if (fcsr.flags_valid !== is_fp) begin
-            fail($sformatf("case %0d: flags valid %b", e.index, fcsr.flags_valid));
-          end
-          if (is_fp && (fcsr.flags_warp !== c.inst.warp || fcsr.flags_beat !== e.beat
-              || fcsr.flags_mask !== c.inst.mask[32'(e.beat)*LANES+:LANES])) begin
-            fail($sformatf("case %0d: flags header mismatch", e.index));
-          end
+          flags_due = is_fp;
+          flags_expected = e;
           for (int lane = 0; lane < LANES; lane++) begin
             int unsigned t;
             t = 32'(e.beat) * LANES + lane;
@@ -355,22 +390,6 @@ module tb_div;
                        c.b[t],
                        wb.data[lane],
                        c.result[t]
-                       ));
-                end
-              end
-              if (is_fp) begin
-                flags_checked++;
-                if (fcsr.flags[lane] !== c.flags[t]) begin
-                  fail($sformatf(
-                       "case %0d %s rm %0d thread %0d: %08h, %08h flags %05b expected %05b",
-                       e.index,
-                       op.name(),
-                       c.thread_rm[t],
-                       t,
-                       c.a[t],
-                       c.b[t],
-                       fcsr.flags[lane],
-                       c.flags[t]
                        ));
                 end
               end

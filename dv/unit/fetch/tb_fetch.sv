@@ -225,6 +225,8 @@ module tb_fetch;
   logic [31:0] loop_base[LOOP_WARPS];
   int beat_percent;
   bit dbg_manual;
+  bit dbg_armed;
+  logic [31:0] dbg_expected;
   bit probe_waiting;
   int loop_pops[LOOP_WARPS];
 
@@ -370,15 +372,21 @@ module tb_fetch;
     // clock, so it is left alone this cycle.
     launching = launch.valid ? int'(launch.warp) : -1;
 
+    if (!rst_n) begin
+      dbg_armed = 1'b0;
+    end
     if (rst_n) begin
-      // Debug PC against the warp selected last cycle
-      if (!dbg_manual && (int'(dbg.sel_warp) != launching) && started[dbg.sel_warp]
-          && ibuf.head_valid[dbg.sel_warp] && (dbg.pc !== exp_pc[dbg.sel_warp])) begin
-        fail($sformatf(
-             "dbg.pc %h for warp %0d, expected %h", dbg.pc, dbg.sel_warp, exp_pc[dbg.sel_warp]));
+      // Debug PC of the warp selected last cycle, registered at the edge
+      // in between, so it shows that warp's head as it was before the edge
+      if (!dbg_manual && dbg_armed && (dbg.pc !== dbg_expected)) begin
+        fail($sformatf("dbg.pc %h for warp %0d, expected %h", dbg.pc, dbg.sel_warp, dbg_expected));
       end
+      dbg_armed = 1'b0;
       if (!dbg_manual) begin
         dbg.sel_warp = warp_t'($urandom_range(0, WARPS - 1));
+        dbg_armed = (int'(dbg.sel_warp) != launching) && started[dbg.sel_warp]
+          && ibuf.head_valid[dbg.sel_warp];
+        dbg_expected = exp_pc[dbg.sel_warp];
       end
 
       if (u_dut.lookup_hit == '1) begin
@@ -597,7 +605,7 @@ module tb_fetch;
     for (int w = 0; w < WARPS; w++) begin
       @(negedge clk);
       dbg.sel_warp = warp_t'(w);
-      #1;
+      @(negedge clk);
       if (started[w] && dbg.pc !== exp_pc[w]) begin
         fail($sformatf("halted warp %0d dbg.pc %h, expected %h", w, dbg.pc, exp_pc[w]));
       end

@@ -293,6 +293,7 @@ module tb_fpu;
   endtask
 
   task automatic launch_warp(warp_t warp);
+    csr_in_flight = 1'b1;
     launch.valid = 1'b1;
     launch.warp  = warp;
     @(negedge clk);
@@ -301,14 +302,32 @@ module tb_fpu;
       model_frm[warp][thread]   = '0;
       model_flags[warp][thread] = '0;
     end
+    csr_in_flight = 1'b0;
   endtask
 
   // Divider flag pulses and frm lookups, both checked against the model. The
-  // lookup check pauses while an fcsr write is between the model and the DUT.
-  logic div_traffic;
-  logic csr_in_flight;
+  // frm of a warp is registered, so each negedge checks the warp given at the
+  // one before. The lookup check pauses while an fcsr write is between the
+  // model and the DUT and for the cycle after it.
+  logic  div_traffic;
+  logic  csr_in_flight;
+  logic  csr_settling;
+  warp_t frm_warp_taken;
+
+  always @(posedge clk) begin
+    frm_warp_taken <= fcsr.frm_warp;
+    csr_settling   <= csr_in_flight;
+  end
 
   always @(negedge clk) begin
+    for (int thread = 0; thread < THREADS; thread++) begin
+      if (rst_n && !csr_in_flight && !csr_settling
+          && fcsr.frm[thread] !== model_frm[frm_warp_taken][thread]) begin
+        $display("ERROR: divider frm of warp %0d thread %0d is %0d, expected %0d", frm_warp_taken,
+                 thread, fcsr.frm[thread], model_frm[frm_warp_taken][thread]);
+        errors++;
+      end
+    end
     fcsr.flags_valid = 1'b0;
     if (rst_n && div_traffic && ($urandom % 3 == 0)) begin
       fcsr.flags_valid = 1'b1;
@@ -323,14 +342,6 @@ module tb_fpu;
       end
     end
     fcsr.frm_warp = warp_t'($urandom % TEST_WARPS);
-    #3;
-    for (int thread = 0; thread < THREADS; thread++) begin
-      if (rst_n && !csr_in_flight && fcsr.frm[thread] !== model_frm[fcsr.frm_warp][thread]) begin
-        $display("ERROR: divider frm of warp %0d thread %0d is %0d, expected %0d", fcsr.frm_warp,
-                 thread, fcsr.frm[thread], model_frm[fcsr.frm_warp][thread]);
-        errors++;
-      end
-    end
   end
 
   initial begin

@@ -26,6 +26,7 @@ lint_off -rule UNOPTFLAT -file "*rtl/if/aby_exec_if.sv" -match "*exec_fpu.ready*
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu_smem.sv" -match "*'head'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu_result.sv" -match "*'alloc_entry'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu_coalesce.sv" -match "*'source'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu_coalesce.sv" -match "*'head'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lsu/aby_lsu.sv" -match "*'shared_second'*"
 
 // The FP-lane loop and the operand handshake, reported from the MRF's side. A

@@ -2,7 +2,8 @@
 // leaves stage 2 on write-back two cycles later, in order. A control
 // instruction resolves its lanes in stage 1 and sends the outcome to SIMT
 // control from the stage 1 registers in the cycle after it is accepted.
-// While write-back holds off, both stages keep their beats and exec.ready falls.
+// While write-back holds off, a beat leaving stage 1 waits in a skid register,
+// so exec.ready comes from flops and never waits on wb.ready.
 module aby_alu
   import aby_pkg::*;
 (
@@ -47,30 +48,42 @@ module aby_alu
   // Pipeline control
   logic    stage1_valid;
   logic    stage2_valid;
+  logic    skid_valid;
   logic    stage1_load;
-  logic    stage2_load;
-  logic    stage2_advance;
+  logic    out_free;
+  logic    stage1_to_out;
+  logic    stage1_to_skid;
+  logic    skid_to_out;
   header_t stage1;
-  // The control fields leave from stage 1, so synthesis drops their stage 2 copies
+  // The control fields leave from stage 1, so synthesis drops their later copies
   // verilator lint_off UNUSEDSIGNAL
   header_t stage2;
+  header_t skid;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign stage2_advance = !stage2_valid || wb.ready;
-  assign exec.ready = rst_n && (!stage1_valid || stage2_advance);
+  assign out_free = !stage2_valid || wb.ready;
+  assign exec.ready = rst_n && (!stage1_valid || !skid_valid);
   assign stage1_load = exec.valid && exec.ready;
-  assign stage2_load = rst_n && stage1_valid && stage2_advance;
+  assign stage1_to_out = rst_n && stage1_valid && !skid_valid && out_free;
+  assign stage1_to_skid = rst_n && stage1_valid && !skid_valid && !out_free;
+  assign skid_to_out = rst_n && skid_valid && out_free;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage1_valid <= 1'b0;
       stage2_valid <= 1'b0;
+      skid_valid   <= 1'b0;
     end else begin
       if (exec.ready) begin
         stage1_valid <= exec.valid;
       end
-      if (stage2_advance) begin
-        stage2_valid <= stage1_valid;
+      if (out_free) begin
+        stage2_valid <= stage1_valid || skid_valid;
+      end
+      if (skid_to_out) begin
+        skid_valid <= 1'b0;
+      end else if (stage1_to_skid) begin
+        skid_valid <= 1'b1;
       end
     end
   end
@@ -200,13 +213,17 @@ module aby_alu
     end
   end
 
-  // Stage 2 header, with the write-back mask narrowed to the jumping lanes
-  // of a JALR
+  // Stage 2 and skid headers, with the write-back mask narrowed to the
+  // jumping lanes of a JALR
   logic        stage1_link;
   logic [31:0] link_address;
   mask_t       link_mask;
+  logic        link_fma_acc;
   mask_t       stage2_mask;
   logic        stage2_fma_acc;
+  mask_t       skid_mask;
+  logic        skid_fma_acc;
+  logic        skid_lane_data;
 
   assign stage1_link  = stage1.op inside {ALU_JAL, ALU_JALR};
   assign link_address = stage1.pc + LINK_OFFSET;
@@ -220,11 +237,23 @@ module aby_alu
     end
   end
 
+  assign link_fma_acc = stage1.fma_acc || (stage1.op == ALU_JALR);
+
   always_ff @(posedge clk) begin
-    if (stage2_load) begin
+    if (skid_to_out) begin
+      stage2         <= skid;
+      stage2_mask    <= skid_mask;
+      stage2_fma_acc <= skid_fma_acc;
+    end else if (stage1_to_out) begin
       stage2         <= stage1;
       stage2_mask    <= link_mask;
-      stage2_fma_acc <= stage1.fma_acc || (stage1.op == ALU_JALR);
+      stage2_fma_acc <= link_fma_acc;
+    end
+    if (stage1_to_skid) begin
+      skid           <= stage1;
+      skid_mask      <= link_mask;
+      skid_fma_acc   <= link_fma_acc;
+      skid_lane_data <= stage1_lane_data;
     end
   end
 
@@ -240,7 +269,10 @@ module aby_alu
         .clk          (clk),
         .stage1_en    (stage1_load && lanes[lane] && lane_target && !is_mul),
         .stage1_mul_en(stage1_load && lanes[lane] && is_mul),
-        .stage2_en    (stage2_load && stage1.lanes[lane] && stage1_lane_data),
+        .stage2_en    ((stage1_to_out && stage1.lanes[lane] && stage1_lane_data)
+                       || (skid_to_out && skid.lanes[lane] && skid_lane_data)),
+        .skid_en      (stage1_to_skid && stage1.lanes[lane] && stage1_lane_data),
+        .from_skid    (skid_valid),
         .op           (op),
         .id_sel       (id_sel),
         .use_imm      (exec.inst.uop.use_imm),

@@ -15,10 +15,11 @@ module aby_alu_checker
     input logic                      wb_last,
     input logic       [HEADER_W-1:0] wb_header,
     input lane_data_t                wb_data,
-    input logic                      branch_valid
+    input logic                      branch_valid,
+    input logic                      skid_valid
 );
 
-  localparam int unsigned DEPTH = 2;
+  localparam int unsigned DEPTH = 3;
   localparam int unsigned COUNT_W = 3;
 
   logic                exec_fire;
@@ -81,6 +82,17 @@ module aby_alu_checker
   assert property (@(posedge clk) disable iff (!rst_n) beats_in_flight <= COUNT_W'(DEPTH))
   else $error("more beats in flight than stages");
 
+  // The skid holds a beat only behind a held write-back
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> wb_valid)
+  else $error("skid holds a beat while write-back is empty");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      skid_valid
+  ) && skid_valid |-> $past(
+      wb_valid && !wb_ready
+  ))
+  else $error("skid filled while write-back was free");
+
   // Dispatch side
   assert property (@(posedge clk) disable iff (!rst_n) exec_fire |-> exec_beat == exec_expected)
   else $error("exec beat out of order");
@@ -103,5 +115,6 @@ bind aby_alu aby_alu_checker u_checker (
     .wb_last(wb.last),
     .wb_header({wb.warp, wb.seq, wb.pc, wb.mask, wb.rd, wb.rd_en, wb.rd_fp, wb.wr_en, wb.fma_acc}),
     .wb_data(wb.data),
-    .branch_valid(branch.valid)
+    .branch_valid(branch.valid),
+    .skid_valid(skid_valid)
 );

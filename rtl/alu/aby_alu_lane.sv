@@ -2,7 +2,8 @@
 // forms the four 17 x 17 partial products of a multiply. Stage 2 sums the
 // partial products and picks the lane result or the link address. Each
 // stage's registers sit on their own gated clock, so a lane that is masked
-// off does not toggle. A control target leaves from the stage 1 result, and
+// off does not toggle. A stage 2 result whose write-back is held waits in the
+// skid register. A control target leaves from the stage 1 result, and
 // the taken bit goes to a register outside the lane.
 module aby_alu_lane
   import aby_pkg::*;
@@ -13,6 +14,8 @@ module aby_alu_lane
     input  logic           stage1_en,
     input  logic           stage1_mul_en,
     input  logic           stage2_en,
+    input  logic           skid_en,
+    input  logic           from_skid,
     input  alu_op_e        op,
     input  id_sel_e        id_sel,
     input  logic           use_imm,
@@ -213,8 +216,10 @@ module aby_alu_lane
     end
   end
 
-  // Stage 2 registers
-  logic stage2_clk;
+  // Stage 2 and skid registers
+  logic        stage2_clk;
+  logic        skid_clk;
+  logic [31:0] skid_value;
 
   aby_clock_gate u_stage2_gate (
       .clk    (clk),
@@ -223,8 +228,19 @@ module aby_alu_lane
       .gclk   (stage2_clk)
   );
 
+  aby_clock_gate u_skid_gate (
+      .clk    (clk),
+      .en     (skid_en),
+      .test_en(1'b0),
+      .gclk   (skid_clk)
+  );
+
   always_ff @(posedge stage2_clk) begin
-    value <= result2;
+    value <= from_skid ? skid_value : result2;
+  end
+
+  always_ff @(posedge skid_clk) begin
+    skid_value <= result2;
   end
 
 endmodule

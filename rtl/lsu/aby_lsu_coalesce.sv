@@ -1,7 +1,9 @@
 // Global coalescer, stage L. The request register always holds a line of the
 // global queue's head. While the L1 takes requests, the next line is the one
 // of the lowest lane not yet sent, or the first line of the next entry, which
-// Q worked out, so a request goes out in every cycle across instructions.
+// Q worked out, so a request goes out in every cycle across instructions. The
+// head's payload is copied into the request register with its first line, so
+// every request output comes from a register.
 module aby_lsu_coalesce
   import aby_pkg::*;
   import aby_lsu_pkg::*;
@@ -73,21 +75,16 @@ module aby_lsu_coalesce
         req_mask <= source.first_mask;
         pending <= source.lanes & ~source.first_mask;
         req_last <= source.first_last;
+        req_kind <= source.kind;
+        req_op <= source.op;
+        req_warp <= source.warp;
+        req_tag <= DMEM_TAG_W'(source.tag);
+        req_data <= source.data;
+        req_data2 <= source.data2;
+        for (int i = 0; i < THREADS; i++) begin
+          req_offset[i] <= source.addr[i][LINE_OFF_W-1:0];
+        end
       end
-    end
-  end
-
-  // Payload of the head
-  assign req_kind  = head.kind;
-  assign req_op    = head.op;
-  assign req_warp  = head.warp;
-  assign req_tag   = DMEM_TAG_W'(head.tag);
-  assign req_data  = head.data;
-  assign req_data2 = head.data2;
-
-  always_comb begin
-    for (int i = 0; i < THREADS; i++) begin
-      req_offset[i] = head.addr[i][LINE_OFF_W-1:0];
     end
   end
 

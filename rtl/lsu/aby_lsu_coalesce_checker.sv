@@ -6,6 +6,8 @@ module aby_lsu_coalesce_checker
     input logic                         rst_n,
     input logic                         head_valid,
     input mask_t                        head_lanes,
+    input dmem_kind_e                   head_kind,
+    input logic       [ DMEM_TAG_W-1:0] head_tag,
     input logic                         req_valid,
     input logic                         req_ready,
     input dmem_kind_e                   req_kind,
@@ -42,6 +44,11 @@ module aby_lsu_coalesce_checker
     req_valid |-> (req_mask & pending) == '0 && (req_last == (pending == '0)))
   else $error("request lanes sent twice, or last flag wrong");
 
+  // The payload copied with the first line stays that of the head
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid |-> req_kind == head_kind && req_tag == head_tag)
+  else $error("request payload is not the head's");
+
   // The request flop clears at the first reset edge, so only a transfer is ruled out
   assert property (@(posedge clk) !rst_n |-> !(req_valid && req_ready))
   else $error("dmem request taken in reset");
@@ -56,6 +63,8 @@ bind aby_lsu_coalesce aby_lsu_coalesce_checker u_checker (
     .rst_n     (rst_n),
     .head_valid(head_valid),
     .head_lanes(head.lanes),
+    .head_kind (head.kind),
+    .head_tag  (DMEM_TAG_W'(head.tag)),
     .req_valid (req_valid),
     .req_ready (req_ready),
     .req_kind  (req_kind),

@@ -522,12 +522,15 @@ module tb_alu;
   end
 
   // Stalls and reset hold the dispatch port off
+  int unsigned skid_cycles;
+
   always @(posedge clk) begin
+    if (rst_n && u_dut.skid_valid) skid_cycles++;
     if (!rst_n && exec.ready) begin
       fail("exec ready during reset");
     end
-    if (rst_n && u_dut.stage1_valid && wb.valid && !wb.ready && exec.ready) begin
-      fail("exec ready while both stages hold beats");
+    if (rst_n && u_dut.stage1_valid && u_dut.skid_valid && exec.ready) begin
+      fail("exec ready while stage 1 and the skid hold beats");
     end
   end
 
@@ -633,6 +636,7 @@ module tb_alu;
     if (beats_checked < PHASES * BEATS_PER_PHASE / 2) fail("too few beats checked");
     if (!reset_done) fail("reset under traffic never happened");
     if (idle_lane_beats == 0 || gated_pulses == 0) fail("lane clock gating never exercised");
+    if (skid_cycles == 0) fail("write-back skid never used");
     for (int op = 0; op <= ALU_NOP; op++) begin
       if (!op_beats.exists(alu_op_e'(op)) || op_beats[alu_op_e'(op)] < 100) begin
         fail($sformatf("operation %s checked on too few beats", alu_op_e'(op)));

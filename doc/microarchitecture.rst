@@ -70,9 +70,10 @@ Context (``aby_ctx_if``)
   invalidate on it. ``kill_valid`` pulses with a CTA slot when a fault kills
   that CTA, and ``warp_killed`` stays high for its warps until their slots
   are freed. Results of killed warps are discarded where they arrive.
-  ``l1_writes_pending`` is high while any global write is not yet
-  acknowledged on B, and ``icache_idle`` while the instruction cache has no
-  fill outstanding. A kernel starts only when both allow it.
+  ``l1_writes_pending`` is high from the cycle after the L1 accepts a store
+  or an atomic until the write queue and every atomic slot are empty, and
+  ``icache_idle`` while the instruction cache has no fill outstanding. A
+  kernel starts only when both allow it.
 
 Launch (``aby_launch_if``)
   ``valid`` pulses once per warp with its slot, CTA slot, start PC and
@@ -86,8 +87,9 @@ Launch (``aby_launch_if``)
 
 Instruction buffer (``aby_ibuf_if``)
   ``head[w]`` is the oldest buffered instruction of warp w, valid when
-  ``head_valid[w]``. A pop removes it in that cycle, and the next buffered
-  instruction may be presented in the next cycle. ``active`` marks the warps
+  ``head_valid[w]``. Both come from registers. A pop removes the head in that
+  cycle, and the next buffered instruction may be presented in the next
+  cycle. ``active`` marks the warps
   of the active pool, the only warps that fetch works for. Fetch follows the
   sequential path up to a control instruction (``is_ctrl``). Behind it, fetch
   brings exactly one instruction, the static guess, into the warp's second
@@ -140,9 +142,13 @@ Execute (``aby_exec_if``)
   instruction names the CSR in ``imm[11:0]`` and, in its immediate form
   (``use_imm``), carries the 5-bit value in ``imm[16:12]``. GETID takes its
   selector from ``imm[3:0]``. FP lane instructions take exactly four cycles
-  from acceptance to write-back. The divider holds one instruction at a time
-  and reads the per-thread rounding mode of the accepted warp in the cycle it
-  accepts a beat. The FP port takes SFU beats back to back while the
+  from acceptance to write-back. The divider holds one instruction at a time.
+  It sends the warp of its instruction on ``fcsr.frm_warp`` from a register
+  and reads that warp's per-thread rounding modes from the FP unit's register
+  two cycles after beat 0 is accepted, so an FDIV or FSQRT spends one more
+  cycle before its first pass. Its results leave from an output register
+  loaded a cycle after the last pass, and the FP flags of each beat reach the
+  FP unit's fcsr a cycle after the beat is written back. The FP port takes SFU beats back to back while the
   special-function unit has room for them (four beats), but refuses a lane
   beat until every SFU beat before it has been written back, so FP results
   leave in the order their beats came in. Its ``ready`` therefore depends on
@@ -166,7 +172,9 @@ Write-back (``aby_wb_if``)
   writes of such data the cause ``MRFWR_LOAD``.
   Write-back ports are 0 integer, 1 FP, 2 divider and 3 load-store, and
   ``done`` uses the same numbering. A unit holds its result while ``ready``
-  is low. A divergent JALR writes its link value only for the lanes that
+  is low. The integer and FP lanes keep one more beat in a skid register
+  behind a held result, so their ``exec.ready`` comes from flops and does not
+  follow ``wb.ready`` in the same cycle. A divergent JALR writes its link value only for the lanes that
   jump (``mask`` narrowed to them), and its result never allocates an RFC
   entry on a miss (``fma_acc`` set), because the group is known only after
   the last beat.
@@ -205,10 +213,11 @@ SIMT control (``aby_simt_if``, ``aby_branch_if``, ``aby_redirect_if``)
   to fetch, and pulses ``resolve`` to the scheduler, which issues nothing
   more from a warp between a control instruction's issue and its resolve.
   The integer lanes resolve each beat of a control instruction in their first
-  stage and send it on ``branch`` in the next cycle, as the beat moves to the
-  second stage and a cycle before its write-back, with ``taken`` limited to the active
-  lanes (always set for JAL, ``rs1`` non-zero for PRED) and ``target`` holding
-  each lane's JALR target or pc + imm for the others. The link register of a
+  stage and send it on ``branch`` from the stage 1 registers in the cycle
+  after the beat is accepted, at least a cycle before its write-back, with
+  ``taken`` limited to the active lanes (always set for JAL, ``rs1`` non-zero
+  for PRED) and ``target`` holding each active lane's JALR target or pc + imm
+  for the others. The link register of a
   JAL or JALR is still written back by the integer lanes at W, and the
   scoreboard keeps a reader of it waiting until then. SIMT control gathers
   the beats in one cycle and resolves the outcome in the next, so
@@ -249,22 +258,26 @@ Data memory (``aby_dmem_if``)
   load-store unit's choice, the line, the lanes in it with their byte offsets
   and their store data (``req_data2`` is the swap value of AMOCAS). Load and
   atomic data returns with the tag, the lanes and the data aligned to each
-  lane's word. ``miss_valid`` reports a tag whose request missed. A store
-  request completes on acceptance, a fence request returns a response with
-  no lanes when it is done.
+  lane's word. ``miss_valid`` reports a tag whose request missed, in the cycle
+  after the request is accepted. A store request completes on acceptance, a
+  fence request returns a response with no lanes when it is done.
 
 Instruction fill (``aby_ifill_if``)
   One line request at a time, answered by the line's four 256-bit beats in
   order (``resp_beat`` 0 to 3, ``resp_last`` with beat 3). There is no
-  ``ready`` on the response.
+  ``ready`` on the response. The request leaves fetch a cycle after its fill
+  entry is made, and each beat reaches fetch a cycle after the L1 takes it
+  from R.
 
 Faults (``aby_fault_if``)
   A pulse with cause, PC, lowest faulting lane and warp. The control unit
-  records the first fault, counts the rest and kills the CTA.
+  records the first fault, counts the rest and kills the CTA. The L1 sends
+  its bus faults a cycle after the B response or the fill beat that carries
+  the error.
 
 Counters (``aby_count_if``)
   Event counts, summed into 64-bit counters. Most units report the events of
-  the current cycle. The MRF registers its read, write and bank-conflict
+  the current cycle, and the L1 reports its hits and misses a cycle later. The MRF registers its read, write and bank-conflict
   events and reports them one cycle after the arbitration that made them, so
   that the adders stay off the arbitration path, and the RFC reports its hits,
   misses and elided writes one cycle after they happen. The last write of a
@@ -276,7 +289,8 @@ Counters (``aby_count_if``)
 Debug (``aby_debug_if``)
   ``halted`` is high once a requested halt has drained. The control unit
   selects a warp, register and lane, and reads the PC, masks and register
-  value. ``rd_req`` is a one-cycle pulse answered by one ``rd_valid``
+  value. Fetch and SIMT control register the PC and masks of the selected
+  warp, so they follow a new selection by one cycle. ``rd_req`` is a one-cycle pulse answered by one ``rd_valid``
   pulse.
 
 Warp scheduler
@@ -1541,10 +1555,151 @@ twice. It is there for the ordering checks, not for throughput.
 Timing at 2.5 ns
 ~~~~~~~~~~~~~~~~
 
-The figures below are gate levels counted from the RTL, not results of
-synthesis. At the ASAP7 slow corner a 32-bit add (about 12 levels) takes
-about 1.1 ns, so we take a path of more than about 22 levels, or one that
-ends in a fan-out of thousands of loads, as failing at 2.5 ns.
+Every signal that one unit sends to another leaves a flop of the sending
+unit with no logic after it. Unit synthesis gives such an output 200 ps after
+the clock and gives the receiving unit 1,800 ps from its input port to its
+first flop. A ready of a valid/ready handshake is the one kind of signal that
+may be computed in the cycle it is used. It gets 900 ps in the sending unit
+and 1,100 ps in the receiving one. Every boundary keeps 500 ps of the
+2,500 ps period for wires, so the two budgets of a boundary sum to at most
+2,000 ps. Any other same-cycle signal needs its own row below, with its two
+budgets, and an entry in ``same_cycle_ports`` of ``syn/constraints.sdc``.
+There is none at present.
+
+``syn/constraints.sdc`` applies the budgets by port name. A unit synthesized
+on its own keeps its interfaces as ports such as ``exec.valid``, and a port
+whose name holds a dot and ``ready`` is taken to be a ready. The SM's own
+ports toward the L2 and the host get 500 ps on either side. The whole small
+build is timed flat, and ``syn/sta.tcl`` reports the worst path of every
+boundary listed in ``syn/crossings.txt`` (50 of them, each a direction
+between two units, and the load-store unit's line request through the L1's
+accept and back).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 28 18 18
+
+   * - boundary
+     - from, to
+     - registered signals
+     - same-cycle signals (send / receive ps)
+     - cycles added by a boundary flop
+   * - context (``aby_ctx_if``)
+     - control to every unit, L1 and fetch to control
+     - every signal
+     - none
+     - ``l1_writes_pending`` is raised from the cycle after a store or atomic is accepted and falls a cycle after the L1 drains. ``icache_idle`` is exact.
+   * - launch (``aby_launch_if``)
+     - control to fetch, scheduler, SIMT control, MRF and FP lanes, scheduler to control
+     - every signal
+     - none
+     - none
+   * - instruction buffer (``aby_ibuf_if``)
+     - fetch to scheduler, scheduler to fetch
+     - every signal
+     - none
+     - none (``head`` and ``head_valid`` are written with the next cycle's values)
+   * - issue (``aby_issue_if``)
+     - scheduler to RFC
+     - ``valid``, ``inst``
+     - ``ready`` (900 / 1,100)
+     - none
+   * - operands (``aby_operand_if``)
+     - RFC to MRF
+     - ``valid``, ``inst``, ``hit``, ``data``
+     - ``ready`` (900 / 1,100)
+     - none
+   * - execute (``aby_exec_if``), four ports
+     - MRF to integer lanes, FP lanes, divider and load-store unit
+     - ``valid``, ``inst``, ``beat``, ``a``, ``b``, ``c``
+     - ``ready`` (900 / 1,100)
+     - none
+   * - write-back (``aby_wb_if``), four ports
+     - integer lanes, FP lanes, divider and load-store unit to RFC
+     - every signal but ``ready``
+     - ``ready`` (900 / 1,100)
+     - divider one cycle, from its output register
+   * - completion (``aby_done_if``)
+     - RFC to scheduler
+     - every signal
+     - none
+     - none
+   * - slots (``aby_slot_if``)
+     - scheduler to RFC, RFC to scheduler
+     - every signal but ``flush_ready``
+     - ``flush_ready`` (900 / 1,100)
+     - none
+   * - MRF writes (``aby_mrfwr_if``), four ports
+     - RFC (two ports), load-store unit and control to MRF
+     - every signal but ``ready``
+     - ``ready`` (900 / 1,100)
+     - none
+   * - write-queue busy (``aby_wq_if``)
+     - MRF to scheduler
+     - ``busy``
+     - none
+     - none
+   * - load-store checks (``aby_lsu_sched_if``)
+     - load-store unit to scheduler
+     - every signal
+     - none
+     - none
+   * - SIMT state (``aby_simt_if``)
+     - SIMT control to scheduler
+     - every signal
+     - none
+     - none
+   * - control outcome (``aby_branch_if``)
+     - integer lanes to SIMT control
+     - every signal
+     - none
+     - none (the outcome leaves in the cycle after acceptance, even while stage 2 is held)
+   * - redirect (``aby_redirect_if``)
+     - SIMT control to fetch
+     - every signal
+     - none
+     - none
+   * - data memory (``aby_dmem_if``)
+     - load-store unit to L1, L1 to load-store unit
+     - every request and response signal, ``miss_valid``, ``miss_tag``
+     - ``req_ready``, ``resp_ready`` (900 / 1,100)
+     - miss report one cycle
+   * - instruction fill (``aby_ifill_if``)
+     - fetch to L1, L1 to fetch
+     - ``req_valid``, ``req_line`` and every response signal
+     - ``req_ready`` (900 / 1,100)
+     - request one cycle, each response beat one cycle
+   * - fcsr (``aby_fcsr_if``)
+     - FP lanes to divider, divider to FP lanes
+     - every signal
+     - none
+     - rounding modes two cycles after the divider's beat 0 (one more cycle for FDIV and FSQRT), flags one cycle after write-back
+   * - faults (``aby_fault_if``), four ports
+     - scheduler, SIMT control, load-store unit and L1 to control
+     - every signal
+     - none
+     - L1 bus faults one cycle
+   * - counters (``aby_count_if``)
+     - MRF, RFC, scheduler, L1 and load-store unit to control
+     - every signal
+     - none
+     - L1 hits and misses one cycle
+   * - debug (``aby_debug_if``)
+     - control to MRF, fetch and SIMT control, and back
+     - every signal
+     - none
+     - PC and masks one cycle after the selection
+
+None of the added cycles is on a path that the scheduler times by a fixed
+latency. A later miss report only marks its register long-latency a cycle
+later, and its data still returns a full L2 round trip after it. The
+divider's output register and its rounding-mode wait lengthen each division
+by one and two cycles, and its write-back releases the scoreboard as before.
+
+We count the rest of this section in gate levels from the RTL, not from
+synthesis results. At the ASAP7 slow corner a 32-bit add (about 12 levels)
+takes about 1.1 ns, so we take a path of more than about 22 levels, or one
+that ends in a fan-out of thousands of loads, as failing at 2.5 ns.
 
 .. list-table::
    :header-rows: 1
@@ -1674,18 +1829,19 @@ stores, atomics) registers each bank's operand and byte strobes along with its
 row. The modify step then has only the atomic operation or the byte merge
 between the bank's read data and its write data.
 
-Each unit is timed on its own with 500 ps of the neighbouring unit's logic on
-every port. The data-memory request is the boundary where that assumption is
-least safe. The L1's accept decision (tag and MSHR search, write-queue check,
-free MSHR) starts from ``req_line`` and ends at ``req_ready``, and the
-load-store unit drives ``req_line`` and ``req_mask`` through its lead-lane
-select and 32 line compares. The whole path from the coalescer's pending mask
-through the L1 and back into the coalescer is therefore timed only by a
-synthesis of the whole SM. On its own, the L1 with eight fill buffers gives
-+185.4 ps in ``make synth SYN_SMALL= SYN_LARGE=aby_l1d`` (685,793 cells,
-46,108 flops, 39 macros). Its worst path is that accept decision, from
-``req_line`` through the MSHR line compares and the allocating miss into
-``ifill.req_ready``, 38 cells deep and ending at a port with 500 ps set aside.
+The data-memory request is the boundary where the L1's own logic sits on a
+same-cycle signal. The L1's accept decision (tag and MSHR search, write-queue
+check, free MSHR) starts from ``req_line`` and ends at ``req_ready``. The
+load-store unit drives ``req_line``, ``req_mask`` and the payload from
+registers, so in unit synthesis the decision has the 900 ps between the
+arrival of ``req_line`` (700 ps into the cycle) and the time ``req_ready`` is
+due (1,600 ps). The whole SM's run reports the path through the L1's accept
+and back as a boundary of its own. Before the port budgets, when every port
+had 500 ps set aside for the neighbouring unit, the L1 with eight fill
+buffers gave +185.4 ps in ``make synth SYN_SMALL= SYN_LARGE=aby_l1d``
+(685,793 cells, 46,108 flops, 39 macros). Its worst path was that accept
+decision, from ``req_line`` through the MSHR line compares and the allocating
+miss into ``ifill.req_ready``, 38 cells deep.
 
 The fetch pick in F1 is written for depth. The synthesis flow maps without
 restructuring, so a priority loop over 48 warps stays a ripple of about 20

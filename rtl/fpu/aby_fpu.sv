@@ -3,7 +3,9 @@
 // beats while it works, but no lane beat is accepted until every SFU beat has
 // been written back. An SFU result moves to stage 4 once the lane stages ahead
 // of it are empty and is released by the SFU when it is written back, so
-// results leave in the order their beats came in.
+// results leave in the order their beats came in. A lane beat that leaves
+// stage 3 while write-back is held waits in a skid register, so exec.ready
+// comes from flops and never waits on wb.ready.
 module aby_fpu
   import aby_pkg::*;
 (
@@ -77,7 +79,13 @@ module aby_fpu
   end
 
   // Pipeline control
-  logic advance;
+  logic move;
+  logic out_free;
+  logic skid_valid;
+  logic stage3_to_out;
+  logic stage3_to_skid;
+  logic skid_to_out;
+  header_t skid;
   logic accept;
   logic lane_load;
   logic sfu_start;
@@ -96,12 +104,16 @@ module aby_fpu
   header_t out;
   // verilator lint_on UNUSEDSIGNAL
 
-  assign advance = !stage_valid[STAGES-1] || wb.ready;
-  assign exec.ready = rst_n && (is_sfu ? sfu_ready : advance && (sfu_beats == '0));
+  assign move = !skid_valid;
+  assign out_free = !stage_valid[STAGES-1] || wb.ready;
+  assign exec.ready = rst_n && (is_sfu ? sfu_ready : move && (sfu_beats == '0));
   assign accept = exec.valid && exec.ready;
   assign lane_load = accept && !is_sfu;
   assign sfu_start = accept && is_sfu;
-  assign sfu_take = advance && (stage_valid[STAGES-2:0] == '0) && sfu_done && !out_is_sfu;
+  assign stage3_to_out = move && stage_valid[STAGES-2] && out_free;
+  assign stage3_to_skid = move && stage_valid[STAGES-2] && !out_free;
+  assign skid_to_out = skid_valid && out_free;
+  assign sfu_take = move && out_free && (stage_valid[STAGES-2:0] == '0) && sfu_done && !out_is_sfu;
   assign sfu_release = wb_fire && out_is_sfu;
   assign wb_fire = wb.valid && wb.ready;
   assign out = stage[STAGES-1];
@@ -111,10 +123,19 @@ module aby_fpu
       stage_valid <= '0;
       out_is_sfu  <= 1'b0;
       sfu_beats   <= '0;
+      skid_valid  <= 1'b0;
     end else begin
-      if (advance) begin
-        stage_valid <= {stage_valid[STAGES-2] || sfu_take, stage_valid[STAGES-3:0], lane_load};
-        out_is_sfu  <= sfu_take;
+      if (move) begin
+        stage_valid[STAGES-2:0] <= {stage_valid[STAGES-3:0], lane_load};
+      end
+      if (out_free) begin
+        stage_valid[STAGES-1] <= skid_valid || stage3_to_out || sfu_take;
+        out_is_sfu <= sfu_take;
+      end
+      if (skid_to_out) begin
+        skid_valid <= 1'b0;
+      end else if (stage3_to_skid) begin
+        skid_valid <= 1'b1;
       end
       sfu_beats <= sfu_beats + SFU_COUNT_W'(sfu_start) - SFU_COUNT_W'(sfu_release);
     end
@@ -144,12 +165,21 @@ module aby_fpu
     if (sfu_start) begin
       sfu_header[sfu_header_write] <= incoming;
     end
-    if (advance) begin
+    if (move) begin
       stage[0] <= incoming;
       for (int i = 1; i < STAGES - 1; i++) begin
         stage[i] <= stage[i-1];
       end
-      stage[STAGES-1] <= sfu_take ? sfu_header[sfu_header_read] : stage[STAGES-2];
+    end
+    if (skid_to_out) begin
+      stage[STAGES-1] <= skid;
+    end else if (sfu_take) begin
+      stage[STAGES-1] <= sfu_header[sfu_header_read];
+    end else if (stage3_to_out) begin
+      stage[STAGES-1] <= stage[STAGES-2];
+    end
+    if (stage3_to_skid) begin
+      skid <= stage[STAGES-2];
     end
   end
 
@@ -234,18 +264,23 @@ module aby_fpu
   assign sfu_lanes = sfu_header[sfu_header_read].lanes;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    logic [STAGES-1:0] fma_enable;
-    logic [STAGES-1:0] misc_enable;
+    logic [STAGES-2:0] fma_enable;
+    logic [STAGES-2:0] misc_enable;
+    logic              out_enable;
+    logic              skid_enable;
 
     always_comb begin
       fma_enable[0]  = lane_load && incoming.lanes[lane] && is_fma_op(op);
       misc_enable[0] = lane_load && incoming.lanes[lane] && !is_fma_op(op);
-      for (int i = 1; i < STAGES; i++) begin
-        fma_enable[i] = advance && stage_valid[i-1] && stage[i-1].lanes[lane] &&
+      for (int i = 1; i < STAGES - 1; i++) begin
+        fma_enable[i] = move && stage_valid[i-1] && stage[i-1].lanes[lane] &&
             is_fma_op(stage[i-1].op);
-        misc_enable[i] = advance && stage_valid[i-1] && stage[i-1].lanes[lane] &&
+        misc_enable[i] = move && stage_valid[i-1] && stage[i-1].lanes[lane] &&
             !is_fma_op(stage[i-1].op);
       end
+      out_enable = (stage3_to_out && stage[STAGES-2].lanes[lane])
+          || (skid_to_out && skid.lanes[lane]) || (sfu_take && sfu_lanes[lane]);
+      skid_enable = stage3_to_skid && stage[STAGES-2].lanes[lane];
     end
 
     aby_fpu_lane u_lane (
@@ -257,7 +292,11 @@ module aby_fpu
         .a          (lane_a[lane]),
         .b          (exec.b[lane]),
         .c          (exec.c[lane]),
-        .sfu_enable (sfu_take && sfu_lanes[lane]),
+        .stage3_fma (is_fma_op(stage[STAGES-2].op)),
+        .out_enable (out_enable),
+        .skid_enable(skid_enable),
+        .from_skid  (skid_valid),
+        .from_sfu   (sfu_take),
         .sfu_result (sfu_result[lane]),
         .sfu_flags  (sfu_flags[lane]),
         .result     (lane_result[lane]),

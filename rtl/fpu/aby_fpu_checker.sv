@@ -24,11 +24,12 @@ module aby_fpu_checker
     input logic                      sfu_done,
     input logic                      lanes_ahead,
     input logic                      stage3_valid,
-    input logic                      out_is_sfu
+    input logic                      out_is_sfu,
+    input logic                      skid_valid
 );
 
   localparam int unsigned COUNT_W = 4;
-  localparam int unsigned LANE_DEPTH = 4;
+  localparam int unsigned LANE_DEPTH = 5;
   localparam int unsigned SFU_DEPTH = 5;
 
   logic exec_fire;
@@ -108,6 +109,10 @@ module aby_fpu_checker
   assert property (@(posedge clk) disable iff (!rst_n) sfu_take |=> out_is_sfu && wb_valid)
   else $error("SFU result taken but not presented");
 
+  // The skid holds a lane beat only behind a held write-back
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> wb_valid && !out_is_sfu)
+  else $error("skid holds a beat while write-back is free or holds an SFU result");
+
   assert property (@(posedge clk) !rst_n |-> !exec_ready)
   else $error("exec ready during reset");
 
@@ -132,7 +137,8 @@ bind aby_fpu aby_fpu_checker u_checker (
     .sfu_take(sfu_take),
     .sfu_pending(sfu_beats != '0),
     .sfu_done(sfu_done),
-    .lanes_ahead(stage_valid[2:0] != '0),
+    .lanes_ahead(stage_valid[2:0] != '0 || skid_valid),
     .stage3_valid(stage_valid[2]),
-    .out_is_sfu(out_is_sfu)
+    .out_is_sfu(out_is_sfu),
+    .skid_valid(skid_valid)
 );

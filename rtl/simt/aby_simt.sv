@@ -559,13 +559,13 @@ module aby_simt
   assign sched.active_mask = active;
   assign sched.bar_wait = bar_wait;
 
-  // Debug view
-  always_comb begin
-    dbg.active = '0;
-    dbg.live   = '0;
+  // Debug view of the selected warp, a cycle after the selection
+  always_ff @(posedge clk) begin
+    dbg.active <= '0;
+    dbg.live   <= '0;
     if (32'(dbg.sel_warp) < WARPS) begin
-      dbg.active = active[dbg.sel_warp];
-      dbg.live   = live[dbg.sel_warp];
+      dbg.active <= active[dbg.sel_warp];
+      dbg.live   <= live[dbg.sel_warp];
     end
   end
 

@@ -259,8 +259,9 @@ Data memory (``aby_dmem_if``)
   and their store data (``req_data2`` is the swap value of AMOCAS). Load and
   atomic data returns with the tag, the lanes and the data aligned to each
   lane's word. ``miss_valid`` reports a tag whose request missed, in the cycle
-  after the request is accepted. A store request completes on acceptance, a
-  fence request returns a response with no lanes when it is done.
+  after the L1 takes the request from its intake. A store request completes
+  on acceptance, a fence request returns a response with no lanes when it is
+  done.
 
 Instruction fill (``aby_ifill_if``)
   One line request at a time, answered by the line's four 256-bit beats in
@@ -923,10 +924,12 @@ Each module has a checker bound to it (``aby_l1d_*_checker``), and
 Accepting requests
 ~~~~~~~~~~~~~~~~~~
 
-The accept decision uses the request's own fields and state held in flops,
-and ``req_ready`` is high only while ``req_valid`` is. Every kind of request
-can be taken in consecutive cycles. The table gives what each kind needs in
-the cycle it is presented.
+A request first enters the intake, a head register and a spare register
+behind it. ``req_ready`` is high while the spare is empty, so it comes from
+flops, and a request sent in one cycle is at the head in the next. The accept
+decision takes the head, using its fields and state held in flops. Every
+kind of request can be taken in consecutive cycles. The table gives what each
+kind needs in the cycle it is at the head.
 
 .. list-table::
    :header-rows: 1
@@ -938,11 +941,11 @@ the cycle it is presented.
    * - load that merges
      - always, since merging needs an open MSHR of the line with fewer than four targets
    * - load that misses
-     - a free MSHR, an unreserved way in its set, no hit of its set in the hit queue, and no same-line rule holding it
+     - a free MSHR that no instruction fill takes in the same cycle, an unreserved way in its set, no hit of its set in the hit queue, and no same-line rule holding it
    * - store
      - the write queue has a data entry and a B entry free, no load MSHR of the line is completing, and for a hit no hit of its set is queued. A word store that hits also needs the array port, which a direct beat can take from it
    * - atomic
-     - a free slot, a free MSHR other than MSHR 0, and no write of the line pending
+     - a free slot, a free MSHR other than MSHR 0 that no instruction fill takes in the same cycle, and no write of the line pending
    * - fence
      - no write or atomic in flight and no fence response waiting
 
@@ -1560,7 +1563,9 @@ unit with no logic after it. Unit synthesis gives such an output 200 ps after
 the clock and gives the receiving unit 1,800 ps from its input port to its
 first flop. A ready of a valid/ready handshake is the one kind of signal that
 may be computed in the cycle it is used. It gets 900 ps in the sending unit
-and 1,100 ps in the receiving one. Every boundary keeps 500 ps of the
+and 1,100 ps in the receiving one. A registered input arrives 700 ps into the
+cycle, so a ready that waits on one has only 200 ps, and every ready should
+come from the sending unit's own flops. Every boundary keeps 500 ps of the
 2,500 ps period for wires, so the two budgets of a boundary sum to at most
 2,000 ps. Any other same-cycle signal needs its own row below, with its two
 budgets, and an entry in ``same_cycle_ports`` of ``syn/constraints.sdc``.
@@ -1571,9 +1576,10 @@ on its own keeps its interfaces as ports such as ``exec.valid``, and a port
 whose name holds a dot and ``ready`` is taken to be a ready. The SM's own
 ports toward the L2 and the host get 500 ps on either side. The whole small
 build is timed flat, and ``syn/sta.tcl`` reports the worst path of every
-boundary listed in ``syn/crossings.txt`` (50 of them, each a direction
-between two units, and the load-store unit's line request through the L1's
-accept and back).
+boundary listed in ``syn/crossings.txt``, 49 of them, each a direction
+between two units. A boundary with no timed path fails the run. The
+load-store unit's line request no longer runs through the L1's accept and
+back in one cycle, because the L1's ``req_ready`` comes from its intake.
 
 .. list-table::
    :header-rows: 1
@@ -1663,7 +1669,7 @@ accept and back).
      - load-store unit to L1, L1 to load-store unit
      - every request and response signal, ``miss_valid``, ``miss_tag``
      - ``req_ready``, ``resp_ready`` (900 / 1,100)
-     - miss report one cycle
+     - request one cycle in the L1's intake, miss report one cycle after the request is taken from it
    * - instruction fill (``aby_ifill_if``)
      - fetch to L1, L1 to fetch
      - ``req_valid``, ``req_line`` and every response signal
@@ -1829,19 +1835,19 @@ stores, atomics) registers each bank's operand and byte strobes along with its
 row. The modify step then has only the atomic operation or the byte merge
 between the bank's read data and its write data.
 
-The data-memory request is the boundary where the L1's own logic sits on a
-same-cycle signal. The L1's accept decision (tag and MSHR search, write-queue
-check, free MSHR) starts from ``req_line`` and ends at ``req_ready``. The
-load-store unit drives ``req_line``, ``req_mask`` and the payload from
-registers, so in unit synthesis the decision has the 900 ps between the
-arrival of ``req_line`` (700 ps into the cycle) and the time ``req_ready`` is
-due (1,600 ps). The whole SM's run reports the path through the L1's accept
-and back as a boundary of its own. Before the port budgets, when every port
-had 500 ps set aside for the neighbouring unit, the L1 with eight fill
-buffers gave +185.4 ps in ``make synth SYN_SMALL= SYN_LARGE=aby_l1d``
-(685,793 cells, 46,108 flops, 39 macros). Its worst path was that accept
-decision, from ``req_line`` through the MSHR line compares and the allocating
-miss into ``ifill.req_ready``, 38 cells deep.
+The data-memory request is the boundary where a ready would otherwise wait on
+the L1's own logic. A ready is due 900 ps into the cycle, and a registered
+request arrives at 700 ps, which leaves 200 ps for anything between them. The
+accept decision (tag and MSHR search, write-queue check, free MSHR) is far
+longer, so it works on the intake's head register, and ``req_ready`` depends
+on the spare alone. For the same reason an instruction fill takes a free MSHR
+ahead of a load miss, so that ``ifill.req_ready`` depends only on
+``ifill.req_valid`` and flops. Before the port budgets, when every port had
+500 ps set aside for the neighbouring unit and the decision drove
+``req_ready`` directly, the L1 with eight fill buffers gave +185.4 ps in
+``make synth SYN_SMALL= SYN_LARGE=aby_l1d`` (685,793 cells, 46,108 flops, 39
+macros). Its worst path was that decision, from ``req_line`` through the MSHR
+line compares and the allocating miss into ``ifill.req_ready``, 38 cells deep.
 
 The fetch pick in F1 is written for depth. The synthesis flow maps without
 restructuring, so a priority loop over 48 warps stays a ripple of about 20

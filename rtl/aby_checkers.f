@@ -11,6 +11,7 @@ rtl/l1d/aby_l1d_mshr_checker.sv
 rtl/l1d/aby_l1d_reader_checker.sv
 rtl/l1d/aby_l1d_wq_checker.sv
 rtl/l1d/aby_l1d_report_checker.sv
+rtl/l1d/aby_l1d_intake_checker.sv
 rtl/lsu/aby_lsu_fifo_checker.sv
 rtl/lsu/aby_lsu_agen_checker.sv
 rtl/lsu/aby_lsu_coalesce_checker.sv

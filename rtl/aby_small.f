@@ -78,6 +78,7 @@ rtl/l1d/aby_l1d_atomic.sv
 rtl/l1d/aby_l1d_data.sv
 rtl/l1d/aby_l1d_array.sv
 rtl/l1d/aby_l1d_fill.sv
+rtl/l1d/aby_l1d_intake.sv
 rtl/l1d/aby_l1d_mshr.sv
 rtl/l1d/aby_l1d_report.sv
 rtl/l1d/aby_l1d_reader.sv

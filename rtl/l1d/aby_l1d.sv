@@ -1,8 +1,9 @@
 // L1 data cache and AXI4 master: write-through, no write allocation, MSHRs with merging.
-// Requests are taken in order, one line a cycle, and a request that must wait
-// for a same-line rule, a free MSHR or a free way holds the head. This level
-// makes the accept decision, builds store line images and owns the data array
-// port, and the tags, fill buffers, reader, write queue and atomics sit below.
+// Requests enter an intake register and are taken from it in order, one line
+// a cycle, and a request that must wait for a same-line rule, a free MSHR or a
+// free way holds the head. This level makes the accept decision and builds
+// store line images, and the intake, tags, array port, fill buffers, reader,
+// write queue, atomics and reports sit below.
 module aby_l1d
   import aby_pkg::*;
 (
@@ -102,6 +103,46 @@ module aby_l1d
   logic [L1_MSHRS-1:0][TARGET_W:0] mshr_count;
   logic [L1_MSHRS-1:0] mshr_free_now;
 
+  // Request intake
+  logic req_valid;
+  dmem_kind_e req_kind;
+  lsu_op_e req_op;
+  logic [DMEM_TAG_W-1:0] req_tag;
+  logic [LINE_ADDR_W-1:0] req_line;
+  mask_t req_mask;
+  logic [THREADS-1:0][LINE_OFF_W-1:0] req_offset;
+  warp_data_t req_data;
+  warp_data_t req_data2;
+  logic intake_writes;
+  logic accept;
+
+  aby_l1d_intake u_intake (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .running    (running),
+      .in_valid   (dmem.req_valid),
+      .in_ready   (dmem.req_ready),
+      .in_kind    (dmem.req_kind),
+      .in_op      (dmem.req_op),
+      .in_tag     (dmem.req_tag),
+      .in_line    (dmem.req_line),
+      .in_mask    (dmem.req_mask),
+      .in_offset  (dmem.req_offset),
+      .in_data    (dmem.req_data),
+      .in_data2   (dmem.req_data2),
+      .req_valid  (req_valid),
+      .req_taken  (accept),
+      .req_kind   (req_kind),
+      .req_op     (req_op),
+      .req_tag    (req_tag),
+      .req_line   (req_line),
+      .req_mask   (req_mask),
+      .req_offset (req_offset),
+      .req_data   (req_data),
+      .req_data2  (req_data2),
+      .holds_write(intake_writes)
+  );
+
   // Request decode
   logic [SET_W-1:0] req_set;
   logic req_hit;
@@ -118,12 +159,12 @@ module aby_l1d
   logic [THREADS-1:0][WORD_W-1:0] req_word;
   logic req_word_store;
 
-  assign req_set = dmem.req_line[SET_W-1:0];
-  assign req_word_store = (dmem.req_op == LSU_SW);
+  assign req_set = req_line[SET_W-1:0];
+  assign req_word_store = (req_op == LSU_SW);
 
   always_comb begin
     for (int l = 0; l < THREADS; l++) begin
-      req_word[l] = dmem.req_offset[l][LINE_OFF_W-1:2];
+      req_word[l] = req_offset[l][LINE_OFF_W-1:2];
     end
   end
 
@@ -133,10 +174,10 @@ module aby_l1d
   logic [LINE_WORDS-1:0] store_words;
 
   aby_l1d_store_line u_store_line (
-      .op         (dmem.req_op),
-      .mask       (dmem.req_mask),
-      .offset     (dmem.req_offset),
-      .data       (dmem.req_data),
+      .op         (req_op),
+      .mask       (req_mask),
+      .offset     (req_offset),
+      .data       (req_data),
       .line_data  (store_data),
       .line_strobe(store_strobe),
       .line_words (store_words)
@@ -156,7 +197,6 @@ module aby_l1d
   logic [SEG_W-1:0] store_seg;
   logic store_last_seg;
 
-  logic accept;
   logic accept_load_hit;
   logic accept_merge;
   logic accept_alloc;
@@ -165,6 +205,11 @@ module aby_l1d
   logic accept_fence;
   logic store_hit_write;
   logic req_can_go;
+  logic ifill_accept;
+
+  // An instruction fill takes a free MSHR ahead of a load miss or an atomic,
+  // so that ifill.req_ready does not wait on the accept decision
+  assign ifill_accept = running && ifill.req_valid && free_found;
 
   assign req_write_pending = wq_query_hit || req_atomic_line;
   assign store_last_seg = (SEGMENTS == 1) || (store_seg == SEG_W'(SEGMENTS - 1));
@@ -172,16 +217,16 @@ module aby_l1d
   always_comb begin
     req_can_go = 1'b0;
     store_hit_write = 1'b0;
-    if (running && dmem.req_valid) begin
-      unique case (dmem.req_kind)
+    if (running && req_valid) begin
+      unique case (req_kind)
         DMEM_LOAD: begin
           if (req_hit) begin
             req_can_go = !hit_full;
           end else if (req_merge) begin
             req_can_go = 1'b1;
           end else begin
-            req_can_go = !req_completing && !req_line_owned && !req_write_pending && free_found && victim_found
-                && !hit_set_pending;
+            req_can_go = !req_completing && !req_line_owned && !req_write_pending && free_found
+                && !ifill_accept && victim_found && !hit_set_pending;
           end
         end
         DMEM_STORE: begin
@@ -190,7 +235,7 @@ module aby_l1d
               && (!store_hit_write || (store_last_seg && array_store_free));
         end
         DMEM_ATOMIC: begin
-          req_can_go = atomic_slot_free && free_found && !req_write_pending;
+          req_can_go = atomic_slot_free && free_found && !ifill_accept && !req_write_pending;
         end
         default: begin
           req_can_go = !wq_pending && !atomic_busy && !fence_resp_pending;
@@ -200,13 +245,12 @@ module aby_l1d
   end
 
   assign accept = req_can_go;
-  assign dmem.req_ready = accept;
-  assign accept_load_hit = accept && (dmem.req_kind == DMEM_LOAD) && req_hit;
-  assign accept_merge = accept && (dmem.req_kind == DMEM_LOAD) && !req_hit && req_merge;
-  assign accept_alloc = accept && (dmem.req_kind == DMEM_LOAD) && !req_hit && !req_merge;
-  assign accept_store = accept && (dmem.req_kind == DMEM_STORE);
-  assign accept_atomic = accept && (dmem.req_kind == DMEM_ATOMIC);
-  assign accept_fence = accept && (dmem.req_kind == DMEM_FENCE);
+  assign accept_load_hit = accept && (req_kind == DMEM_LOAD) && req_hit;
+  assign accept_merge = accept && (req_kind == DMEM_LOAD) && !req_hit && req_merge;
+  assign accept_alloc = accept && (req_kind == DMEM_LOAD) && !req_hit && !req_merge;
+  assign accept_store = accept && (req_kind == DMEM_STORE);
+  assign accept_atomic = accept && (req_kind == DMEM_ATOMIC);
+  assign accept_fence = accept && (req_kind == DMEM_FENCE);
 
   // Multi-segment store hits hold the request one cycle per segment
   always_ff @(posedge clk) begin
@@ -221,7 +265,6 @@ module aby_l1d
 
   // Tags and MSHR file
   logic invalidate_all;
-  logic ifill_accept;
   logic r_beat;
   logic [MSHR_W-1:0] r_mshr;
   logic [1:0] r_index;
@@ -257,8 +300,7 @@ module aby_l1d
   logic [LINE_ADDR_W-1:0] wq_head_line;
   logic wq_head_blocked;
 
-  assign invalidate_all = accept_fence || ctx.kernel_start;
-  assign ifill_accept = running && ifill.req_valid && free_found && !accept_alloc && !accept_atomic;
+  assign invalidate_all  = accept_fence || ctx.kernel_start;
   assign ifill.req_ready = ifill_accept;
 
   aby_l1d_mshr #(
@@ -266,8 +308,8 @@ module aby_l1d
   ) u_mshr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .req_kind         (dmem.req_kind),
-      .req_line         (dmem.req_line),
+      .req_kind         (req_kind),
+      .req_line         (req_line),
       .req_word_store   (req_word_store),
       .req_hit          (req_hit),
       .req_hit_way      (req_hit_way),
@@ -413,8 +455,8 @@ module aby_l1d
   aby_l1d_reader u_reader (
       .clk                (clk),
       .rst_n              (rst_n),
-      .req_tag            (dmem.req_tag),
-      .req_mask           (dmem.req_mask),
+      .req_tag            (req_tag),
+      .req_mask           (req_mask),
       .req_word           (req_word),
       .req_set            (req_set),
       .req_hit_way        (req_hit_way),
@@ -464,7 +506,7 @@ module aby_l1d
 
   // Data array port
   assign array_store_free = !direct_write;
-  assign store_hit_write_now = running && dmem.req_valid && (dmem.req_kind == DMEM_STORE) && store_hit_write
+  assign store_hit_write_now = running && req_valid && (req_kind == DMEM_STORE) && store_hit_write
       && array_store_free && !wq_full && !req_completing && !hit_set_pending;
 
   aby_l1d_array #(
@@ -513,11 +555,11 @@ module aby_l1d
       .clk           (clk),
       .rst_n         (rst_n),
       .push_valid    (accept_store),
-      .push_line     (dmem.req_line),
+      .push_line     (req_line),
       .push_data     (store_data),
       .push_strobe   (store_strobe),
       .full          (wq_full),
-      .query_line    (dmem.req_line),
+      .query_line    (req_line),
       .query_hit     (wq_query_hit),
       .pending       (wq_pending),
       .head_valid    (wq_head_valid),
@@ -560,13 +602,13 @@ module aby_l1d
       .clk                (clk),
       .rst_n              (rst_n),
       .start_valid        (accept_atomic),
-      .start_op           (dmem.req_op),
-      .start_tag          (dmem.req_tag),
-      .start_line         (dmem.req_line),
-      .start_mask         (dmem.req_mask),
+      .start_op           (req_op),
+      .start_tag          (req_tag),
+      .start_line         (req_line),
+      .start_mask         (req_mask),
       .start_word         (req_word),
-      .start_data         (dmem.req_data),
-      .start_data2        (dmem.req_data2),
+      .start_data         (req_data),
+      .start_data2        (req_data2),
       .start_mshr         (free_mshr),
       .slot_free          (atomic_slot_free),
       .busy               (atomic_busy),
@@ -603,9 +645,9 @@ module aby_l1d
       .clk           (clk),
       .rst_n         (rst_n),
       .accept        (accept),
-      .req_kind      (dmem.req_kind),
+      .req_kind      (req_kind),
       .req_hit       (req_hit),
-      .req_tag       (dmem.req_tag),
+      .req_tag       (req_tag),
       .accept_store  (accept_store),
       .accept_atomic (accept_atomic),
       .fill_beat     (ifill_beat),
@@ -616,6 +658,7 @@ module aby_l1d
       .store_error   (store_error),
       .wq_pending    (wq_pending),
       .atomic_busy   (atomic_busy),
+      .intake_writes (intake_writes),
       .miss_valid    (dmem.miss_valid),
       .miss_tag      (dmem.miss_tag),
       .l1_hits       (count.l1_hits),

@@ -24,6 +24,7 @@ module aby_l1d_report
     input logic store_error,
     input logic wq_pending,
     input logic atomic_busy,
+    input logic intake_writes,
 
     output logic                  miss_valid,
     output logic [DMEM_TAG_W-1:0] miss_tag,
@@ -65,8 +66,9 @@ module aby_l1d_report
   end
 
   // Every report trails its event by one cycle. A store or atomic counts as a
-  // pending write from the cycle after it is accepted, before the write queue
-  // or the atomic slot shows it, so control never sees the L1 drained early.
+  // pending write from the cycle after it enters the intake, before the write
+  // queue or the atomic slot shows it, so control never sees the L1 drained
+  // early.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       miss_valid <= 1'b0;
@@ -81,7 +83,7 @@ module aby_l1d_report
       l1_misses <= 3'(accept && ((req_kind == DMEM_ATOMIC) || (!req_hit && load_or_store)));
       ifill_valid <= fill_beat;
       fault_valid <= store_error || ifill_fault_due;
-      writes_pending <= wq_pending || atomic_busy || accept_store || accept_atomic;
+      writes_pending <= wq_pending || atomic_busy || intake_writes || accept_store || accept_atomic;
     end
   end
 

@@ -12,6 +12,7 @@ rtl/if/aby_lsu_sched_if.sv
 rtl/l1d/aby_l1d_data.sv
 rtl/l1d/aby_l1d_array.sv
 rtl/l1d/aby_l1d_fill.sv
+rtl/l1d/aby_l1d_intake.sv
 rtl/l1d/aby_l1d_mshr.sv
 rtl/l1d/aby_l1d_report.sv
 rtl/l1d/aby_l1d_reader.sv
@@ -34,6 +35,7 @@ rtl/l1d/aby_l1d_mshr_checker.sv
 rtl/l1d/aby_l1d_reader_checker.sv
 rtl/l1d/aby_l1d_wq_checker.sv
 rtl/l1d/aby_l1d_report_checker.sv
+rtl/l1d/aby_l1d_intake_checker.sv
 rtl/lsu/aby_lsu_fifo_checker.sv
 rtl/lsu/aby_lsu_agen_checker.sv
 rtl/lsu/aby_lsu_smem_checker.sv

@@ -90,7 +90,9 @@ Instruction buffer (``aby_ibuf_if``)
   ``head_valid[w]``. Both come from registers. A pop removes the head in that
   cycle, and the next buffered instruction may be presented in the next
   cycle. ``active`` marks the warps
-  of the active pool, the only warps that fetch works for. Fetch follows the
+  of the active pool, the only warps that fetch works for. Fetch picks from
+  last cycle's ``active`` and ``warp_valid`` and drops a pick whose warp has
+  left either since. Fetch follows the
   sequential path up to a control instruction (``is_ctrl``). Behind it, fetch
   brings exactly one instruction, the static guess, into the warp's second
   entry and stops. The guess is the target of a JAL or of a backward
@@ -898,15 +900,22 @@ L1 data cache
 The L1 (``aby_l1d``) takes one line request a cycle from the load-store unit
 in order. A request that must wait for a same-line rule, a free MSHR, a free
 way or a free atomic slot holds the head, so younger requests never pass it.
-The top module makes that accept decision, builds the line image of a store
-and arbitrates the one port of the data array. The rest of the work sits in
-five modules below it.
+The top module joins the modules below and builds the line image of a store
+(``aby_l1d_store_line``).
 
 .. list-table::
    :header-rows: 1
 
    * - module
      - contents
+   * - ``aby_l1d_intake``
+     - the head and spare request registers in front of the accept decision, and the running flag
+   * - ``aby_l1d_accept``
+     - the accept decision for the head request, and the segment count of a store hit
+   * - ``aby_l1d_array``
+     - the one port of the data array and its arbitration among direct beats, store hits, installs and reads
+   * - ``aby_l1d_report``
+     - registered miss reports, hit and miss counts, instruction fill beats toward fetch, bus faults and the pending-write flag
    * - ``aby_l1d_mshr``
      - tags and valid and reserved bits in flops, the MSHR file, hit and merge lookup, victim choice, AR issue, same-line searches for the write queue and the atomic slots
    * - ``aby_l1d_fill``
@@ -918,8 +927,9 @@ five modules below it.
    * - ``aby_l1d_atomic``
      - global atomic slots, the apply engine, exclusive writes
 
-Each module has a checker bound to it (``aby_l1d_*_checker``), and
-``aby_l1d_checker`` watches the AXI4 master as a whole.
+The MSHR, fill, reader, write-queue, atomic, intake and report modules each
+have a checker bound to them (``aby_l1d_*_checker``), and ``aby_l1d_checker``
+watches the AXI4 master as a whole.
 
 Accepting requests
 ~~~~~~~~~~~~~~~~~~
@@ -1604,7 +1614,7 @@ back in one cycle, because the L1's ``req_ready`` comes from its intake.
      - fetch to scheduler, scheduler to fetch
      - every signal
      - none
-     - none (``head`` and ``head_valid`` are written with the next cycle's values)
+     - none for ``head`` and ``head_valid``, which are written with the next cycle's values. Fetch picks among the warps that were valid and active in the cycle before and drops a grant whose warp has left since, so a warp that joins the active pool starts fetching a cycle later
    * - issue (``aby_issue_if``)
      - scheduler to RFC
      - ``valid``, ``inst``
@@ -1828,7 +1838,7 @@ combined with OR trees. Written as a loop of conditional assignments, each of
 these became a chain of one select per lane or per MSHR, 128 long for the
 store image, and synthesis maps such a chain as it stands. The store line
 image sits in a module of its own (``aby_l1d_store_line``), so that it is
-mapped apart from the accept logic in the top of ``aby_l1d``.
+mapped apart from the accept logic (``aby_l1d_accept``).
 
 A shared-memory pass that reads for a later modify step (byte and halfword
 stores, atomics) registers each bank's operand and byte strobes along with its

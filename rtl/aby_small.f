@@ -79,6 +79,7 @@ rtl/l1d/aby_l1d_data.sv
 rtl/l1d/aby_l1d_array.sv
 rtl/l1d/aby_l1d_fill.sv
 rtl/l1d/aby_l1d_intake.sv
+rtl/l1d/aby_l1d_accept.sv
 rtl/l1d/aby_l1d_mshr.sv
 rtl/l1d/aby_l1d_report.sv
 rtl/l1d/aby_l1d_reader.sv

@@ -90,13 +90,28 @@ module aby_fetch
     end
   end
 
-  // F1 eligibility
+  // F1 eligibility. The pick starts from last cycle's valid and active warps,
+  // because those inputs arrive late and the pick is long. A warp that has
+  // left the pool is taken out of its grant at the end of the pick, so fetch
+  // never works for it, and a warp that joins waits one cycle.
+  logic [WARPS-1:0] live;
+  logic [WARPS-1:0] live_q;
   logic [WARPS-1:0] eligible;
   logic [BANKS-1:0][WARPS-1:0] request;
 
+  assign live = ctx.warp_valid & ibuf.active;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q <= '0;
+    end else begin
+      live_q <= live;
+    end
+  end
+
   always_comb begin
     for (int w = 0; w < WARPS; w++) begin
-      eligible[w] = started[w] && ibuf.active[w] && ctx.warp_valid[w] && !waiting[w]
+      eligible[w] = started[w] && live_q[w] && !waiting[w]
         && !waiting_any[w] && ((occupancy[w] + inflight[w]) < slots_t'(ENTRIES))
         && !(ctrl_pending[w] && guess_fetched[w]);
       for (int b = 0; b < BANKS; b++) begin
@@ -117,6 +132,8 @@ module aby_fetch
 
   // F1 pick and lookup, refills after a wrong guess first
   logic lookup_ready;
+  logic [BANKS-1:0] pick_valid;
+  logic [BANKS-1:0][WARPS-1:0] pick;
   logic [BANKS-1:0] grant_valid;
   logic [BANKS-1:0][WARPS-1:0] grant;
   warp_t [BANKS-1:0] grant_warp;
@@ -141,10 +158,13 @@ module aby_fetch
         .request    (request[b]),
         .urgent     (refill),
         .enable     (lookup_ready && !ctx.halt_req),
-        .grant_valid(grant_valid[b]),
-        .grant      (grant[b]),
+        .grant_valid(pick_valid[b]),
+        .grant      (pick[b]),
         .grant_index(grant_warp[b])
     );
+
+    assign grant[b] = pick[b] & live;
+    assign grant_valid[b] = pick_valid[b] && (grant[b] != '0);
 
     // Picked warp's PC through an AND-OR select on the one-hot grant, which
     // is shallower than a mux tree on the encoded index

@@ -74,18 +74,6 @@ module aby_l1d
 
   logic running;
 
-  // Ports take nothing while reset is asserted or in the cycle it is released
-  logic running_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-  assign running = running_q && rst_n;
-
   // MSHR state
   logic [L1_MSHRS-1:0] mshr_valid;
   logic [L1_MSHRS-1:0][LINE_ADDR_W-1:0] mshr_line;
@@ -195,7 +183,6 @@ module aby_l1d
   logic array_store_free;
   logic store_hit_write_now;
   logic [SEG_W-1:0] store_seg;
-  logic store_last_seg;
 
   logic accept_load_hit;
   logic accept_merge;
@@ -204,64 +191,47 @@ module aby_l1d
   logic accept_atomic;
   logic accept_fence;
   logic store_hit_write;
-  logic req_can_go;
   logic ifill_accept;
 
-  // An instruction fill takes a free MSHR ahead of a load miss or an atomic,
-  // so that ifill.req_ready does not wait on the accept decision
-  assign ifill_accept = running && ifill.req_valid && free_found;
-
   assign req_write_pending = wq_query_hit || req_atomic_line;
-  assign store_last_seg = (SEGMENTS == 1) || (store_seg == SEG_W'(SEGMENTS - 1));
 
-  always_comb begin
-    req_can_go = 1'b0;
-    store_hit_write = 1'b0;
-    if (running && req_valid) begin
-      unique case (req_kind)
-        DMEM_LOAD: begin
-          if (req_hit) begin
-            req_can_go = !hit_full;
-          end else if (req_merge) begin
-            req_can_go = 1'b1;
-          end else begin
-            req_can_go = !req_completing && !req_line_owned && !req_write_pending && free_found
-                && !ifill_accept && victim_found && !hit_set_pending;
-          end
-        end
-        DMEM_STORE: begin
-          store_hit_write = req_hit && req_word_store;
-          req_can_go = !wq_full && !req_completing && !(req_hit && hit_set_pending)
-              && (!store_hit_write || (store_last_seg && array_store_free));
-        end
-        DMEM_ATOMIC: begin
-          req_can_go = atomic_slot_free && free_found && !ifill_accept && !req_write_pending;
-        end
-        default: begin
-          req_can_go = !wq_pending && !atomic_busy && !fence_resp_pending;
-        end
-      endcase
-    end
-  end
-
-  assign accept = req_can_go;
-  assign accept_load_hit = accept && (req_kind == DMEM_LOAD) && req_hit;
-  assign accept_merge = accept && (req_kind == DMEM_LOAD) && !req_hit && req_merge;
-  assign accept_alloc = accept && (req_kind == DMEM_LOAD) && !req_hit && !req_merge;
-  assign accept_store = accept && (req_kind == DMEM_STORE);
-  assign accept_atomic = accept && (req_kind == DMEM_ATOMIC);
-  assign accept_fence = accept && (req_kind == DMEM_FENCE);
-
-  // Multi-segment store hits hold the request one cycle per segment
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      store_seg <= '0;
-    end else if (store_hit_write_now && !store_last_seg) begin
-      store_seg <= store_seg + 1'b1;
-    end else if (accept) begin
-      store_seg <= '0;
-    end
-  end
+  aby_l1d_accept #(
+      .SEGMENTS(SEGMENTS)
+  ) u_accept (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .running            (running),
+      .req_valid          (req_valid),
+      .req_kind           (req_kind),
+      .req_hit            (req_hit),
+      .req_merge          (req_merge),
+      .req_completing     (req_completing),
+      .req_line_owned     (req_line_owned),
+      .req_write_pending  (req_write_pending),
+      .req_word_store     (req_word_store),
+      .free_found         (free_found),
+      .victim_found       (victim_found),
+      .hit_full           (hit_full),
+      .hit_set_pending    (hit_set_pending),
+      .wq_full            (wq_full),
+      .wq_pending         (wq_pending),
+      .atomic_slot_free   (atomic_slot_free),
+      .atomic_busy        (atomic_busy),
+      .fence_resp_pending (fence_resp_pending),
+      .array_store_free   (array_store_free),
+      .store_hit_write_now(store_hit_write_now),
+      .ifill_req_valid    (ifill.req_valid),
+      .accept             (accept),
+      .accept_load_hit    (accept_load_hit),
+      .accept_merge       (accept_merge),
+      .accept_alloc       (accept_alloc),
+      .accept_store       (accept_store),
+      .accept_atomic      (accept_atomic),
+      .accept_fence       (accept_fence),
+      .store_hit_write    (store_hit_write),
+      .store_seg          (store_seg),
+      .ifill_accept       (ifill_accept)
+  );
 
   // Tags and MSHR file
   logic invalidate_all;

@@ -1,13 +1,14 @@
 // Request intake of the L1: a head register that the accept decision reads
 // and a spare register behind it. dmem.req_ready is high while the spare is
 // empty, so it comes from flops, and a stream of requests still enters one a
-// cycle while the head is taken in every cycle.
+// cycle while the head is taken in every cycle. The intake also makes the
+// L1's running flag.
 module aby_l1d_intake
   import aby_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic running,
+    input  logic clk,
+    input  logic rst_n,
+    output logic running,
 
     // From the load-store unit
     input  logic                                         in_valid,
@@ -71,6 +72,18 @@ module aby_l1d_intake
           data2: in_data2
       };
 
+  // Ports take nothing while reset is asserted or in the cycle it is released
+  logic running_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign running = running_q && rst_n;
   assign in_ready = running && !spare_valid;
   assign push = in_valid && in_ready;
   assign head_free = !head_valid || req_taken;

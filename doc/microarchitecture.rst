@@ -68,8 +68,13 @@ Context (``aby_ctx_if``)
   limit, RFC bypass) and the halt request. ``kernel_start`` pulses once before
   the first CTA of a kernel, after the previous kernel is done; the caches
   invalidate on it. ``kill_valid`` pulses with a CTA slot when a fault kills
-  that CTA, and ``warp_killed`` stays high for its warps until their slots
-  are freed. Results of killed warps are discarded where they arrive.
+  that CTA, and ``warp_killed`` rises for its warps in the same cycle and
+  stays high until their slots are freed. Results of killed warps are
+  discarded where they arrive. Every output of this interface, of
+  ``aby_launch_if`` and of the hidden-register write leaves the control unit
+  from a flop. ``warp_killed`` and the hidden write's valid and data are
+  registered from the values of the next cycle, so their timing is that of
+  the logic they replace.
   ``l1_writes_pending`` is high while any global write is not yet
   acknowledged on B, and ``icache_idle`` while the instruction cache has no
   fill outstanding. A kernel starts only when both allow it.
@@ -86,8 +91,11 @@ Launch (``aby_launch_if``)
 
 Instruction buffer (``aby_ibuf_if``)
   ``head[w]`` is the oldest buffered instruction of warp w, valid when
-  ``head_valid[w]``. A pop removes it in that cycle, and the next buffered
-  instruction may be presented in the next cycle. ``active`` marks the warps
+  ``head_valid[w]``. The scheduler's pop leaves from a flop in the cycle
+  after the pick, removes the head in the cycle it arrives, and the next
+  buffered instruction may be presented in the cycle after that. A picked
+  head therefore stays in view for one cycle after its pick, and the
+  scheduler does not pick that warp again in that cycle. ``active`` marks the warps
   of the active pool, the only warps that fetch works for. Fetch follows the
   sequential path up to a control instruction (``is_ctrl``). Behind it, fetch
   brings exactly one instruction, the static guess, into the warp's second
@@ -239,10 +247,15 @@ Load-store to scheduler (``aby_lsu_sched_if``)
   touch the warp's RFC slot again, with one exception. A held global load
   writes its data through the load-store port at W, where it is matched
   against the slot owners and the flush state of its own cycle like any
-  result, so no flush or slot assignment waits for it. ``done_long`` is high with exactly the
-  load-store completions of those instructions, in the cycle ``done`` reports
-  them. ``mark_valid`` marks a destination register long-latency, because the
-  L1 reported a miss for part of its load or atomic.
+  result, so no flush or slot assignment waits for it. ``done_long`` pulses
+  with ``done_long_warp`` once for each load-store completion of those
+  instructions, in the cycle after the completion's last write-back
+  handshake. Write-back reports the completion on ``done`` in the handshake
+  cycle or later, so ``done_long`` is at most one cycle behind ``done`` and
+  may be ahead of it. ``mark_valid`` marks a destination register
+  long-latency, because the L1 reported a miss for part of its load or
+  atomic. It comes one cycle after the L1's miss report. Every signal of
+  this interface leaves the load-store unit from a flop.
 
 Data memory (``aby_dmem_if``)
   One request per 128-byte line: kind, operation, warp, a tag of the
@@ -267,10 +280,11 @@ Counters (``aby_count_if``)
   the current cycle. The MRF registers its read, write and bank-conflict
   events and reports them one cycle after the arbitration that made them, so
   that the adders stay off the arbitration path, and the RFC reports its hits,
-  misses and elided writes one cycle after they happen. The last write of a
-  kernel still reaches its counter at least a cycle before the kernel's done
-  status can be read. The scheduler reports FMA-family instructions accepted at
-  its issue port, and the load-store unit reports each shared-memory pass that
+  misses and elided writes one cycle after they happen. The scheduler also
+  reports its issue, idle, demotion and FMA events one cycle late. The last
+  write of a kernel still reaches its counter at least a cycle before the
+  kernel's done status can be read. The scheduler reports FMA-family
+  instructions accepted at its issue port, and the load-store unit reports each shared-memory pass that
   leaves threads for a later pass.
 
 Debug (``aby_debug_if``)
@@ -326,6 +340,41 @@ through the register decode, the age reduction and the grant into ``busy``.
 The pickers take the other slot's output register as it stands, which keeps
 ``issue.ready`` out of their request vectors. Only the greedy check and the
 final enable of each slot see ``issue.ready``.
+
+Every output of the scheduler toward another unit leaves from a flop. The
+buffer pop is the pick registered, so a warp that issues in cycle c cannot
+issue again in c + 1, when fetch still shows the instruction it just
+issued. It can issue again in c + 2, and the greedy picker keeps it then
+if it is ready. Another ready warp takes the slot in c + 1, so a slot still
+issues every cycle when two warps are ready. ``ibuf.active`` and
+``dbg.halted`` are registered from the next pool and halt states and keep
+their timing. The table below gives the latencies at the scheduler's
+boundaries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - pick
+     - ``issue.valid`` and ``ibuf.pop_valid``
+     - 1
+   * - pick
+     - next pick of the same warp
+     - 2 or more
+   * - load-store write-back handshake
+     - ``done_long``
+     - 1
+   * - L1 ``miss_valid``
+     - ``mark_valid``
+     - 1
+   * - scheduler event
+     - its counter input (``aby_count_if``)
+     - 1
+   * - last accepted beat
+     - ``check_valid`` (``LSU_CHECK_LATENCY``)
+     - 2, unchanged
 
 Issue behind an address check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -518,10 +567,16 @@ Short-latency work
 ~~~~~~~~~~~~~~~~~~
 
 The scheduler keeps two counts per warp: ``inflight`` counts every issued
-instruction until its completion, and ``long_inflight`` counts memory
-instructions from a check with ``check_long`` to a completion with
-``done_long``. The difference is exactly the work that can still read or
-write the warp's RFC slot. It covers every instruction before it reaches the
+instruction until its completion on ``done``, and ``long_inflight`` counts
+memory instructions from a check with ``check_long`` to their ``done_long``.
+The difference is the work that can still read or write the warp's RFC
+slot. Because ``done_long`` can come a cycle after ``done``, the scheduler
+adds a load-store completion of the previous cycle back into the
+difference (``lsu_done_q``). The difference is then never below the real
+count. When ``done`` comes later than ``done_long`` it is one too high for a
+cycle, which only delays a flush. The checker asserts that
+``long_inflight`` never exceeds ``inflight`` plus that correction, which
+fails if ``done_long`` trails ``done`` by more than a cycle. It covers every instruction before it reaches the
 load-store unit's address check (its operands may not be read yet) and every
 result that is written through write-back. A flush starts only when the
 difference is zero. For example, a warp with a global load in flight and a

@@ -37,6 +37,10 @@ rtl/sched/aby_sched_age.sv
 rtl/sched/aby_sched_board.sv
 rtl/sched/aby_sched_issue.sv
 rtl/sched/aby_sched_oldest.sv
+rtl/sched/aby_sched_demote.sv
+rtl/sched/aby_sched_membound.sv
+rtl/sched/aby_sched_slots.sv
+rtl/sched/aby_sched_track.sv
 rtl/sched/aby_sched.sv
 rtl/simt/aby_simt_barrier.sv
 rtl/simt/aby_simt_gather.sv

@@ -279,16 +279,35 @@ module aby_ctrl_dispatch
   assign abort = write_done && blocked;
   assign launch_now = write_done && !blocked;
 
-  // Hidden register beat
-  assign hidden_valid = state_q == DISP_WRITE;
-  assign hidden_warp = cur_warp_q;
-  assign hidden_beat = beat_q;
+  // Hidden register beat. Valid and data are registered from the values of
+  // the next cycle: a warp's first beat is loaded at DISP_PICK, each later
+  // one when the beat before it is taken.
+  logic  hidden_load;
+  beat_t hidden_next_beat;
 
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      hidden_data[l] = 32'(cur_tid_q[32'(beat_q)*LANES+l]);
+  assign hidden_load = (state_q == DISP_PICK)
+                     || ((state_q == DISP_WRITE) && hidden_ready && !beat_last);
+  assign hidden_next_beat = (state_q == DISP_PICK) ? '0 : beat_q + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hidden_valid <= 1'b0;
+    end else begin
+      hidden_valid <= (state_q == DISP_PICK)
+                    || ((state_q == DISP_WRITE) && !(hidden_ready && beat_last));
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (hidden_load) begin
+      for (int l = 0; l < LANES; l++) begin
+        hidden_data[l] <= 32'(cur_tid_q[32'(hidden_next_beat)*LANES+l]);
+      end
+    end
+  end
+
+  assign hidden_warp = cur_warp_q;
+  assign hidden_beat = beat_q;
 
   // Kernel-level state
   logic kernel_done_now;
@@ -427,23 +446,39 @@ module aby_ctrl_dispatch
   assign done_cta = warp_cta[done_warp];
   assign abort_count = warps_per_cta - warp_num_q;
 
+  logic [WARPS-1:0] warp_valid_next;
+  cta_t [WARPS-1:0] warp_cta_next;
+
+  always_comb begin
+    warp_valid_next = warp_valid;
+    warp_cta_next = warp_cta;
+    for (int s = 0; s < WARPS; s++) begin
+      if (done_hit && (done_warp == warp_t'(s))) begin
+        warp_valid_next[s] = 1'b0;
+      end
+    end
+    if (launch_now) begin
+      warp_valid_next[cur_warp_q] = 1'b1;
+    end
+    if (state_q == DISP_PICK) begin
+      warp_cta_next[warp_pick] = cur_cta_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       warp_busy <= '0;
       warp_valid <= '0;
       free_warps <= '0;
     end else begin
+      warp_valid <= warp_valid_next;
       for (int s = 0; s < WARPS; s++) begin
         if (done_hit && (done_warp == warp_t'(s))) begin
           warp_busy[s] <= 1'b0;
-          warp_valid[s] <= 1'b0;
         end
       end
       if (state_q == DISP_PICK) begin
         warp_busy[warp_pick] <= 1'b1;
-      end
-      if (launch_now) begin
-        warp_valid[cur_warp_q] <= 1'b1;
       end
       if (abort) begin
         warp_busy[cur_warp_q] <= 1'b0;
@@ -464,9 +499,11 @@ module aby_ctrl_dispatch
     if (!rst_n) begin
       warp_cta <= '0;
       warp_index <= '0;
-    end else if (state_q == DISP_PICK) begin
-      warp_cta[warp_pick] <= cur_cta_q;
-      warp_index[warp_pick] <= warp_num_q;
+    end else begin
+      warp_cta <= warp_cta_next;
+      if (state_q == DISP_PICK) begin
+        warp_index[warp_pick] <= warp_num_q;
+      end
     end
   end
 
@@ -536,23 +573,28 @@ module aby_ctrl_dispatch
     end
   end
 
+  // A warp is killed while it is valid and its CTA is killed. The flag is
+  // registered from the next values of all three, so it rises with
+  // kill_valid as before.
+  logic [CTAS-1:0] cta_killed_next;
+
+  assign cta_killed_next = (cta_killed | kill_fire) & ~cta_end;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       kill_pending_q <= '0;
       cta_killed <= '0;
       kill_valid <= 1'b0;
       kill_cta <= '0;
+      warp_killed <= '0;
     end else begin
       kill_pending_q <= (kill_pending_q | (fault_hit & ~cta_killed)) & ~kill_fire & ~cta_end;
-      cta_killed <= (cta_killed | kill_fire) & ~cta_end;
+      cta_killed <= cta_killed_next;
       kill_valid <= |kill_pending_q;
       kill_cta <= kill_pick;
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < WARPS; s++) begin
-      warp_killed[s] = warp_valid[s] && cta_killed[warp_cta[s]];
+      for (int s = 0; s < WARPS; s++) begin
+        warp_killed[s] <= warp_valid_next[s] && cta_killed_next[warp_cta_next[s]];
+      end
     end
   end
 

@@ -7,6 +7,7 @@ interface aby_lsu_sched_if;
   logic check_fault;
   logic check_long;
   logic done_long;
+  warp_t done_long_warp;
   logic mark_valid;
   warp_t mark_warp;
   reg_t mark_rd;
@@ -17,6 +18,7 @@ interface aby_lsu_sched_if;
     output check_fault,
     output check_long,
     output done_long,
+    output done_long_warp,
     output mark_valid,
     output mark_warp,
     output mark_rd
@@ -28,6 +30,7 @@ interface aby_lsu_sched_if;
     input check_fault,
     input check_long,
     input done_long,
+    input done_long_warp,
     input mark_valid,
     input mark_warp,
     input mark_rd

@@ -33,6 +33,7 @@ module aby_lsu
   mask_t q_shared;
   mask_t q_global;
   logic q_fault;
+  logic q_long;
   logic [4:0] q_fault_lane;
   fault_e q_fault_cause;
   logic q_killed;
@@ -54,6 +55,7 @@ module aby_lsu
       .q_shared     (q_shared),
       .q_global     (q_global),
       .q_fault      (q_fault),
+      .q_long       (q_long),
       .q_fault_lane (q_fault_lane),
       .q_fault_cause(q_fault_cause),
       .q_killed     (q_killed),
@@ -70,7 +72,6 @@ module aby_lsu
   logic q_load;
   logic q_has_shared;
   logic q_has_global;
-  logic q_long;
   logic to_global;
   logic to_shared;
 
@@ -80,7 +81,6 @@ module aby_lsu
   assign q_load = is_load_op(q_op);
   assign q_has_shared = |q_shared;
   assign q_has_global = |q_global;
-  assign q_long = q_fault || q_fence || q_store || q_has_global || !q_has_shared;
   assign to_global = q_clean && (q_fence || q_has_global);
   assign to_shared = !(q_clean && !q_fence && q_has_global && !q_has_shared);
 
@@ -287,6 +287,9 @@ module aby_lsu
   logic bus_error;
   warp_t bus_error_warp;
   logic [31:0] bus_error_pc;
+  logic miss_mark_valid;
+  warp_t miss_mark_warp;
+  reg_t miss_mark_rd;
 
   // Shared threads arrive already extracted, and offset zero leaves them unchanged
   always_comb begin
@@ -335,9 +338,9 @@ module aby_lsu
       .miss_tag      (LSU_TAG_W'(dmem.miss_tag)),
       .warp_killed   (ctx.warp_killed),
       .mrfwr         (mrfwr),
-      .mark_valid    (sched.mark_valid),
-      .mark_warp     (sched.mark_warp),
-      .mark_rd       (sched.mark_rd),
+      .mark_valid    (miss_mark_valid),
+      .mark_warp     (miss_mark_warp),
+      .mark_rd       (miss_mark_rd),
       .done_valid    (done_valid),
       .done_head     (done_head),
       .done_held     (done_held),
@@ -361,6 +364,7 @@ module aby_lsu
   logic shared_take;
   logic global_take;
   logic wb_take;
+  logic long_done;
 
   assign shared_offer = out_valid && !out_to_return;
   assign pick_global = done_valid && !hold_shared && (out_beat == '0)
@@ -370,7 +374,7 @@ module aby_lsu
   assign global_take = wb_take && pick_global;
   assign done_ready = wb.ready && pick_global && wb.last;
   assign out_pop = (shared_take && wb.last) || handoff_taken;
-  assign sched.done_long = (done_ready && done_valid) || (shared_take && wb.last && out_long);
+  assign long_done = (done_ready && done_valid) || (shared_take && wb.last && out_long);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -423,6 +427,29 @@ module aby_lsu
       wb.beat  = out_has_data ? out_beat : beat_t'(BEATS - 1);
       wb.last  = !out_has_data || (out_beat == beat_t'(BEATS - 1));
       wb.data  = out_data[int'(wb.beat)*LANES+:LANES];
+    end
+  end
+
+  // Completion kind and miss marks toward the scheduler, from flops. A long
+  // completion reaches the scheduler one cycle after its write-back handshake,
+  // which is never later than write-back reports it on done.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sched.done_long  <= 1'b0;
+      sched.mark_valid <= 1'b0;
+    end else begin
+      sched.done_long  <= long_done;
+      sched.mark_valid <= miss_mark_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (long_done) begin
+      sched.done_long_warp <= wb.warp;
+    end
+    if (miss_mark_valid) begin
+      sched.mark_warp <= miss_mark_warp;
+      sched.mark_rd   <= miss_mark_rd;
     end
   end
 

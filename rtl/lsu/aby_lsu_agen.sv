@@ -21,6 +21,7 @@ module aby_lsu_agen
     output mask_t                              q_shared,
     output mask_t                              q_global,
     output logic                               q_fault,
+    output logic                               q_long,
     output logic                  [       4:0] q_fault_lane,
     output fault_e                             q_fault_cause,
     output logic                               q_killed,
@@ -108,6 +109,11 @@ module aby_lsu_agen
   assign g_fault     = |lane_fault;
   assign fault_first = first_thread(lane_fault);
 
+  // Completion kind, known at K so that the report leaves Q from a flop
+  logic g_long;
+
+  assign g_long = g_fault || g_fence || is_store_op(g_op) || (|lane_global) || !(|lane_shared);
+
   // Shared words at the CTA's base
   logic [SMEM_WORD_W+1:0] cta_base;
   smem_words_t g_word;
@@ -166,6 +172,7 @@ module aby_lsu_agen
       q_shared <= lane_shared;
       q_global <= lane_global;
       q_fault <= g_fault;
+      q_long <= g_long;
       fault_first_q <= fault_first;
       q_fault_cause <= (|(fault_first & lane_misaligned)) ? FAULT_MISALIGNED : FAULT_WINDOW;
       q_word <= g_word;

@@ -112,7 +112,7 @@ bind aby_lsu aby_lsu_checker u_checker (
     .wb_last       (wb.last),
     .wb_wr_en      (wb.wr_en),
     .wb_killed     (ctx.warp_killed[wb.warp]),
-    .done_long     (sched.done_long),
+    .done_long     (long_done),
     .pick_global   (pick_global),
     .done_held     (done_held),
     .done_rd_en    (done_head.rd_en),

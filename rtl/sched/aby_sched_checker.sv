@@ -36,6 +36,8 @@ module aby_sched_checker
     input uop_t      [         WARPS-1:0]              head,
     input logic      [         WARPS-1:0]              discard,
     input logic                                        done_long,
+    input warp_t                                       done_long_warp,
+    input logic      [         WARPS-1:0][COUNT_W-1:0] lsu_inflight,
     input logic      [         WARPS-1:0]              demoting,
     input logic      [         WARPS-1:0]              short_idle,
     input logic      [         WARPS-1:0]              killed,
@@ -87,6 +89,7 @@ module aby_sched_checker
   logic        [    WARPS-1:0] starved;
   logic        [    WARPS-1:0] held_by_drain;
   logic        [    WARPS-1:0] model_idle;
+  logic        [    WARPS-1:0] lsu_done_recent;
   logic        [RFC_SLOTS-1:0] slot_flushing;
   int unsigned                 starved_count;
   int unsigned                 demoting_count;
@@ -114,14 +117,13 @@ module aby_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n) launched[w] == (pool[w] != FREE))
     else $error("sched: warp %0d launched %0d but pool %0d", w, launched[w], pool[w]);
 
-    assert property (@(posedge clk) disable iff (!rst_n) long_inflight[w] <= inflight[w])
-    else $error("sched: warp %0d counts more long-latency work than it has in flight", w);
-
     // Work that can still touch the warp's RFC slot, counted from the
-    // interfaces alone
+    // interfaces alone. The load-store unit's long report may trail its
+    // completion on done by one cycle, never more.
     logic [COUNT_W-1:0] model_inflight;
     logic [COUNT_W-1:0] model_long;
     logic [        2:0] model_done;
+    logic               model_lsu_done;
 
     always_comb begin
       model_done = '0;
@@ -134,14 +136,21 @@ module aby_sched_checker
       if (!rst_n) begin
         model_inflight <= '0;
         model_long <= '0;
+        model_lsu_done <= 1'b0;
       end else begin
         model_inflight <= model_inflight + COUNT_W'(picked[w]) - COUNT_W'(model_done);
         model_long <= model_long + COUNT_W'(check_valid && check_long && check_warp == warp_t'(w))
-                    - COUNT_W'(done_long && done_valid[3] && done_warp[3] == warp_t'(w));
+                    - COUNT_W'(done_long && done_long_warp == warp_t'(w));
+        model_lsu_done <= done_valid[3] && done_warp[3] == warp_t'(w);
       end
     end
 
-    assign model_idle[w] = model_inflight == model_long;
+    assign model_idle[w] = model_inflight + COUNT_W'(model_lsu_done) == model_long;
+    assign lsu_done_recent[w] = model_lsu_done;
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      long_inflight[w] <= inflight[w] + COUNT_W'(model_lsu_done))
+    else $error("sched: warp %0d long-latency report trails its completion by more than a cycle", w);
 
     assert property (@(posedge clk) disable iff (!rst_n) short_idle[w] == model_idle[w])
     else
@@ -325,16 +334,18 @@ module aby_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) order_broken == '0)
   else $error("sched: warp promoted ahead of a warp that was ready longer (%b)", order_broken);
 
-  // Long-latency completions match earlier checks of the same warp
+  // Long-latency completions match earlier checks of the same warp and a
+  // load-store instruction that is in flight or completed in the last cycle
   for (genvar w = 0; w < WARPS; w++) begin : g_long
     assert property (@(posedge clk) disable iff (!rst_n)
-      done_long && done_valid[3] && done_warp[3] == warp_t'(w)
+      done_long && done_long_warp == warp_t'(w)
       && !(check_valid && check_long && check_warp == warp_t'(w)) |-> long_inflight[w] != '0)
     else $error("sched: long-latency completion of warp %0d that was never checked as long", w);
-  end
 
-  assert property (@(posedge clk) disable iff (!rst_n) done_long |-> done_valid[3])
-  else $error("sched: long-latency mark without a load-store completion");
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_long && done_long_warp == warp_t'(w) |-> lsu_inflight[w] != '0 || lsu_done_recent[w])
+    else $error("sched: long-latency report of warp %0d without a load-store completion", w);
+  end
 
   // A demoting mark outside the active pool would count against forced
   // demotions for as long as the warp stays pending
@@ -599,6 +610,8 @@ bind aby_sched aby_sched_checker #(
     .head           (ibuf.head),
     .discard        (slot.discard),
     .done_long      (lsu.done_long),
+    .done_long_warp (lsu.done_long_warp),
+    .lsu_inflight   (lsu_inflight),
     .demoting       (demoting),
     .short_idle     (short_idle),
     .killed         (ctx.warp_killed),

@@ -430,12 +430,23 @@ module tb_lsu;
   longint unsigned last_done;
   int unsigned done_count;
   bit check_fault_seen;
+  bit long_due;
+  warp_t long_due_warp;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       replay_count = 0;
       mrf_due_beat = '0;
+      long_due = 0;
     end else begin
+      // Completion kind, reported from a flop in the cycle after the completion
+      if (sched.done_long != long_due) begin
+        fail($sformatf("done_long %0d where the last cycle's completion gives %0d", sched.done_long, long_due));
+      end else if (long_due && sched.done_long_warp != long_due_warp) begin
+        fail($sformatf("done_long of warp %0d, expected warp %0d", sched.done_long_warp, long_due_warp));
+      end
+      long_due = 0;
+
       // Check of the instruction at Q
       check_fault_seen = 0;
       if (sched.check_valid) begin
@@ -516,15 +527,11 @@ module tb_lsu;
             if (done_count == 0) first_done = cycle;
             last_done = cycle;
             done_count++;
-            if (sched.done_long != recs[key].is_long) begin
-              fail($sformatf("warp %0d seq %0d done_long %0d, expected %0d", wb.warp, wb.seq, sched.done_long,
-                             recs[key].is_long));
-            end
+            long_due = recs[key].is_long;
+            long_due_warp = wb.warp;
             if (recs[key].op == LSU_FENCE) fence_done(key);
           end
         end
-      end else if (sched.done_long) begin
-        fail("done_long without a completion");
       end
 
       // MRF writes of global and mixed loads. The MRF counts a register write at its

@@ -415,6 +415,14 @@ module tb_sched;
   task automatic drive_heads();
     ctrl_e ctrl;
     for (int w = 0; w < n_warps; w++) begin
+      // Fetch moves the head in the cycle after the pop, which comes a cycle
+      // after the pick, so the picked head stays in view for one more cycle
+      if (popped_stale[w]) begin
+        ibuf.head_valid[w] = 1'b1;
+        ibuf.head[w] = stale_uop[w];
+        popped_stale[w] = 1'b0;
+        continue;
+      end
       if (!head_present[w] && tstate[w] == T_RUN && ibuf.active[w]
           && (spinning[w] || fetch_index[w] <= stream_len[w])) begin
         if (head_delay[w] > 0) begin
@@ -481,18 +489,32 @@ module tb_sched;
     end
   endfunction
 
+  // Picked heads still in view, and the picks that the pops must repeat
+  logic [WARPS-1:0] popped_stale;
+  uop_t             stale_uop         [WARPS];
+  logic             last_pick_valid   [ISSUE_W];
+  int               last_pick_warp    [ISSUE_W];
+
   // Inputs for the next cycle
   int done_index[DONE_PORTS];
   int check_index;
   int mark_index;
   int flush_done_index;
 
+  // The long report of a load-store completion comes in the cycle of the
+  // completion or in the next one, at random. The next cycle's report is
+  // driven first, so that two reports never meet.
+  bit    long_due;
+  warp_t long_due_warp;
+
   task automatic drive_inputs();
     drive_heads();
 
     // Completions, one per unit port
     done.valid = '0;
-    lsu.done_long = 1'b0;
+    lsu.done_long = long_due;
+    lsu.done_long_warp = long_due_warp;
+    long_due = 1'b0;
     for (int p = 0; p < DONE_PORTS; p++) begin
       done_index[p] = -1;
       foreach (outstanding[i]) begin
@@ -518,7 +540,15 @@ module tb_sched;
         done.warp[p] = warp_t'(outstanding[done_index[p]].warp);
         done.rd[p] = outstanding[done_index[p]].rd;
         done.rd_en[p] = outstanding[done_index[p]].rd_en;
-        if (p == UNIT_LSU) lsu.done_long = outstanding[done_index[p]].long_kind;
+        if (p == UNIT_LSU && outstanding[done_index[p]].long_kind) begin
+          if (!lsu.done_long && $urandom_range(0, 1) == 0) begin
+            lsu.done_long = 1'b1;
+            lsu.done_long_warp = done.warp[p];
+          end else begin
+            long_due = 1'b1;
+            long_due_warp = done.warp[p];
+          end
+        end
       end
     end
 
@@ -644,7 +674,7 @@ module tb_sched;
       else if (serial_quiet[w] < 3) serial_quiet[w]++;
     end
     for (int s = 0; s < ISSUE_W; s++) begin
-      if (!ibuf.pop_valid[s] && (!issue.valid[s] || issue.ready[s]) && !halt_on && !dut.halting)
+      if (!dut.pick_valid[s] && (!issue.valid[s] || issue.ready[s]) && !halt_on && !dut.halting)
       begin
         for (int w = 0; w < n_warps; w++) begin
           logic held;
@@ -668,17 +698,29 @@ module tb_sched;
       end
     end
 
+    // Pops repeat the last cycle's picks
+    for (int s = 0; s < ISSUE_W; s++) begin
+      if (ibuf.pop_valid[s] != last_pick_valid[s]
+          || (last_pick_valid[s] && int'(ibuf.pop_warp[s]) != last_pick_warp[s])) begin
+        fail($sformatf("slot %0d pop %0d of warp %0d, the last cycle picked %0d of warp %0d", s,
+                       ibuf.pop_valid[s], ibuf.pop_warp[s], last_pick_valid[s],
+                       last_pick_warp[s]));
+      end
+      last_pick_valid[s] = dut.pick_valid[s];
+      last_pick_warp[s]  = int'(dut.pick_warp[s]);
+    end
+
     // Picks
     for (int s = 0; s < ISSUE_W; s++) begin
       picked_warp[s] = -1;
-      if (ibuf.pop_valid[s]) begin
+      if (dut.pick_valid[s]) begin
         int    w;
         uop_t  uop;
         inst_t it;
-        w = int'(ibuf.pop_warp[s]);
+        w = int'(dut.pick_warp[s]);
         picked_warp[s] = w;
         uop = head_uop[w];
-        if (!head_present[w]) fail($sformatf("warp %0d popped without a head", w));
+        if (!head_present[w]) fail($sformatf("warp %0d picked without a head", w));
         if (!ibuf.active[w]) fail($sformatf("warp %0d issued while not active", w));
         if (tstate[w] != T_RUN) fail($sformatf("warp %0d issued after exit or kill", w));
         if ((uses_of(uop) & busy[w]) != '0) begin
@@ -749,6 +791,8 @@ module tb_sched;
         if (it.fence) fence_open[w]++;
         if (it.csr) csr_open[w]++;
         head_present[w] = 1'b0;
+        popped_stale[w] = 1'b1;
+        stale_uop[w]    = uop;
         head_delay[w]   = $urandom_range(0, 2);
         fetch_index[w]++;
         issued_total[w]++;
@@ -1012,7 +1056,7 @@ module tb_sched;
         fail("the pool stays full of barrier waiters while a pending warp could run");
       end
     end
-    if (count.demotion && bar_waiting[dut.demote_warp] && fence_open[dut.demote_warp] == 0) begin
+    if (dut.demote_valid && bar_waiting[dut.demote_warp] && fence_open[dut.demote_warp] == 0) begin
       stat_bar_demotions++;
       if (since_demand > 3) begin
         fail($sformatf(
@@ -1396,6 +1440,7 @@ module tb_sched;
       tstate[w] = T_FREE;
       cta_of_warp[w] = -1;
       head_present[w] = 1'b0;
+      popped_stale[w] = 1'b0;
       head_uop[w] = '0;
       spinning[w] = 1'b0;
       chained[w] = 1'b0;
@@ -1414,6 +1459,10 @@ module tb_sched;
       bar_waiting[w] = 1'b0;
       serial_quiet[w] = 3;
       simt.active_mask[w] = mask_t'({$urandom});
+    end
+    for (int s = 0; s < ISSUE_W; s++) begin
+      last_pick_valid[s] = 1'b0;
+      last_pick_warp[s]  = 0;
     end
     for (int s = 0; s < n_slots; s++) begin
       slot_owner[s] = -1;
@@ -1445,6 +1494,9 @@ module tb_sched;
     lsu.check_warp = '0;
     lsu.check_long = 1'b0;
     lsu.done_long = 1'b0;
+    lsu.done_long_warp = '0;
+    long_due = 1'b0;
+    long_due_warp = '0;
     lsu.check_fault = 1'b0;
     lsu.mark_warp = '0;
     lsu.mark_rd = '0;

@@ -344,9 +344,9 @@ final enable of each slot see ``issue.ready``.
 Every output of the scheduler toward another unit leaves from a flop. The
 buffer pop is the pick registered, so a warp that issues in cycle c cannot
 issue again in c + 1, when fetch still shows the instruction it just
-issued. It can issue again in c + 2, and the greedy picker keeps it then
-if it is ready. Another ready warp takes the slot in c + 1, so a slot still
-issues every cycle when two warps are ready. ``ibuf.active`` and
+issued. Another ready warp takes the slot in c + 1, so a slot still issues
+every cycle when two warps are ready. That stand-in pick does not replace
+the greedy warp, which goes on in c + 2 if it is still ready. ``ibuf.active`` and
 ``dbg.halted`` are registered from the next pool and halt states and keep
 their timing. The table below gives the latencies at the scheduler's
 boundaries.

@@ -25,5 +25,7 @@ rtl/rfc/aby_rfc_tags_checker.sv
 rtl/rfc/aby_rfc_flush_checker.sv
 rtl/rfc/aby_rfc_rstage_checker.sv
 rtl/sched/aby_sched_checker.sv
+rtl/sched/aby_sched_slots_checker.sv
+rtl/sched/aby_sched_track_checker.sv
 rtl/sched/aby_sched_discard_checker.sv
 rtl/simt/aby_simt_checker.sv

@@ -38,6 +38,7 @@ rtl/sched/aby_sched_board.sv
 rtl/sched/aby_sched_issue.sv
 rtl/sched/aby_sched_oldest.sv
 rtl/sched/aby_sched_demote.sv
+rtl/sched/aby_sched_fault.sv
 rtl/sched/aby_sched_membound.sv
 rtl/sched/aby_sched_slots.sv
 rtl/sched/aby_sched_track.sv

@@ -78,19 +78,8 @@ module aby_ctrl
   logic [IRQ_BITS-1:0]           irq_enable_q;
   logic [ACTIVE_LIMIT_W-1:0]     active_limit_q;
   logic                          rfc_bypass_q;
-  logic [31:0]                   stage_pc_q;
-  logic [31:0]                   stage_arg_q;
-  logic [15:0]                   stage_grid_x_q;
-  logic [15:0]                   stage_grid_y_q;
-  logic [15:0]                   stage_grid_z_q;
-  logic [10:0]                   stage_cta_x_q;
-  logic [10:0]                   stage_cta_y_q;
-  logic [6:0]                    stage_cta_z_q;
-  logic [5:0]                    stage_nx_q;
-  logic [5:0]                    stage_nf_q;
-  logic [16:0]                   stage_smem_q;
-  logic [31:0]                   stage_glob_base_q;
-  logic [31:0]                   stage_glob_limit_q;
+  logic [31:0]                   stage_rd_data;
+  logic [AXIL_ADDR_W-1:0]        rd_addr_q;
   launch_e                       launch_result_q;
   logic [KERNEL_ID_W-1:0]        launch_id_q;
   logic [15:0]                   done_count_q;
@@ -279,45 +268,6 @@ module aby_ctrl
     end
   end
 
-  // Staged kernel descriptor
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_pc_q <= '0;
-      stage_arg_q <= '0;
-      stage_grid_x_q <= '0;
-      stage_grid_y_q <= '0;
-      stage_grid_z_q <= '0;
-      stage_cta_x_q <= '0;
-      stage_cta_y_q <= '0;
-      stage_cta_z_q <= '0;
-      stage_nx_q <= '0;
-      stage_nf_q <= '0;
-      stage_smem_q <= '0;
-      stage_glob_base_q <= '0;
-      stage_glob_limit_q <= '0;
-    end else if (wr_ok) begin
-      unique case (wr_addr_q)
-        REG_K_PC: stage_pc_q <= wr_data_q;
-        REG_K_ARG: stage_arg_q <= wr_data_q;
-        REG_K_GRID_X: stage_grid_x_q <= wr_data_q[15:0];
-        REG_K_GRID_Y: stage_grid_y_q <= wr_data_q[15:0];
-        REG_K_GRID_Z: stage_grid_z_q <= wr_data_q[15:0];
-        REG_K_CTA_X: stage_cta_x_q <= wr_data_q[10:0];
-        REG_K_CTA_Y: stage_cta_y_q <= wr_data_q[10:0];
-        REG_K_CTA_Z: stage_cta_z_q <= wr_data_q[6:0];
-        REG_K_REGS: begin
-          stage_nx_q <= wr_data_q[5:0];
-          stage_nf_q <= wr_data_q[13:8];
-        end
-        REG_K_SMEM: stage_smem_q <= wr_data_q[16:0];
-        REG_K_GLOB_BASE: stage_glob_base_q <= wr_data_q;
-        REG_K_GLOB_LIMIT: stage_glob_limit_q <= wr_data_q;
-        default: begin
-        end
-      endcase
-    end
-  end
-
   // Launch check and queue
   aby_ctrl_launch #(
     .QUEUE_DEPTH(QUEUE_DEPTH),
@@ -325,20 +275,12 @@ module aby_ctrl
   ) u_launch (
     .clk             (clk),
     .rst_n           (rst_n),
+    .wr_ok           (wr_ok),
+    .wr_addr         (wr_addr_q),
+    .wr_data         (wr_data_q),
+    .rd_addr         (rd_addr_q),
+    .stage_rd_data   (stage_rd_data),
     .check_start     (check_start),
-    .stage_pc        (stage_pc_q),
-    .stage_arg       (stage_arg_q),
-    .stage_grid_x    (stage_grid_x_q),
-    .stage_grid_y    (stage_grid_y_q),
-    .stage_grid_z    (stage_grid_z_q),
-    .stage_cta_x     (stage_cta_x_q),
-    .stage_cta_y     (stage_cta_y_q),
-    .stage_cta_z     (stage_cta_z_q),
-    .stage_nx        (stage_nx_q),
-    .stage_nf        (stage_nf_q),
-    .stage_smem      (stage_smem_q),
-    .stage_glob_base (stage_glob_base_q),
-    .stage_glob_limit(stage_glob_limit_q),
     .result_valid    (check_valid),
     .result          (check_result),
     .result_id       (check_id),
@@ -541,7 +483,6 @@ module aby_ctrl
 
   // Read channel
   rd_state_e              rd_state_q;
-  logic [AXIL_ADDR_W-1:0] rd_addr_q;
   logic [31:0]            rdata_q;
   logic [1:0]             rresp_q;
   logic                   rd_accept;
@@ -609,21 +550,10 @@ module aby_ctrl
       REG_IRQ_ENABLE: rd_value[IRQ_BITS-1:0] = irq_enable_q;
       REG_ACTIVE_LIMIT: rd_value[ACTIVE_LIMIT_W-1:0] = active_limit_q;
       REG_CONFIG: rd_value[0] = rfc_bypass_q;
-      REG_K_PC: rd_value = stage_pc_q;
-      REG_K_ARG: rd_value = stage_arg_q;
-      REG_K_GRID_X: rd_value[15:0] = stage_grid_x_q;
-      REG_K_GRID_Y: rd_value[15:0] = stage_grid_y_q;
-      REG_K_GRID_Z: rd_value[15:0] = stage_grid_z_q;
-      REG_K_CTA_X: rd_value[10:0] = stage_cta_x_q;
-      REG_K_CTA_Y: rd_value[10:0] = stage_cta_y_q;
-      REG_K_CTA_Z: rd_value[6:0] = stage_cta_z_q;
-      REG_K_REGS: begin
-        rd_value[5:0] = stage_nx_q;
-        rd_value[13:8] = stage_nf_q;
+      REG_K_PC, REG_K_ARG, REG_K_GRID_X, REG_K_GRID_Y, REG_K_GRID_Z, REG_K_CTA_X, REG_K_CTA_Y,
+      REG_K_CTA_Z, REG_K_REGS, REG_K_SMEM, REG_K_GLOB_BASE, REG_K_GLOB_LIMIT: begin
+        rd_value = stage_rd_data;
       end
-      REG_K_SMEM: rd_value[16:0] = stage_smem_q;
-      REG_K_GLOB_BASE: rd_value = stage_glob_base_q;
-      REG_K_GLOB_LIMIT: rd_value = stage_glob_limit_q;
       REG_K_LAUNCH: rd_value = '0;
       REG_K_LAUNCH_STATUS: begin
         rd_value[3:0] = launch_result_q;

@@ -13,21 +13,13 @@ module aby_ctrl_launch
   input logic clk,
   input logic rst_n,
 
-  // Staged descriptor
-  input logic        check_start,
-  input logic [31:0] stage_pc,
-  input logic [31:0] stage_arg,
-  input logic [15:0] stage_grid_x,
-  input logic [15:0] stage_grid_y,
-  input logic [15:0] stage_grid_z,
-  input logic [10:0] stage_cta_x,
-  input logic [10:0] stage_cta_y,
-  input logic [ 6:0] stage_cta_z,
-  input logic [ 5:0] stage_nx,
-  input logic [ 5:0] stage_nf,
-  input logic [16:0] stage_smem,
-  input logic [31:0] stage_glob_base,
-  input logic [31:0] stage_glob_limit,
+  // Host writes and reads of the staged descriptor
+  input  logic                   wr_ok,
+  input  logic [AXIL_ADDR_W-1:0] wr_addr,
+  input  logic [AXIL_DATA_W-1:0] wr_data,
+  input  logic [AXIL_ADDR_W-1:0] rd_addr,
+  output logic [           31:0] stage_rd_data,
+  input  logic                   check_start,
 
   // Result of the check
   output logic                      result_valid,
@@ -51,6 +43,82 @@ module aby_ctrl_launch
   localparam int unsigned MAX_CTA_Z = 64;
   localparam int unsigned PRODUCT_W = 29;
   localparam int unsigned WARPS_NEEDED_W = PRODUCT_W - 4;
+
+  // Staged kernel descriptor
+  logic [31:0] stage_pc;
+  logic [31:0] stage_arg;
+  logic [15:0] stage_grid_x;
+  logic [15:0] stage_grid_y;
+  logic [15:0] stage_grid_z;
+  logic [10:0] stage_cta_x;
+  logic [10:0] stage_cta_y;
+  logic [ 6:0] stage_cta_z;
+  logic [ 5:0] stage_nx;
+  logic [ 5:0] stage_nf;
+  logic [16:0] stage_smem;
+  logic [31:0] stage_glob_base;
+  logic [31:0] stage_glob_limit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_pc <= '0;
+      stage_arg <= '0;
+      stage_grid_x <= '0;
+      stage_grid_y <= '0;
+      stage_grid_z <= '0;
+      stage_cta_x <= '0;
+      stage_cta_y <= '0;
+      stage_cta_z <= '0;
+      stage_nx <= '0;
+      stage_nf <= '0;
+      stage_smem <= '0;
+      stage_glob_base <= '0;
+      stage_glob_limit <= '0;
+    end else if (wr_ok) begin
+      unique case (wr_addr)
+        REG_K_PC: stage_pc <= wr_data;
+        REG_K_ARG: stage_arg <= wr_data;
+        REG_K_GRID_X: stage_grid_x <= wr_data[15:0];
+        REG_K_GRID_Y: stage_grid_y <= wr_data[15:0];
+        REG_K_GRID_Z: stage_grid_z <= wr_data[15:0];
+        REG_K_CTA_X: stage_cta_x <= wr_data[10:0];
+        REG_K_CTA_Y: stage_cta_y <= wr_data[10:0];
+        REG_K_CTA_Z: stage_cta_z <= wr_data[6:0];
+        REG_K_REGS: begin
+          stage_nx <= wr_data[5:0];
+          stage_nf <= wr_data[13:8];
+        end
+        REG_K_SMEM: stage_smem <= wr_data[16:0];
+        REG_K_GLOB_BASE: stage_glob_base <= wr_data;
+        REG_K_GLOB_LIMIT: stage_glob_limit <= wr_data;
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_comb begin
+    stage_rd_data = '0;
+    unique case (rd_addr)
+      REG_K_PC: stage_rd_data = stage_pc;
+      REG_K_ARG: stage_rd_data = stage_arg;
+      REG_K_GRID_X: stage_rd_data[15:0] = stage_grid_x;
+      REG_K_GRID_Y: stage_rd_data[15:0] = stage_grid_y;
+      REG_K_GRID_Z: stage_rd_data[15:0] = stage_grid_z;
+      REG_K_CTA_X: stage_rd_data[10:0] = stage_cta_x;
+      REG_K_CTA_Y: stage_rd_data[10:0] = stage_cta_y;
+      REG_K_CTA_Z: stage_rd_data[6:0] = stage_cta_z;
+      REG_K_REGS: begin
+        stage_rd_data[5:0]  = stage_nx;
+        stage_rd_data[13:8] = stage_nf;
+      end
+      REG_K_SMEM: stage_rd_data[16:0] = stage_smem;
+      REG_K_GLOB_BASE: stage_rd_data = stage_glob_base;
+      REG_K_GLOB_LIMIT: stage_rd_data = stage_glob_limit;
+      default: begin
+      end
+    endcase
+  end
 
   // Field checks and register carve-out
   logic                      stage1_valid_q;

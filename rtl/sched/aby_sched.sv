@@ -72,7 +72,6 @@ module aby_sched
   logic      [  WARPS-1:0] fence_pending;
   logic      [  WARPS-1:0] stopped;
   count_t    [  WARPS-1:0] inflight;
-  count_t    [  WARPS-1:0] lsu_inflight;
   count_t    [  WARPS-1:0] long_inflight;
   seq_t      [  WARPS-1:0] seq;
   wait_t     [  WARPS-1:0] since_issue;
@@ -240,6 +239,7 @@ module aby_sched
       .rst_n       (rst_n),
       .head        (ibuf.head),
       .can_issue   (can_issue),
+      .popping     (popping),
       .halting     (halting),
       .overdue     (overdue),
       .launch_older(launch_older),
@@ -317,7 +317,6 @@ module aby_sched
   logic      [    WARPS-1:0] promote_oldest;
   logic                      promote_valid;
   warp_t                     promote_warp;
-  logic      [RFC_SLOTS-1:0] slot_used;
   logic                      slot_free;
   rfc_slot_t                 free_slot;
 
@@ -361,9 +360,10 @@ module aby_sched
                    && !ctx.rfc_bypass;
   assign slot_warp = promote_valid ? promote_warp : first_warp(slotless);
 
-  // Only the formal harness reads the slot owners, the flush request
-  // registers and the time since the last promotion here
+  // Only the formal harness reads these here
   // verilator lint_off UNUSEDSIGNAL
+  count_t    [    WARPS-1:0] lsu_inflight;
+  logic      [RFC_SLOTS-1:0] slot_used;
   warp_t     [RFC_SLOTS-1:0] slot_owner;
   logic                      flush_valid_q;
   rfc_slot_t                 flush_slot_q;
@@ -522,38 +522,16 @@ module aby_sched
   logic  illegal_valid;
   warp_t illegal_warp;
 
-  assign illegal_valid = illegal_head != '0;
-  assign illegal_warp  = first_warp(illegal_head);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fault.valid <= 1'b0;
-    end else begin
-      fault.valid <= illegal_valid;
-    end
-  end
-
-  function automatic logic [4:0] lowest_lane(mask_t mask);
-    logic [4:0] lane;
-    lane = '0;
-    for (int i = THREADS - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        lane = 5'(i);
-      end
-    end
-    return lane;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (illegal_valid) begin
-      fault.pc   <= ibuf.head[illegal_warp].pc;
-      fault.lane <= lowest_lane(simt.active_mask[illegal_warp]);
-      fault.warp <= illegal_warp;
-    end
-  end
-
-  assign fault.cause = FAULT_ILLEGAL;
-  assign fault.warp_valid = 1'b1;
+  aby_sched_fault u_fault (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .illegal_head (illegal_head),
+      .head         (ibuf.head),
+      .active_mask  (simt.active_mask),
+      .illegal_valid(illegal_valid),
+      .illegal_warp (illegal_warp),
+      .fault        (fault)
+  );
 
   // Per-warp counters and issue blocks
   logic [WARPS-1:0] launch_hit;

@@ -32,12 +32,9 @@ module aby_sched_checker
     input logic                                        check_valid,
     input warp_t                                       check_warp,
     input logic                                        check_long,
-    input logic                                        check_fault,
     input uop_t      [         WARPS-1:0]              head,
-    input logic      [         WARPS-1:0]              discard,
     input logic                                        done_long,
     input warp_t                                       done_long_warp,
-    input logic      [         WARPS-1:0][COUNT_W-1:0] lsu_inflight,
     input logic      [         WARPS-1:0]              demoting,
     input logic      [         WARPS-1:0]              short_idle,
     input logic      [         WARPS-1:0]              killed,
@@ -45,7 +42,6 @@ module aby_sched_checker
     input rfc_slot_t                                   flush_done_slot,
     input logic      [         WARPS-1:0]              has_slot,
     input rfc_slot_t [         WARPS-1:0]              slot_of,
-    input logic      [     RFC_SLOTS-1:0]              slot_used,
     input logic      [         WARPS-1:0]              wq_busy,
     input logic      [       ISSUE_W-1:0]              issue_valid,
     input logic      [       ISSUE_W-1:0]              issue_ready,
@@ -89,7 +85,6 @@ module aby_sched_checker
   logic        [    WARPS-1:0] starved;
   logic        [    WARPS-1:0] held_by_drain;
   logic        [    WARPS-1:0] model_idle;
-  logic        [    WARPS-1:0] lsu_done_recent;
   logic        [RFC_SLOTS-1:0] slot_flushing;
   int unsigned                 starved_count;
   int unsigned                 demoting_count;
@@ -146,11 +141,6 @@ module aby_sched_checker
     end
 
     assign model_idle[w] = model_inflight + COUNT_W'(model_lsu_done) == model_long;
-    assign lsu_done_recent[w] = model_lsu_done;
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-      long_inflight[w] <= inflight[w] + COUNT_W'(model_lsu_done))
-    else $error("sched: warp %0d long-latency report trails its completion by more than a cycle", w);
 
     assert property (@(posedge clk) disable iff (!rst_n) short_idle[w] == model_idle[w])
     else
@@ -160,13 +150,6 @@ module aby_sched_checker
           short_idle[w],
           model_idle[w]
       );
-
-    assert property (@(posedge clk) disable iff (!rst_n) inflight[w] != '1)
-    else $error("sched: warp %0d in-flight count overflow", w);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-      has_slot[w] |-> pool[w] != FREE && slot_used[slot_of[w]])
-    else $error("sched: warp %0d holds slot %0d that is not in use", w, slot_of[w]);
 
     // A ready active warp issues within the bound. Cycles in which its issue
     // slot is held by the register path are not counted.
@@ -334,19 +317,6 @@ module aby_sched_checker
   assert property (@(posedge clk) disable iff (!rst_n) order_broken == '0)
   else $error("sched: warp promoted ahead of a warp that was ready longer (%b)", order_broken);
 
-  // Long-latency completions match earlier checks of the same warp and a
-  // load-store instruction that is in flight or completed in the last cycle
-  for (genvar w = 0; w < WARPS; w++) begin : g_long
-    assert property (@(posedge clk) disable iff (!rst_n)
-      done_long && done_long_warp == warp_t'(w)
-      && !(check_valid && check_long && check_warp == warp_t'(w)) |-> long_inflight[w] != '0)
-    else $error("sched: long-latency completion of warp %0d that was never checked as long", w);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-      done_long && done_long_warp == warp_t'(w) |-> lsu_inflight[w] != '0 || lsu_done_recent[w])
-    else $error("sched: long-latency report of warp %0d without a load-store completion", w);
-  end
-
   // A demoting mark outside the active pool would count against forced
   // demotions for as long as the warp stays pending
   for (genvar w = 0; w < WARPS; w++) begin : g_demoting
@@ -424,31 +394,12 @@ module aby_sched_checker
   sched_cover cover_sched = new();
   // verilator lint_on UNUSEDSIGNAL
 
-  // Each RFC slot in use has exactly one owner
-  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_rfc_slot
-    int unsigned owners;
-
-    always_comb begin
-      owners = 0;
-      for (int w = 0; w < WARPS; w++) begin
-        if (has_slot[w] && slot_of[w] == rfc_slot_t'(s)) begin
-          owners++;
-        end
-      end
-    end
-
-    assert property (@(posedge clk) disable iff (!rst_n) owners == (slot_used[s] ? 1 : 0))
-    else $error("sched: slot %0d used %0d with %0d owners", s, slot_used[s], owners);
-  end
-
   // Issue behind an unchecked memory instruction, counted from the picks and
-  // checks alone. Only integer, FP and divide work may issue there, and the
-  // RFC must drop the warp's results from the cycle after a faulting check.
-  // The properties use module-level vectors only, because Verilator 5.052
+  // checks alone. Only integer, FP and divide work may issue there. The
+  // properties use module-level vectors only, because Verilator 5.052
   // evaluated a |=> property of one generate instance on the nets of another.
   logic [WARPS-1:0]              check_hit;
   logic [WARPS-1:0]              launch_hit;
-  logic [WARPS-1:0]              check_stop;
   logic [WARPS-1:0][COUNT_W-1:0] unchecked;
   logic [WARPS-1:0][COUNT_W-1:0] behind;
 
@@ -456,7 +407,6 @@ module aby_sched_checker
     for (int w = 0; w < WARPS; w++) begin
       check_hit[w]  = check_valid && check_warp == warp_t'(w);
       launch_hit[w] = launch_valid && launch_warp == warp_t'(w);
-      check_stop[w] = check_hit[w] && check_fault;
     end
   end
 
@@ -488,12 +438,6 @@ module aby_sched_checker
 
     assert property (@(posedge clk) disable iff (!rst_n) 32'(behind[w]) <= BEHIND_LIMIT)
     else $error("sched: warp %0d issued %0d instructions past an unchecked access", w, behind[w]);
-
-    assert property (@(posedge clk) disable iff (!rst_n) check_stop[w] |=> discard[w])
-    else $error("sched: warp %0d results are not discarded after its faulting check", w);
-
-    assert property (@(posedge clk) disable iff (!rst_n) discard[w] && !launch_hit[w] |=> discard[w])
-    else $error("sched: warp %0d stopped discarding before its slot was launched again", w);
   end
 
   // Memory-bound work in flight, summed from the counts above, stays within
@@ -531,13 +475,6 @@ module aby_sched_checker
                      && !wq_busy[finish_warp] && !has_slot[finish_warp])
   else $error("sched: warp %0d ends before it drained", finish_warp);
 
-  // Completion of an instruction that was issued
-  for (genvar p = 0; p < 4; p++) begin : g_done
-    assert property (@(posedge clk) disable iff (!rst_n)
-      done_valid[p] |-> inflight[done_warp[p]] != '0)
-    else $error("sched: completion for warp %0d with nothing in flight", done_warp[p]);
-  end
-
   // Pool size
   assert property (@(posedge clk) disable iff (!rst_n) active_count <= active_limit)
   else $error("sched: %0d active warps above the limit %0d", active_count, active_limit);
@@ -564,13 +501,6 @@ module aby_sched_checker
       !(pick_valid[0] && pick_valid[1] && pick_warp[0] == pick_warp[1]))
     else $error("sched: both slots issue warp %0d", pick_warp[0]);
   end
-
-  // Flush handshake
-  assert property (@(posedge clk) disable iff (!rst_n)
-    flush_valid && !flush_ready |=> flush_valid && $stable(
-      flush_slot
-  ))
-  else $error("sched: flush request dropped or changed");
 
 endmodule
 
@@ -606,12 +536,9 @@ bind aby_sched aby_sched_checker #(
     .check_valid    (lsu.check_valid),
     .check_warp     (lsu.check_warp),
     .check_long     (lsu.check_long),
-    .check_fault    (lsu.check_fault),
     .head           (ibuf.head),
-    .discard        (slot.discard),
     .done_long      (lsu.done_long),
     .done_long_warp (lsu.done_long_warp),
-    .lsu_inflight   (lsu_inflight),
     .demoting       (demoting),
     .short_idle     (short_idle),
     .killed         (ctx.warp_killed),
@@ -619,7 +546,6 @@ bind aby_sched aby_sched_checker #(
     .flush_done_slot(slot.flush_done_slot),
     .has_slot       (has_slot),
     .slot_of        (slot_of),
-    .slot_used      (slot_used),
     .wq_busy        (wq.busy),
     .issue_valid    (issue.valid),
     .issue_ready    (issue.ready),

@@ -91,19 +91,30 @@ module aby_sched_demote
   // Barrier waiters keep their slots until a pending warp that could be
   // promoted finds the pool full. Then one waiter per such warp is demoted,
   // longest active first. The pending warps are counted from the previous
-  // cycle's promotion requests, less the warp promoted in it. The requests
-  // are summed as a tree and the promoted warp is taken off as a count, so
-  // the age reduction and an adder chain stay off the path from the heads.
+  // cycle's promotion requests, less the warp promoted in it. We register the
+  // requests and sum them after the flops, because the sum of 48 requests
+  // behind the scoreboard check of the heads did not fit in the cycle.
   logic        [WARPS-1:0] barrier_request;
   logic        [WARPS-1:0] barrier_victim;
+  logic        [WARPS-1:0] promote_request_q;
+  logic                    promote_valid_q;
   warp_count_t             promote_count;
-  warp_count_t             promote_count_q;
   logic                    barrier_demote;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      promote_request_q <= '0;
+      promote_valid_q   <= 1'b0;
+    end else begin
+      promote_request_q <= promote_request;
+      promote_valid_q   <= promote_valid;
+    end
+  end
 
   always_comb begin
     warp_count_t [WARPS-1:0] partial;
     for (int w = 0; w < WARPS; w++) begin
-      partial[w] = warp_count_t'(promote_request[w]);
+      partial[w] = warp_count_t'(promote_request_q[w]);
       barrier_request[w] = is_active[w] && !demoting[w] && !killed[w] && !stopped[w] && bar_wait[w];
     end
     for (int span = 1; span < WARPS; span = span * 2) begin
@@ -111,15 +122,7 @@ module aby_sched_demote
         partial[w] = partial[w] + partial[w+span];
       end
     end
-    promote_count = partial[0] - warp_count_t'(promote_valid);
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      promote_count_q <= '0;
-    end else begin
-      promote_count_q <= promote_count;
-    end
+    promote_count = partial[0] - warp_count_t'(promote_valid_q);
   end
 
   aby_sched_oldest #(
@@ -130,7 +133,7 @@ module aby_sched_demote
       .grant   (barrier_victim)
   );
 
-  assign barrier_demote = (promote_count_q > demoting_count) && !pool_room && !halting
+  assign barrier_demote = (promote_count > demoting_count) && !pool_room && !halting
                         && (barrier_victim != '0);
 
   assign demote_valid = (demote_want != '0) || barrier_demote || force_demote;

@@ -11,6 +11,7 @@ module aby_sched_issue
     input  logic                                     rst_n,
     input  uop_t            [  WARPS-1:0]            head,
     input  logic            [  WARPS-1:0]            can_issue,
+    input  logic            [  WARPS-1:0]            popping,
     input  logic                                     halting,
     input  logic            [  WARPS-1:0]            overdue,
     input  logic            [  WARPS-1:0][WARPS-1:0] launch_older,
@@ -176,7 +177,9 @@ module aby_sched_issue
         if (pick_enable[s]) begin
           out_valid[s] <= pick_valid[s];
         end
-        if (pick_valid[s]) begin
+        // A pick that stands in while the greedy warp waits for its pop
+        // leaves the greedy warp in place
+        if (pick_valid[s] && (last_onehot[s] & popping) == '0) begin
           last_onehot[s] <= grant[s];
         end
       end

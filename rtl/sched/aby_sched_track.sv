@@ -89,16 +89,13 @@ module aby_sched_track
     assign stop_hit = (check_hit[w] && lsu.check_fault)
                     || (illegal_valid && illegal_warp == warp_t'(w));
 
-    // In-flight counts. A memory instruction whose completion writes no
-    // register through write-back (global load, atomic, fence, store, fault)
-    // moves to the long count at its address check and leaves it when the
-    // load-store unit reports its completion as long, so the rest is the work
-    // that can still read or write the warp's RFC slot. That report leaves the
-    // load-store unit from a flop, a cycle after its write-back handshake, and
-    // can trail the completion on done by that cycle. We add the previous
-    // cycle's load-store completion back into the short count, so that the
-    // count never drops below the real one. If done comes later than the
-    // report, the count is high for a cycle, which only delays a flush.
+    // In-flight counts. A memory instruction that writes no register through
+    // write-back (global load, atomic, fence, store, fault) moves to the long
+    // count at its address check and leaves it on the load-store unit's long
+    // report, so the rest is the work that can still touch the warp's RFC
+    // slot. The report comes from a flop and can trail done by a cycle, so
+    // last cycle's load-store completion is added back into the short count
+    // (short_idle above) to keep it from running low.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         inflight[w] <= '0;

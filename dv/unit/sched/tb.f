@@ -16,9 +16,12 @@ rtl/sched/aby_sched_oldest.sv
 rtl/sched/aby_sched_board.sv
 rtl/sched/aby_sched_issue.sv
 rtl/sched/aby_sched_demote.sv
+rtl/sched/aby_sched_fault.sv
 rtl/sched/aby_sched_membound.sv
 rtl/sched/aby_sched_slots.sv
 rtl/sched/aby_sched_track.sv
 rtl/sched/aby_sched.sv
 rtl/sched/aby_sched_checker.sv
+rtl/sched/aby_sched_slots_checker.sv
+rtl/sched/aby_sched_track_checker.sv
 dv/unit/sched/tb_sched.sv

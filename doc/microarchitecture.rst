@@ -570,19 +570,21 @@ The scheduler keeps two counts per warp: ``inflight`` counts every issued
 instruction until its completion on ``done``, and ``long_inflight`` counts
 memory instructions from a check with ``check_long`` to their ``done_long``.
 The difference is the work that can still read or write the warp's RFC
-slot. Because ``done_long`` can come a cycle after ``done``, the scheduler
-adds a load-store completion of the previous cycle back into the
-difference (``lsu_done_q``). The difference is then never below the real
-count. When ``done`` comes later than ``done_long`` it is one too high for a
-cycle, which only delays a flush. The checker asserts that
-``long_inflight`` never exceeds ``inflight`` plus that correction, which
-fails if ``done_long`` trails ``done`` by more than a cycle. It covers every instruction before it reaches the
-load-store unit's address check (its operands may not be read yet) and every
-result that is written through write-back. A flush starts only when the
-difference is zero. For example, a warp with a global load in flight and a
-shared load behind it can flush as soon as the shared load has written back,
-without waiting for the global load. Its data goes to the MRF write queue,
-or through W to the slot the warp holds when the data arrives.
+slot. It covers every instruction before it reaches the load-store unit's
+address check (its operands may not be read yet) and every result that is
+written through write-back. A flush starts only when the difference is
+zero. For example, a warp with a global load in flight and a shared load
+behind it can flush as soon as the shared load has written back, without
+waiting for the global load. Its data goes to the MRF write queue, or
+through W to the slot the warp holds when the data arrives.
+
+Because ``done_long`` can come a cycle after ``done``, the scheduler adds a
+load-store completion of the previous cycle back into the difference
+(``lsu_done_q``), so the difference never falls below the real count. When
+``done`` comes later than ``done_long``, the difference is one too high for
+a cycle, which only delays a flush. ``aby_sched_track_checker`` asserts that
+``long_inflight`` never exceeds ``inflight`` plus that correction, so a
+``done_long`` that trails ``done`` by more than a cycle fails.
 
 Forced demotion
 ~~~~~~~~~~~~~~~

@@ -17,6 +17,10 @@ rtl/lsu/aby_lsu_smem_checker.sv
 rtl/lsu/aby_lsu_result_checker.sv
 rtl/lsu/aby_lsu_return_checker.sv
 rtl/lsu/aby_lsu_checker.sv
+rtl/mrf/aby_mrf_collect_checker.sv
+rtl/mrf/aby_mrf_arbiter_checker.sv
+rtl/mrf/aby_mrf_debug_checker.sv
+rtl/mrf/aby_mrf_dispatch_checker.sv
 rtl/mrf/aby_mrf_checker.sv
 rtl/mrf/aby_mrf_wq_checker.sv
 rtl/mrf/aby_mrf_coherence_checker.sv

@@ -49,8 +49,13 @@ rtl/rfc/aby_rfc_rstage.sv
 rtl/rfc/aby_rfc_wstage.sv
 rtl/rfc/aby_rfc_data.sv
 rtl/rfc/aby_rfc.sv
+rtl/mrf/aby_mrf_pkg.sv
 rtl/mrf/aby_mrf_bank.sv
 rtl/mrf/aby_mrf_wq.sv
+rtl/mrf/aby_mrf_collect.sv
+rtl/mrf/aby_mrf_arbiter.sv
+rtl/mrf/aby_mrf_debug.sv
+rtl/mrf/aby_mrf_dispatch.sv
 rtl/mrf/aby_mrf.sv
 rtl/alu/aby_alu_lane.sv
 rtl/alu/aby_alu.sv

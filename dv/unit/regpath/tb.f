@@ -24,9 +24,18 @@ rtl/rfc/aby_rfc_checker.sv
 rtl/rfc/aby_rfc_tags_checker.sv
 rtl/rfc/aby_rfc_flush_checker.sv
 rtl/rfc/aby_rfc_rstage_checker.sv
+rtl/mrf/aby_mrf_pkg.sv
 rtl/mrf/aby_mrf_bank.sv
 rtl/mrf/aby_mrf_wq.sv
+rtl/mrf/aby_mrf_collect.sv
+rtl/mrf/aby_mrf_arbiter.sv
+rtl/mrf/aby_mrf_debug.sv
+rtl/mrf/aby_mrf_dispatch.sv
 rtl/mrf/aby_mrf.sv
+rtl/mrf/aby_mrf_collect_checker.sv
+rtl/mrf/aby_mrf_arbiter_checker.sv
+rtl/mrf/aby_mrf_debug_checker.sv
+rtl/mrf/aby_mrf_dispatch_checker.sv
 rtl/mrf/aby_mrf_checker.sv
 rtl/mrf/aby_mrf_wq_checker.sv
 dv/unit/regpath/tb_regpath.sv

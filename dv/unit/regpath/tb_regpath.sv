@@ -7,6 +7,9 @@ module tb_regpath;
   localparam int NB = MRF_BANKS;
   localparam int ROWS_PER_WARP = NREG * BEATS / NB;
   localparam int UNITS = 4;
+  // Instructions that fill every collector behind a stalled unit. With one
+  // beat the first of them goes on into the unit's dispatch flop.
+  localparam int BLOCKERS = COLLECTORS + ((BEATS == 1) ? 1 : 0);
   localparam int U_ALU = 0;
   localparam int U_FPU = 1;
   localparam int U_DIV = 2;
@@ -1546,14 +1549,14 @@ module tb_regpath;
     int next_before;
     w = 5;
     flush_all();
-    for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_ALU, 7, -1, -1, -1, '1));
+    for (int b = 0; b < BLOCKERS; b++) prog[b].push_back(make_inst(K_ALU, 7, -1, -1, -1, '1));
     prog[w].push_back(make_inst(K_ALU, 10, -1, -1, -1, '1));
     drain();
 
     exec_ready_pct[U_FPU] = 0;
     exec_ready_pct[U_ALU] = 100;
-    for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_FPU, 8, 7, -1, -1, '1));
-    for (int b = 0; b < COLLECTORS; b++) while (prog[b].size() != 0) @(posedge clk);
+    for (int b = 0; b < BLOCKERS; b++) prog[b].push_back(make_inst(K_FPU, 8, 7, -1, -1, '1));
+    for (int b = 0; b < BLOCKERS; b++) while (prog[b].size() != 0) @(posedge clk);
     repeat (10) @(posedge clk);
     if (u_mrf.hold_valid[COLLECTORS-1:0] != '1) fail("E5 case: the FP instructions do not hold every collector");
 
@@ -1671,7 +1674,7 @@ module tb_regpath;
     d2_held_alloc = 0;
 
     // Registers in the MRF: x7 of the four blocking warps, x10 of warp w
-    for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_ALU, 7, -1, -1, -1, '1));
+    for (int b = 0; b < BLOCKERS; b++) prog[b].push_back(make_inst(K_ALU, 7, -1, -1, -1, '1));
     prog[w].push_back(make_inst(K_ALU, 10, -1, -1, -1, '1));
     drain();
 
@@ -1691,8 +1694,8 @@ module tb_regpath;
     prog[w].push_back(ti);
     while (prog[w].size() != 0) @(posedge clk);
     repeat (8) @(posedge clk);
-    for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_FPU, 8, 7, -1, -1, '1));
-    for (int b = 0; b < COLLECTORS; b++) while (prog[b].size() != 0) @(posedge clk);
+    for (int b = 0; b < BLOCKERS; b++) prog[b].push_back(make_inst(K_FPU, 8, 7, -1, -1, '1));
+    for (int b = 0; b < BLOCKERS; b++) while (prog[b].size() != 0) @(posedge clk);
     repeat (10) @(posedge clk);
 
     // The load misses at W and takes entry 0 while the FMA waits for a collector
@@ -1713,9 +1716,9 @@ module tb_regpath;
   endtask
 
   // Directed, design review C1: a shared load that reads nothing from the MRF
-  // waits while the load-store unit refuses it. It must wait in a collector,
-  // so that an all-hit instruction of another warp still finds the dispatch
-  // register of its lane.
+  // waits while the load-store unit refuses it. It must wait in a collector
+  // or in the load-store unit's dispatch flop, so that an all-hit instruction
+  // of another warp still finds a dispatch register of its lane.
   task automatic directed_refused_memory();
     int a;
     int b;
@@ -1737,6 +1740,7 @@ module tb_regpath;
         in_collector = 1'b1;
       end
     end
+    if (u_mrf.exec_lsu_busy && int'(u_mrf.exec_lsu_warp) == a) in_collector = 1'b1;
     for (int i = 0; i < ISSUE_W; i++) begin
       if (u_mrf.hold_valid[COLLECTORS+i] && u_mrf.hold_inst[COLLECTORS+i].uop.unit == UNIT_LSU) begin
         fail("C1 case: a refused memory instruction holds a dispatch register");
@@ -1909,7 +1913,7 @@ module tb_regpath;
     v1_reused = 0;
 
     // Registers in the MRF: x7 of the four blocking warps, x1 and x3 of warp w
-    for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_ALU, 7, -1, -1, -1, '1));
+    for (int b = 0; b < BLOCKERS; b++) prog[b].push_back(make_inst(K_ALU, 7, -1, -1, -1, '1));
     prog[w].push_back(make_inst(K_ALU, 1, -1, -1, -1, '1));
     prog[w].push_back(make_inst(K_ALU, 3, -1, -1, -1, '1));
     drain();
@@ -1936,8 +1940,8 @@ module tb_regpath;
 
     // Every collector holds an integer instruction that cannot dispatch
     exec_ready_pct[U_ALU] = 0;
-    for (int b = 0; b < COLLECTORS; b++) prog[b].push_back(make_inst(K_ALU, 8, 7, -1, -1, '1));
-    for (int b = 0; b < COLLECTORS; b++) while (prog[b].size() != 0) @(posedge clk);
+    for (int b = 0; b < BLOCKERS; b++) prog[b].push_back(make_inst(K_ALU, 8, 7, -1, -1, '1));
+    for (int b = 0; b < BLOCKERS; b++) while (prog[b].size() != 0) @(posedge clk);
     repeat (10) @(posedge clk);
 
     // The ADD, which needs a collector for x5, waits in R2 and the DEAD in

@@ -157,7 +157,7 @@ and its test.
      - With the queue under half full, a collector waits on a queued write to bank 2 while other collectors keep bank 2 busy with reads, so the write never leaves and the warp stalls.
      - major
      - Writes go first while any read waits on the queue, as well as when the queue is over half full.
-     - ``dv/unit/regpath`` streams where half the results read a queued register; ``aby_mrf_checker`` asserts the priority rule
+     - ``dv/unit/regpath`` streams where half the results read a queued register; ``aby_mrf_arbiter_checker`` asserts the priority rule
    * - L2
      - Two results of one warp reach W in one cycle, and the allocation of one picks the entry that the other hits as its victim, so the hit lands in an entry being re-tagged.
      - critical
@@ -507,7 +507,7 @@ register, was reviewed in its plan. Rows E5 and E6 are the faults shown.
    * - E5
      - Every collector is held and R2 offers an FMA that misses the RFC. If the collector that dispatches in that cycle could take the FMA at once, the free-collector count would wait for ``aby_fpu``'s ``ready``, which comes back from ``aby_mrf``'s FP offer, and the chain of row L18 would return through ``operand.ready``, R2's accept and the R1 move.
      - major
-     - A collector is free to R2 only from the cycle after its release, so the free count comes from the hold flops, and no other path hands a releasing collector to R2. ``aby_mrf_checker`` asserts that no lane takes a collector in its release cycle. The dispatch registers are unchanged and still take an all-hit instruction in the cycle their occupant leaves.
+     - A collector is free to R2 only from the cycle after its release, so the free count comes from the hold flops, and no other path hands a releasing collector to R2. ``aby_mrf_collect_checker`` asserts that no lane takes a collector in its release cycle. The dispatch registers are likewise free to R2 only from the cycle after their instruction leaves, and each issue lane has two of them, so that an all-hit stream is still taken every cycle.
      - ``dv/unit/regpath`` directed case ``directed_last_collector`` (four FP instructions hold the collectors, an ALU instruction waits in R2, and the collector freed by the first FP dispatch must be taken in the next cycle and not in its release cycle), both builds; the checker rule in every test
    * - E6
      - An FMA's three sources sit in three banks and are read in one cycle. The plan forwarded one returning bank read, so in the dispatch cycle the other two operands came from the collector register, which is written only at the end of that cycle and still held zeros.

@@ -32,7 +32,7 @@ Pipeline
      - RFC data read by the registered entry, R-stage write-queue pushes, DEAD hints, removal of a global load's destination entry, hand-over to the collectors
    * - C
      - ``aby_mrf``
-     - collectors, bank arbitration, MRF reads, in-order dispatch per warp
+     - collectors, bank arbitration, MRF reads, in-order dispatch per warp into a dispatch flop per unit
    * - X
      - ``aby_alu``, ``aby_fpu``, ``aby_div``, ``aby_lsu``
      - execution, one beat per cycle; control outcomes leave the integer lanes' first stage
@@ -128,11 +128,12 @@ Issue (``aby_issue_if``)
 
 Operands (``aby_operand_if``)
   The instruction after the R stage, with a hit bit per source and the
-  RFC data of each hit (32 threads).
+  RFC data of each hit (32 threads). ``ready`` comes from the MRF's flops and
+  depends neither on ``valid`` nor on the offered instruction.
 
 Execute (``aby_exec_if``)
-  One beat of an instruction with its three operands for the beat's lanes.
-  A unit accepts the beats of one instruction in order, beat 0 first.
+  One beat of an instruction with its three operands for the beat's lanes,
+  driven from the MRF's dispatch flops. A unit accepts the beats of one instruction in order, beat 0 first.
   Instructions of one warp reach the units in issue order. Operands are
   used as follows: a branch compares ``a`` with ``b``, JALR adds ``imm`` to
   ``a``, loads, stores and FLW/FSW add ``imm`` to ``a``, AMOs use ``a`` as the
@@ -364,7 +365,7 @@ as the check cycle, the worst case runs as follows.
      - younger integer instruction Y of the same warp
    * - c - 2
      - last beat taken by the load-store unit
-     - waits in its holder, because the MRF dispatches a warp in issue order
+     - loaded into the integer lanes' dispatch flops at the earliest, because the MRF dispatches a warp in issue order
    * - c - 1
      - K stage
      - first beat taken by the integer lanes at the earliest
@@ -1081,8 +1082,8 @@ R the RFC matches the sources of an issued instruction against its warp's
 slot and hands the instruction to the MRF with the data of every hit. An
 instruction that still has to read the MRF takes one of the four
 collectors, and so does every memory instruction. Any other instruction whose
-sources are all hits, disabled or unwritten goes to the dispatch register of
-its issue slot. At W the RFC matches each result
+sources are all hits, disabled or unwritten goes to one of the two dispatch
+registers of its issue slot. At W the RFC matches each result
 against the current tags and either updates an entry or sends the write to
 the MRF write queue, together with evictions and demotion flushes.
 
@@ -1355,15 +1356,17 @@ The checker ``aby_mrf_wq_checker`` stamps every write as it arrives, apart
 from the age matrix, and asserts that two writes of one register retire in
 stamp order, that every pair of held entries is ordered one way only, that a
 bank with a held write always offers one, that a write retires only
-through its own bank, and that no entry retires before its data is in. ``aby_mrf_checker`` asserts that no read or debug read
-is granted while a write of its register is queued.
+through its own bank, and that no entry retires before its data is in.
+``aby_mrf_checker`` asserts that no read is granted while a write of its
+register is queued, and ``aby_mrf_debug_checker`` asserts the same of a debug
+read.
 
 Collectors
 ~~~~~~~~~~
 
 A collector holds an instruction that reads the MRF from the cycle R2 hands
-it over until its unit takes its last beat. With one MRF source and no
-conflict the large build goes through these cycles.
+it over until its last beat is loaded into its unit's dispatch flops. With one
+MRF source and no conflict the large build goes through these cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1375,15 +1378,15 @@ conflict the large build goes through these cycles.
    * - A + 1
      - the read wins its bank and the SRAM is read
    * - A + 2
-     - the data returns and the instruction is offered to its unit with that data taken straight from the bank, and released if the unit takes it
+     - the data returns, the instruction is picked for its unit and loaded into the unit's dispatch flops with that data taken straight from the bank, and the collector is released
    * - A + 3
-     - the collector is free to R2 again
+     - the unit sees the instruction on its ``exec`` port, and the collector is free to R2 again
 
 A collector therefore turns over every three cycles, and the four of them can
 take 1.33 instructions a cycle. Each lost arbitration or wait on a queued
 write adds a cycle. In the small build every source is read as two rows of
 one bank, so the second row returns a cycle after the first. Beat 0 is then
-offered from the register in the cycle beat 1's rows return, and only an
+picked from the register in the cycle beat 1's rows return, and only an
 instruction with no thread in beat 1 takes its operands straight from the
 banks.
 
@@ -1392,30 +1395,94 @@ In ``msgemm4x4`` (``make measure``, large build) a collector stays held for
 Read grants take 1.4 of those cycles, because sources of one instruction that
 share a bank are read one after another.
 
-For every source whose read of the offered beat returns in that cycle, the
-unit gets the output of that source's bank, and every other operand comes from
-the collector register. Sources in different banks return together, so the
-match of holder, source and beat is made for every bank (with three sources in
-three banks all three operands come from the banks). The register is written
-in the same cycle, so a unit that refuses the offer sees the same value from
-the register in the next cycle. ``aby_mrf_checker`` keeps its own arrival bit
-per holder, source and beat and asserts that every operand of an offered beat
-has arrived or arrives in that cycle, and that a refused offer keeps its
-operands.
+For every source whose read of the picked beat returns in that cycle, the
+dispatch flops take the output of that source's bank, and every other operand
+comes from the collector register. Sources in different banks return
+together, so the match of holder, source and beat is made for every bank
+(with three sources in three banks all three operands come from the banks).
+``aby_mrf_checker`` keeps its own arrival bit per holder, source and beat and
+asserts that every operand of a picked beat has arrived or arrives in that
+cycle.
 
 A memory instruction takes a collector even when it reads nothing from the
-MRF. The load-store unit can refuse it for hundreds of cycles, and in the
-dispatch register it would hold up every all-hit instruction of its issue
+MRF. The load-store unit can refuse it for hundreds of cycles, and in a
+dispatch register it would hold up the all-hit instructions of its issue
 lane, which in the small build is every warp. The instructions behind it in
 its warp find an older collector and take collectors too, and the scheduler's
-memory-bound limit keeps all of them within three collectors.
+memory-bound limit keeps all of them within three collectors. Once its last
+beat is in the load-store unit's dispatch flops the memory instruction has
+left its collector, so an instruction of the same warp also takes a
+collector while those flops hold a beat of its warp.
 
 A collector is free to R2 only from the cycle after its release, so the free
-count comes from flops, and ``aby_mrf_checker`` asserts that no lane takes a
-collector in its release cycle. Counting a releasing collector as free would
-save another cycle, but it would put the units' ``ready`` on the path through
-R2's accept and the R1 move to the scheduler's issue enable (design review row
-L18), which crosses four separately synthesized units.
+count comes from flops, and ``aby_mrf_collect_checker`` asserts that no lane
+takes a collector in its release cycle.
+
+Acceptance from R2
+~~~~~~~~~~~~~~~~~~
+
+``operand.ready`` comes from the MRF's own flops, so no path runs from R2's
+instruction or from a unit's ``ready`` through the MRF back into R2's accept
+and the R1 move. Whether an instruction needs a collector depends on the
+instruction (its misses, the written bits and the collectors of its warp), so
+the ready cannot know it in the first cycle of an offer. We handle that as
+follows.
+
+* In the first cycle of an offer the lane is ready when both a collector and
+  one of its dispatch registers are free, so either kind of instruction can
+  be taken.
+* An offer that is refused has its need registered, and from the next cycle
+  the lane is ready when a holder of the needed kind is free. The need of a
+  waiting offer can only fall (an older collector of its warp can leave, but
+  none can arrive), so an instruction taken on a registered need that has
+  since gone simply holds a collector it does not read from.
+  ``aby_mrf_collect_checker`` asserts that no offer has a need that its
+  registered need lacks.
+* With two issue lanes and one free collector, a lane known to wait for a
+  collector gets it ahead of a lane whose need is unknown, and two waiting
+  lanes take turns.
+
+Each issue lane has two dispatch registers. A dispatch register is free to R2
+only from the cycle after its instruction leaves, so with one register a
+stream of all-hit instructions would be taken every other cycle. With two the
+stream is taken every cycle, as before.
+
+In the first cycle of an offer its payload is written into both of its
+candidates, the collector and the dispatch register, and only the one taken is
+marked valid. The wide write enables then wait only for the ready and
+``valid``, and not for the need, which comes late through the 3,072 written
+bits. The holder that was not taken was free and stays free.
+
+Dispatch flops
+~~~~~~~~~~~~~~
+
+Every ``exec`` output (``valid``, ``inst``, ``beat`` and the three operands)
+comes from a dispatch flop of the unit. Each cycle each unit picks its oldest
+holder whose reads are done and that has no older holder of its warp, and
+loads the picked beat into its flops when they are empty or their beat is
+taken in that cycle. A holder leaves when its last beat is loaded. Between
+the beats of one instruction the unit stays with that holder, so the beats of
+an instruction reach the unit in order and back to back.
+
+The flops add one cycle from C to X for every instruction. A collector still
+turns over in three cycles, and the scoreboard still releases a register when
+its result completes at W, so issue is unchanged apart from the longer
+latency of each result.
+
+A beat may wait in one unit's flops while a younger instruction of its warp
+is picked for another unit. To keep the warp in issue order at the units, the
+younger beat is then loaded but left invalid, and its holder kept, unless the
+older beat is taken in the same cycle. A unit's ``ready`` therefore reaches
+only the valid flops, the holder state and the enables of the dispatch flops,
+and never the pick or the operand select. ``aby_mrf_dispatch_checker`` asserts
+that two units never hold beats of one warp, that a refused beat stays
+unchanged, and that the beats of an instruction are loaded back to back.
+
+For example, warp 2 has an ``FLW`` in the load-store unit's flops that the
+unit refuses and an ``ADDI`` in a dispatch register behind it. The integer
+lanes pick the ``ADDI`` every cycle, but it becomes valid only in the cycle in
+which the ``FLW`` is taken, and it is offered to the integer lanes in the next
+cycle.
 
 Bank arbiter
 ~~~~~~~~~~~~
@@ -1508,32 +1575,33 @@ the same testbench and seed.
    * - results without sources, destinations over 15 registers
      - large
      - 1.00
-     - 1.89
+     - 1.85
      - 1,085
      - 0
    * - half of the results read one register
      - large
      - 1.00
-     - 1.30
+     - 1.45
      - 1,061
      - 0
    * - results without sources
      - small
      - 1.00
-     - 1.00
+     - 1.18
      - 0
      - 0
    * - half of the results read one register
      - small
      - 0.99
-     - 1.13
+     - 1.14
      - 1,141
-     - 11
+     - 16
 
-In the small build an instruction without MRF reads holds the single
-dispatch register for both of its beats, so the first stream offers only one
-result beat a cycle there. Two results a cycle come only from instructions
-in two collectors, as in the second stream. The third stream runs two warps
+In the small build an instruction without MRF reads holds its dispatch
+register for both of its beats, so the first stream offers little more than
+one result beat a cycle there, and only while the two dispatch registers
+hold instructions for different units. Two results a cycle come mostly from
+instructions in two collectors, as in the second stream. The third stream runs two warps
 with the same bank mapping whose instructions read three registers of the
 bank they write, so that writes wait behind reads and a register is queued
 twice. It is there for the ordering checks, not for throughput.
@@ -1558,10 +1626,14 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - R1: slot select of the tags and filled masks, 6-bit compares beside the filled-mask cover check, hit one-hot into a flop. R2: registered one-hot, 6-way select inside the slot, 8-way OR of the slots, hold-register mux, collector data mux
      - R1 about 14, R2 about 8, with the registered selects driving about 6,000 mux inputs
      - Built as the two-stage read (R1 and R2 above). Adds one cycle from I to X for every instruction.
-   * - RFC hit to ``issue.ready``
-     - registered hits of R2, written-bit lookup (3,072 bits by warp and register), collector need, free-collector check, ``operand.ready``, R2 accept, R1 move, then the scheduler's issue logic
-     - about 14 in the register path
-     - The source match is off this path, because R2 offers from flops.
+   * - MRF ready to ``issue.ready``
+     - ``operand.ready`` from the MRF's flops (free collectors, free dispatch registers, registered need of a waiting offer), R2 accept, R1 move, then the scheduler's issue logic
+     - about 6 in ``aby_mrf``
+     - Built. The source match is off this path because R2 offers from flops, and the collector need is off it because the MRF registers the need of a waiting offer (see Acceptance from R2).
+   * - operand offer into the holders
+     - ``operand.inst``, written-bit lookup (3,072 bits by warp and register), need for a collector, holder kind, then the valid, pending and age-order flops of the holder taken
+     - about 18
+     - Built. In an offer's first cycle the payload goes into both candidate holders, so the wide payload enables wait only for ``valid`` and the registered ready, not for the need.
    * - R-stage write-back into a write-queue port
      - registered merge and spill entries of R2, lowest entry, grant count over the flush walker, R2 lanes and W-stage ports, port entry select, slot read of 1,024 bits
      - about 20
@@ -1584,9 +1656,13 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - Done without a new stage. The bank winner's holder and source are an OR of the one-hot grants, and the counter events are registered and summed by an adder tree in the next cycle. ``make synth`` (large build) then gives ``aby_mrf`` a worst setup slack of +591 ps, on the path from ``operand.inst`` to ``operand.ready``, where it was -1,402 ps with the same-cycle counter sum.
 
    * - MRF read data to a unit operand
-     - macro read data, match of the four bank returns against the offered holder, source and beat, 4-way OR, 2:1 select against the collector register, then the unit's first stage
-     - about 5 in ``aby_mrf``, with the match from flops and the dispatch pick in parallel with the macro read
-     - Done without a new stage, so a collector dispatches in the cycle its last read returns. Unit-by-unit synthesis times the ``aby_mrf`` side up to the port.
+     - macro read data, match of the four bank returns against the picked holder, source and beat, 4-way OR, 2:1 select against the holder register, into the unit's dispatch flops
+     - about 5, with the match from flops and the pick in parallel with the macro read
+     - Built as a dispatch flop per unit, loaded in the cycle the last read returns. Every ``exec`` output leaves a flop and the unit has 1,800 ps before its first flop. Adds one cycle from C to X for every instruction.
+   * - unit ``ready`` into the MRF
+     - ``exec.ready``, load of the dispatch flops, order hold against a beat of the same warp in another unit's flops, then the valid flop, holder release and advance, the lock and the enables of the unit's dispatch flops (about 3,200 flops in the large build)
+     - about 8, plus the enable fan-out
+     - A ready on the MRF's receiving side (1,100 ps). The pick and the operand select start from flops only, so the ready reaches no select.
    * - redirect against the held guess
      - 48-way select of the head PC by ``redirect.warp``, 32-bit compare, held and occupancy check, then the warp's flush into the F1 and F2 kill selects and the fetch PC
      - about 18
@@ -1618,7 +1694,7 @@ computed a cycle ahead, is the next step.
 One change was cheap and safe enough to make before measured figures. The
 beat of a small-build read is ORed into the collector's row rather than
 added, because rows per warp are a multiple of ``BEATS`` and a beat-0 row has
-its low bits clear (``aby_mrf_checker`` asserts the multiple). This keeps an
+its low bits clear (``aby_mrf_arbiter_checker`` asserts the multiple). This keeps an
 8-bit adder off the read arbitration path. The write queue's
 own head selection (age matrix and 8-entry select, about 11 levels) is not
 expected to fail.

@@ -285,19 +285,38 @@ module aby_mrfpath_formal
 
   wire accept = rst_n && offer_valid && operand.ready[0];
 
+  // R2 holds a refused offer unchanged while it stays valid
+  logic offer_held;
+  issue_t offer_inst_q;
+  logic [2:0] offer_hit_q;
+
+  always_ff @(posedge clk) begin
+    offer_held <= rst_n && offer_valid && !operand.ready[0];
+    offer_inst_q <= offer_inst;
+    offer_hit_q <= offer_hit;
+  end
+
+  always_comb begin
+    if (rst_n && !first_cycle && offer_held && offer_valid) begin
+      assume (offer_inst == offer_inst_q && offer_hit == offer_hit_q);
+    end
+  end
+
   // Unit side
   assign exec_alu.ready = exec_ready[0];
   assign exec_fpu.ready = exec_ready[1];
   assign exec_div.ready = exec_ready[2];
   assign exec_lsu.ready = exec_ready[3];
 
+  logic [UNITS-1:0] exec_valid;
   logic [UNITS-1:0] exec_fire;
   issue_t [UNITS-1:0] exec_inst;
   beat_t [UNITS-1:0] exec_beat;
   lane_data_t [UNITS-1:0][SOURCES-1:0] exec_operand;
 
   always_comb begin
-    exec_fire = {exec_lsu.valid, exec_div.valid, exec_fpu.valid, exec_alu.valid} & exec_ready;
+    exec_valid = {exec_lsu.valid, exec_div.valid, exec_fpu.valid, exec_alu.valid};
+    exec_fire = exec_valid & exec_ready;
     exec_inst = {exec_lsu.inst, exec_div.inst, exec_fpu.inst, exec_alu.inst};
     exec_beat = {exec_lsu.beat, exec_div.beat, exec_fpu.beat, exec_alu.beat};
     exec_operand[0] = {exec_alu.c, exec_alu.b, exec_alu.a};
@@ -308,8 +327,8 @@ module aby_mrfpath_formal
 
   // Tracked reads that missed, from acceptance to the tracked beat's dispatch
   logic [UNITS-1:0] miss_done;
-  logic [2:0] misses;
-  logic [2:0] misses_next;
+  logic [3:0] misses;
+  logic [3:0] misses_next;
 
   always_comb begin
     for (int u = 0; u < UNITS; u++) begin
@@ -317,7 +336,7 @@ module aby_mrfpath_formal
     end
   end
 
-  assign misses_next = misses + 3'(accept && offer_inst.uop.pc[1]) - 3'($countones(miss_done));
+  assign misses_next = misses + 4'(accept && offer_inst.uop.pc[1]) - 4'($countones(miss_done));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -345,20 +364,22 @@ module aby_mrfpath_formal
 
   // Every dispatched read of the tracked thread returns the queued value
   // after a miss and the RFC's value after a hit
+  logic [UNITS-1:0][SOURCES-1:0] offer_track;
   logic [UNITS-1:0][SOURCES-1:0] read_track;
   logic [UNITS-1:0][SOURCES-1:0] read_wrong;
 
   always_comb begin
     for (int u = 0; u < UNITS; u++) begin
       for (int j = 0; j < SOURCES; j++) begin
-        read_track[u][j] = exec_fire[u] && exec_inst[u].warp == track_warp
+        offer_track[u][j] = exec_valid[u] && exec_inst[u].warp == track_warp
                          && exec_beat[u] == track_beat && exec_inst[u].mask[track_thread];
         read_wrong[u][j] = exec_operand[u][j][track_lane][0]
                          != (exec_inst[u].uop.pc[1] ? shadow : exec_inst[u].uop.pc[2]);
       end
-      read_track[u][0] &= exec_inst[u].uop.rs1_en && exec_inst[u].uop.rs1 == reg_t'(track_reg);
-      read_track[u][1] &= exec_inst[u].uop.rs2_en && exec_inst[u].uop.rs2 == reg_t'(track_reg);
-      read_track[u][2] &= exec_inst[u].uop.rs3_en && exec_inst[u].uop.rs3 == reg_t'(track_reg);
+      offer_track[u][0] &= exec_inst[u].uop.rs1_en && exec_inst[u].uop.rs1 == reg_t'(track_reg);
+      offer_track[u][1] &= exec_inst[u].uop.rs2_en && exec_inst[u].uop.rs2 == reg_t'(track_reg);
+      offer_track[u][2] &= exec_inst[u].uop.rs3_en && exec_inst[u].uop.rs3 == reg_t'(track_reg);
+      read_track[u] = offer_track[u] & {SOURCES{exec_fire[u]}};
     end
   end
 
@@ -386,7 +407,7 @@ module aby_mrfpath_formal
   // aby_mrf_wq_checker and aby_mrf_checker too, and those that name the
   // tracked thread or the harness's register numbers stay here.
   localparam int unsigned WQ_DEPTH = MRF_WQ_DEPTH;
-  localparam int unsigned HOLDERS = COLLECTORS + ISSUE_W;
+  localparam int unsigned HOLDERS = aby_mrf_pkg::MRF_HOLDERS;
   localparam int unsigned NB_W = $clog2(MRF_BANKS);
   localparam int unsigned PHYS_PER_BANK = MRF_PHYS_BANKS / MRF_BANKS;
 
@@ -536,7 +557,7 @@ module aby_mrfpath_formal
   logic [HOLDERS-1:0][SOURCES-1:0] ret_value;
   logic [HOLDERS-1:0][SOURCES-1:0] hold_value;
   logic [HOLDERS-1:0][SOURCES-1:0] hold_pend_track;
-  logic [2:0] miss_count;
+  logic [3:0] miss_count;
 
   assign hold_valid = u_mrf.hold_valid;
 
@@ -567,6 +588,13 @@ module aby_mrfpath_formal
       hold_track[h][0] &= u_mrf.hold_inst[h].uop.rs1_en;
       hold_track[h][1] &= u_mrf.hold_inst[h].uop.rs2_en;
       hold_track[h][2] &= u_mrf.hold_inst[h].uop.rs3_en;
+    end
+
+    // A beat in a unit's dispatch flops has left its holder
+    for (int u = 0; u < UNITS; u++) begin
+      if (exec_valid[u] && exec_inst[u].uop.pc[1] && exec_beat[u] == track_beat) begin
+        miss_count = miss_count + 1'b1;
+      end
     end
   end
 
@@ -632,6 +660,24 @@ module aby_mrfpath_formal
     end
   end
 
+  // The registered need of a waiting offer covers its need now, and a
+  // dispatch register never holds a memory instruction
+  always_comb begin
+    if (rst_n) begin
+      need_registered: `ABY_MRF_FACT (!(u_mrf.u_collect.known_q[0] && offer_valid
+                                       && !u_mrf.u_collect.need_q[0]) || !u_mrf.u_collect.need[0]);
+      offer_known: `ABY_MRF_FACT (u_mrf.u_collect.known_q[0] == offer_held);
+    end
+  end
+
+  for (genvar h = COLLECTORS; h < HOLDERS; h++) begin : g_direct_unit
+    always_comb begin
+      if (rst_n) begin
+        direct_no_memory: `ABY_MRF_FACT (!hold_valid[h] || u_mrf.hold_inst[h].uop.unit != UNIT_LSU);
+      end
+    end
+  end
+
   for (genvar b = 0; b < MRF_BANKS; b++) begin : g_return
     always_comb begin
       if (rst_n) begin
@@ -646,6 +692,15 @@ module aby_mrfpath_formal
       end
     end
   end
+
+`ifdef ABY_MRF_DATA_INVARIANTS
+  // Operands waiting in the dispatch flops
+  always_comb begin
+    if (rst_n) begin
+      exec_holds_value: assert (!(|(offer_track & read_wrong)));
+    end
+  end
+`endif
 
 `ifdef ABY_FORMAL_MRF_COVER
   // Deep states the environment reaches

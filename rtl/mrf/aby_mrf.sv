@@ -73,6 +73,20 @@ module aby_mrf
     .written    (written)
   );
 
+  // Writes accepted by the queue in this cycle
+  logic [MRF_WRITE_PORTS-1:0] push;
+  warp_t [MRF_WRITE_PORTS-1:0] push_warp;
+  reg_t [MRF_WRITE_PORTS-1:0] push_rd;
+
+  assign push = {
+    wr_ctrl.valid && wr_ctrl.ready,
+    wr_lsu.valid && wr_lsu.ready,
+    wr_rfc1.valid && wr_rfc1.ready,
+    wr_rfc0.valid && wr_rfc0.ready
+  };
+  assign push_warp = {wr_ctrl.warp, wr_lsu.warp, wr_rfc1.warp, wr_rfc0.warp};
+  assign push_rd = {wr_ctrl.rd, wr_lsu.rd, wr_rfc1.rd, wr_rfc0.rd};
+
   // Busy bits from a flop. A warp also counts as busy in the cycle after a
   // push is accepted for it, which covers the entry until the queue's own
   // view has it, so the registered bits never fall before the entries go.
@@ -83,11 +97,12 @@ module aby_mrf
       wq_busy_q <= '0;
     end else begin
       for (int w = 0; w < WARPS; w++) begin
-        wq_busy_q[w] <= wq_busy[w] ||
-                        (wr_rfc0.valid && wr_rfc0.ready && wr_rfc0.warp == warp_t'(w)) ||
-                        (wr_rfc1.valid && wr_rfc1.ready && wr_rfc1.warp == warp_t'(w)) ||
-                        (wr_lsu.valid && wr_lsu.ready && wr_lsu.warp == warp_t'(w)) ||
-                        (wr_ctrl.valid && wr_ctrl.ready && wr_ctrl.warp == warp_t'(w));
+        wq_busy_q[w] <= wq_busy[w];
+        for (int k = 0; k < MRF_WRITE_PORTS; k++) begin
+          if (push[k] && push_warp[k] == warp_t'(w)) begin
+            wq_busy_q[w] <= 1'b1;
+          end
+        end
       end
     end
   end
@@ -144,6 +159,9 @@ module aby_mrf
     .wq_entry_rd     (wq_entry_rd),
     .exec_lsu_busy   (exec_lsu_busy),
     .exec_lsu_warp   (exec_lsu_warp),
+    .push            (push),
+    .push_warp       (push_warp),
+    .push_rd         (push_rd),
     .read_grant      (read_grant),
     .ret_valid       (ret_valid),
     .ret_holder      (ret_holder),

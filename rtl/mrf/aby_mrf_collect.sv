@@ -18,6 +18,9 @@ module aby_mrf_collect
   input reg_t [MRF_WQ_DEPTH-1:0] wq_entry_rd,
   input logic exec_lsu_busy,
   input warp_t exec_lsu_warp,
+  input logic [MRF_WRITE_PORTS-1:0] push,
+  input warp_t [MRF_WRITE_PORTS-1:0] push_warp,
+  input reg_t [MRF_WRITE_PORTS-1:0] push_rd,
   input logic [MRF_HOLDERS-1:0][MRF_SOURCES-1:0] read_grant,
   input logic [MRF_BANKS-1:0] ret_valid,
   input mrf_holder_t [MRF_BANKS-1:0] ret_holder,
@@ -208,14 +211,32 @@ module aby_mrf_collect
 
   // The need of a waiting offer only ever falls while it waits (an older
   // collector of its warp can leave, and none can arrive), so a collector
-  // taken for a need that has gone is merely spare.
+  // taken for a need that has gone is merely spare. A write of a missed
+  // source accepted in this cycle sets its written bit only for the next, so
+  // it counts as a need now.
+  logic [ISSUE_W-1:0] need_rising;
+
+  always_comb begin
+    for (int i = 0; i < ISSUE_W; i++) begin
+      need_rising[i] = 1'b0;
+      for (int k = 0; k < MRF_WRITE_PORTS; k++) begin
+        for (int j = 0; j < SOURCES; j++) begin
+          if (push[k] && push_warp[k] == operand.inst[i].warp && push_rd[k] == in_src[i][j] &&
+              in_src_en[i][j] && !operand.hit[i][j]) begin
+            need_rising[i] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       known_q <= '0;
       need_q  <= '0;
     end else begin
       known_q <= operand.valid & ~operand.ready;
-      need_q  <= need;
+      need_q  <= need | need_rising;
     end
   end
 

@@ -5,6 +5,7 @@ package aby_mrf_pkg;
   localparam int unsigned MRF_SOURCES = 3;
   localparam int unsigned MRF_SOURCE_W = 2;
   localparam int unsigned MRF_UNITS = 4;
+  localparam int unsigned MRF_WRITE_PORTS = 4;
   localparam int unsigned MRF_BANK_W = $clog2(MRF_BANKS);
 
   // Two dispatch registers per issue lane, so that an all-hit stream can be

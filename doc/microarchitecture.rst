@@ -266,8 +266,9 @@ Faults (``aby_fault_if``)
 Counters (``aby_count_if``)
   Event counts, summed into 64-bit counters. Most units report the events of
   the current cycle. The MRF registers its read, write and bank-conflict
-  events and reports them one cycle after the arbitration that made them, so
-  that the adders stay off the arbitration path, and the RFC reports its hits,
+  events and then their sums, and reports them two cycles after the
+  arbitration that made them, so that the adders stay off the arbitration
+  path and the port leaves a flop, and the RFC reports its hits,
   misses and elided writes one cycle after they happen. The last write of a
   kernel still reaches its counter at least a cycle before the kernel's done
   status can be read. The scheduler reports FMA-family instructions accepted at
@@ -1474,15 +1475,21 @@ is picked for another unit. To keep the warp in issue order at the units, the
 younger beat is then loaded but left invalid, and its holder kept, unless the
 older beat is taken in the same cycle. A unit's ``ready`` therefore reaches
 only the valid flops, the holder state and the enables of the dispatch flops,
-and never the pick or the operand select. ``aby_mrf_dispatch_checker`` asserts
+and never the pick or the operand select. Once the older beat has been refused
+for a cycle, the younger holder drops out of the pick until that beat is
+taken, because otherwise a unit that refuses for hundreds of cycles (the
+load-store unit behind a full global queue) would keep the other unit picking
+a holder that cannot go, and the collectors behind it would fill. ``aby_mrf_dispatch_checker`` asserts
 that two units never hold beats of one warp, that a refused beat stays
 unchanged, and that the beats of an instruction are loaded back to back.
 
-For example, warp 2 has an ``FLW`` in the load-store unit's flops that the
-unit refuses and an ``ADDI`` in a dispatch register behind it. The integer
-lanes pick the ``ADDI`` every cycle, but it becomes valid only in the cycle in
-which the ``FLW`` is taken, and it is offered to the integer lanes in the next
-cycle.
+For example, warp 2 has an ``FLW`` in the load-store unit's flops and an
+``ADDI`` in a collector behind it. If the unit takes the ``FLW`` in its first
+offered cycle, the ``ADDI`` is loaded into the integer lanes' flops in that
+same cycle and offered in the next. If the unit refuses the ``FLW``, the
+``ADDI`` is picked once and held back, then leaves the pick while the
+integer lanes serve other warps, and comes back in the cycle after the
+``FLW`` is taken.
 
 Bank arbiter
 ~~~~~~~~~~~~
@@ -1575,27 +1582,27 @@ the same testbench and seed.
    * - results without sources, destinations over 15 registers
      - large
      - 1.00
-     - 1.85
+     - 1.88
      - 1,085
-     - 0
+     - 1
    * - half of the results read one register
      - large
      - 1.00
-     - 1.45
+     - 1.47
      - 1,061
      - 0
    * - results without sources
      - small
      - 1.00
-     - 1.18
+     - 1.17
      - 0
      - 0
    * - half of the results read one register
      - small
      - 0.99
-     - 1.14
+     - 1.13
      - 1,141
-     - 16
+     - 20
 
 In the small build an instruction without MRF reads holds its dispatch
 register for both of its beats, so the first stream offers little more than

@@ -360,8 +360,17 @@ module aby_mrf
     return sum[EVENT_LEVELS][0];
   endfunction
 
-  assign count.mrf_reads = 8'(event_count(EVENTS'(read_event_q)));
-  assign count.mrf_writes = 8'(event_count(EVENTS'(write_event_q)));
-  assign count.bank_conflicts = 8'(event_count(conflict_event_q));
+  // The sums are registered too, so that the control unit sees flops only
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      count.mrf_reads <= '0;
+      count.mrf_writes <= '0;
+      count.bank_conflicts <= '0;
+    end else begin
+      count.mrf_reads <= 8'(event_count(EVENTS'(read_event_q)));
+      count.mrf_writes <= 8'(event_count(EVENTS'(write_event_q)));
+      count.bank_conflicts <= 8'(event_count(conflict_event_q));
+    end
+  end
 
 endmodule

@@ -39,6 +39,7 @@ module aby_mrf_dispatch
   localparam int unsigned UNITS = MRF_UNITS;
 
   logic [MRF_UNITS-1:0] exec_valid_q;
+  logic [MRF_UNITS-1:0] exec_refused_q;
   issue_t [MRF_UNITS-1:0] exec_inst_q;
   beat_t [MRF_UNITS-1:0] exec_beat_q;
   lane_data_t [MRF_UNITS-1:0][MRF_SOURCES-1:0] exec_operand_q;
@@ -52,18 +53,6 @@ module aby_mrf_dispatch
 
   assign unit_ready = {exec_lsu.ready, exec_div.ready, exec_fpu.ready, exec_alu.ready};
 
-  // Issue order per warp among the holders
-  always_comb begin
-    for (int h = 0; h < HOLDERS; h++) begin
-      eligible[h] = hold_valid[h] && !(|hold_pend[h]);
-      for (int k = 0; k < HOLDERS; k++) begin
-        if (k != h && hold_valid[k] && older[k][h] && hold_inst[k].warp == hold_inst[h].warp) begin
-          eligible[h] = 1'b0;
-        end
-      end
-    end
-  end
-
   // Older beats of a holder's warp in another unit's dispatch flops
   logic [MRF_HOLDERS-1:0][MRF_UNITS-1:0] behind;
 
@@ -72,6 +61,21 @@ module aby_mrf_dispatch
       for (int u = 0; u < UNITS; u++) begin
         behind[h][u] = exec_valid_q[u] && exec_inst_q[u].warp == hold_inst[h].warp &&
                        int'(hold_inst[h].uop.unit) != u;
+      end
+    end
+  end
+
+  // Issue order per warp among the holders. A holder behind a beat that its
+  // unit has already refused once is left out of the pick, so that a unit
+  // that refuses for long (the load-store unit behind a full queue) does not
+  // keep another unit picking a holder that cannot go.
+  always_comb begin
+    for (int h = 0; h < HOLDERS; h++) begin
+      eligible[h] = hold_valid[h] && !(|hold_pend[h]) && !(|(behind[h] & exec_refused_q));
+      for (int k = 0; k < HOLDERS; k++) begin
+        if (k != h && hold_valid[k] && older[k][h] && hold_inst[k].warp == hold_inst[h].warp) begin
+          eligible[h] = 1'b0;
+        end
       end
     end
   end
@@ -187,8 +191,10 @@ module aby_mrf_dispatch
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       exec_valid_q <= '0;
+      exec_refused_q <= '0;
     end else begin
       exec_valid_q <= unit_commit | (exec_valid_q & ~unit_ready);
+      exec_refused_q <= exec_valid_q & ~unit_ready;
     end
   end
 

@@ -166,14 +166,19 @@ Write-back (``aby_wb_if``)
   writes of such data the cause ``MRFWR_LOAD``.
   Write-back ports are 0 integer, 1 FP, 2 divider and 3 load-store, and
   ``done`` uses the same numbering. A unit holds its result while ``ready``
-  is low. A divergent JALR writes its link value only for the lanes that
+  is low. The RFC takes each port into a three-place buffer whose ``ready`` is
+  its own fill state, so a result reaches W one cycle after its handshake at
+  the earliest. A load-store completion that the address check reported long
+  carries ``long_done``, and the RFC hands it back as ``retire_long`` in the
+  cycle ``done`` reports it, which is when the load-store unit raises
+  ``done_long``. A divergent JALR writes its link value only for the lanes that
   jump (``mask`` narrowed to them), and its result never allocates an RFC
   entry on a miss (``fma_acc`` set), because the group is known only after
   the last beat.
 
 Completion (``aby_done_if``)
-  One entry per write-back port, valid in the cycle that the final beat of an
-  instruction is written. The scheduler clears the scoreboard bit of ``rd``
+  One entry per write-back port, valid from a register in the cycle after
+  the final beat of an instruction is taken at W. The scheduler clears the scoreboard bit of ``rd``
   when ``rd_en`` is set and counts the instruction as finished.
 
 MRF write queue (``aby_mrfwr_if``)
@@ -181,12 +186,18 @@ MRF write queue (``aby_mrfwr_if``)
   warp register reach the banks in the order they were accepted, across all
   ports in the order rfc0, rfc1, lsu, ctrl within a cycle. Writes of
   different registers may pass each other. Reads of a register with a
-  queued write wait for it. Port k is ready when at least k + 1 entries are
-  free, so ``ready`` does not depend on ``valid``. A producer enqueues every
-  beat of a register write, beat 0 included, and writes from the control
-  unit always fill the whole row. On the two RFC ports ``data`` comes one
-  cycle after the handshake that carries the rest of the write, and the queue
-  does not retire the entry before its data is in.
+  queued write wait for it. The two RFC ports push on credits. Their
+  ``ready`` is a register of the queue, and a ``ready`` in one cycle lets the
+  RFC raise ``valid`` in the next, which the queue then always takes (port 1
+  has a credit only when port 0 has one). The queue gives a credit only when
+  the entries left after the cycle, less the credits already given, cover
+  it. The load-store port is ready when an entry is free beyond the credits
+  given and the RFC pushes of the cycle, and the control port when two are,
+  so these readies do not depend on their own ``valid``. A producer enqueues
+  every beat of a register write, beat 0 included, and writes from the
+  control unit always fill the whole row. On the two RFC ports ``data`` comes
+  one cycle after ``valid``, and the queue retires such an entry at the
+  earliest in the cycle its data arrives, taking the data from the port.
 
 Slots (``aby_slot_if``)
   The scheduler gives RFC slot s to warp w with ``assign_valid``. A flush of
@@ -1155,9 +1166,9 @@ merging entry), after the flush walker and before the write-back ports.
 RFC modules
 ~~~~~~~~~~~
 
-``aby_rfc`` arbitrates the two write-queue ports and drives the entry
-updates. The rest of the unit sits in five modules below it, each with its
-own bound checker where it carries invariants.
+``aby_rfc`` connects the parts below, registers the pins of the victim
+choice and the completions, and counts the events. Each part has its own
+bound checker where it carries invariants.
 
 .. list-table::
    :header-rows: 1
@@ -1168,12 +1179,18 @@ own bound checker where it carries invariants.
      - tags, valid, dirty, pending, filled and dead masks and FIFO pointers of every slot, victim candidates ranked per slot
    * - ``aby_rfc_rstage``
      - R1 and R2 of each issue lane, the hold register, ``issue.ready``
+   * - ``aby_rfc_wb_buffer``
+     - three-place input buffer of one write-back port, one per port
    * - ``aby_rfc_wstage``
-     - write-back port gather, the W-stage match and each port's victim
+     - the W-stage match of each buffered result and each port's victim
+   * - ``aby_rfc_queue``
+     - write-queue arbitration, the push stage and the registered write-queue ports
+   * - ``aby_rfc_update``
+     - entry updates of a cycle and the registered data write of each port
    * - ``aby_rfc_flush``
      - slot ownership and the flush walker
    * - ``aby_rfc_data``
-     - slot data (``aby_rfc_slot_data``, one per slot) with its read selects and the push stage's read of the entries it sends
+     - slot data (``aby_rfc_slot_data``, one per slot) with its clock gates, its read selects and the push stage's read of the entries it sends
 
 Two-stage read
 ~~~~~~~~~~~~~~
@@ -1197,8 +1214,9 @@ allocation, a flush step, a slot drop or an R2 removal can change an entry in
 that same cycle, so every registered entry is cleared if its entry is
 allocated or cleared in that cycle. A source whose entry was taken this way
 becomes a miss and reads the MRF, where the victim's write-back or the
-flushed value is already queued, since a victim's write is queued in the
-cycle it is taken (its data follows a cycle later, see Push stage). A W-stage write that hits a matched entry cannot occur, because the
+flushed value is already visible to the read. The write reaches the queue a
+cycle after it is taken, and in that cycle the queue shows it to reads as if
+it were queued (see Push stage). A W-stage write that hits a matched entry cannot occur, because the
 scoreboard holds every source and destination of an issued instruction free
 of results in flight.
 
@@ -1258,64 +1276,107 @@ R2 is empty or its instruction is accepted in that cycle, and ``issue.ready``
 is high when R1 is empty or moves. A stream of instructions therefore still
 takes one instruction a cycle per issue lane, and the MRF's collectors and
 dispatch registers see the same handshake as before, with the data arriving
-with ``valid``. Each instruction takes one more cycle from I to X. The
-scoreboard still releases a register when its result completes at W, and a
-dependent instruction issues after that as before, so the release time and
-the scheduler's issue and promotion bounds are unchanged. The added cycle
-lengthens a warp's short-latency work in flight by one cycle and so adds one
-cycle to D_short.
+with ``valid``. Each instruction takes one more cycle from I to X. The added
+cycle lengthens a warp's short-latency work in flight by one cycle and so
+adds one cycle to D_short.
 
 Push stage
 ~~~~~~~~~~
 
-The W stage grants write-queue places in its own cycle, but the data of a
-push follows a cycle later from a registered push stage. In the grant cycle
-the queue takes the warp, register, beat, lane mask, sequence number and
-cause of each push, so its search, its written bits, its age order and the
-warps' busy bits are exactly what they were before. The push stage holds,
-for each of the two RFC ports, whether the push comes from an entry, the
-slot, entry and beat it reads, and the result itself for a direct write. In
-the next cycle it reads the entry through the port's read select and drives
-``data``. The queue writes that data into the entry it allocated and keeps
-the entry off its bank's head for that one cycle. When a bank's oldest entry
-is still waiting for its data, the bank writes nothing that cycle, because
-taking the next oldest could reorder two writes of one register.
+The W stage grants write-queue places in its own cycle against the queue's
+credits, and every push then leaves the RFC from registers. In the cycle
+after the grant the push stage drives the warp, register, beat, lane mask,
+sequence number and cause of each push onto its port, and reads the entry a
+sent register comes from through the port's read select. The data goes into
+a register and reaches the port one cycle after ``valid``. The queue writes
+that data into the entry it allocated, and a bank whose oldest entry is that
+push writes the data straight from the port in the same cycle. An entry is
+never skipped for a younger one, because that could reorder two writes of
+one register.
 
-An entry must still hold the old value when the push stage reads it. We get
-that by writing an allocation's data one cycle late as well. The tags,
-valid, dirty, filled and dead bits of an allocation change at the end of the
-W cycle as before, and the data lands at the end of the next cycle from a
-late-write register of the port. A hit writes its data in its own cycle. A
-hit and a late write reach one entry together only when the second beat of a
-small-build register follows its first beat at once, and then they write
-different threads. The late write is safe for the reads of the R
-stage, because nothing reads an entry in the cycle after its allocation. An
-R1 match in the allocation cycle is cleared by the entry change rule, an R2
-instruction that still has to read holds its entries pinned so they are
-never victims, and an R1 match one cycle later reads at R2 after the data
-has landed.
+A push spends the cycle after its grant in the RFC's port register. The
+queue shows it in that cycle to the read search, to the written bits that
+the collectors read and to the warps' busy bits, at the entry it is about to
+take, so every read, debug read and warp exit treats it exactly as a queued
+write (design review row H1). The credit makes sure the entry is free.
+
+An entry must still hold the old value when the push stage reads it. Every
+data write of the W stage, a hit as well as an allocation, is therefore
+registered with its port's threads and lane data and lands at the end of the
+next cycle. The tags, valid, dirty, filled and dead bits change at the end
+of the W cycle as before. A hit and an allocation of one entry never land
+together, because a hit on an entry allocated in the cycle before can only
+be the next beat of the same register, which reaches W a cycle later. The
+late write is safe for the reads of the R stage, because nothing reads an
+entry in the cycle after it is written. An R1 match in an allocation cycle is
+cleared by the entry change rule, an R2 instruction that still has to read
+holds its entries pinned so they are never victims, the scoreboard keeps
+reads of a register away until a cycle after its result's W, and an R1 match
+one cycle later reads at R2 after the data has landed.
 
 For example, warp 3 finishes ``FADD.S f5`` on the FP port in cycle t and
 misses in its slot. The FIFO victim is entry 0 with a dirty f9. In cycle t
-the entry's tag becomes f5 and the queue takes the write of f9 with its mask.
-In t+1 the push stage reads entry 0, which still holds f9, and sends it on
-port 1, and at the end of t+1 the value of f5 lands in entry 0. A read of f9
-issued at t+1 misses in the RFC and waits on the queued write, and a read of
-f5 matched at t+1 reads entry 0 at R2 in t+2.
+the entry's tag becomes f5 and port 1 is granted for f9. In t+1 the port
+register offers the write of f9 with its mask, the push stage reads entry 0,
+which still holds f9, and at the end of t+1 the value of f5 lands in entry
+0. In t+2 the data of f9 reaches the queue. A read of f9 matched at R1 in t
+misses, is offered to the collectors in t+1 and finds the write of f9 in the
+queue's view, and a read of f5 matched at t+1 reads entry 0 at R2 in t+2.
 
 The same holds for the other entries the push stage reads. A flushed entry
 or one pushed at R2 is freed in the grant cycle. An allocation that takes it
 in the next cycle lands one cycle after that, when the push stage has read
-it. An entry allocated in cycle t-1 can be a victim again in t, and its
-value from t-1 has landed by the time the push stage reads it in t+1.
+it. An entry written in cycle t-1 can be a victim in t, and its value from
+t-1 has landed by the time the push stage reads it in t+1.
 
-Victim candidates are ranked per slot from flops (FIFO pointer, valid and
-pending bits and the pins of R2), so the ranking runs alongside the W-stage
-match. Every entry gets a rank. The W stage then skips candidates that a
+Victim candidates are ranked per slot from flops, so the ranking runs
+alongside the W-stage match. The ranking excludes the pending entries and a
+registered pin mask, which is worked out a cycle ahead from the entries R1
+would bring into R2 and the entries R2 pins now. Leaving out R1's removals
+and R2's own act and pushes keeps the collector handshake and the grants off
+that path, at the cost of keeping an entry out of the choice for one cycle
+too many. ``aby_rfc_checker`` asserts that the registered mask covers every
+pin of R2. Every entry gets a rank. The W stage then skips candidates that a
 write of its own cycle hits and takes the usable candidate whose place among
 the usable ones equals the number of allocating ports of its slot below it.
 Skipping keeps the order of the remaining candidates, so the choice is the
 one the earlier ranking after the hits would have made.
+
+RFC boundary timing
+~~~~~~~~~~~~~~~~~~~
+
+Every output of the RFC toward another unit comes from a flop, and every
+result enters through the port's buffer, so three latencies are a cycle
+longer than the same-cycle design had them. The scoreboard therefore
+releases a register two cycles after its last beat's handshake at the
+earliest. Nothing in the scheduler waits for a fixed count of these cycles,
+and the load-store unit's ``done_long`` follows ``done`` through
+``retire_long``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - a result's handshake on ``aby_wb_if``
+     - its W cycle
+     - 1 or more (the buffer holds three results, and ``ready`` is low only while all three places are full)
+   * - W cycle of a result's last beat
+     - ``done`` and ``retire_long``
+     - 1
+   * - write-queue grant at W, R2 or the flush walker
+     - ``valid`` on ``mrfwr0`` or ``mrfwr1``
+     - 1
+   * - ``valid`` on an RFC write-queue port
+     - ``data`` of that push
+     - 1
+   * - ``ready`` (a credit) on an RFC write-queue port
+     - the push it allows
+     - 1
+   * - W cycle of a hit or an allocation
+     - its data in the slot
+     - 1
 
 The cause of each write-queue push does not change. A dirty victim is
 ``MRFWR_EVICT``, the flush walker ``MRFWR_FLUSH``, an R2 push of a load's
@@ -1331,8 +1392,8 @@ Every MRF write waits in the write queue (``aby_mrf_wq``) until its logical
 bank takes it. The queue is a pool of eight entries rather than a FIFO. A
 write takes the lowest free entry, up to four a cycle (one per port), and an
 age matrix records which of any two held entries came first. Each logical
-bank offers its own oldest entry to the bank arbiter (unless that entry is
-still waiting for its data, which lasts exactly one cycle), so up to ``MRF_BANKS``
+bank offers its own oldest entry to the bank arbiter (an RFC push whose data
+arrives in this cycle with that data taken from the port), so up to ``MRF_BANKS``
 writes retire in one cycle (four in the large build, two in the small build).
 A warp register lives in exactly one logical bank, so two writes of the same
 register always retire in the order they arrived, and that is the only order
@@ -1348,14 +1409,29 @@ with a queued write is not requested until that write has retired, so an
 evicted value is never read stale and late load data never lands under an
 older write-back. The queue also keeps the written bit of every register row.
 The first write of a row is stored with all lanes enabled and zeros in the
-lanes its mask leaves off. Port k is ready when at least k + 1 entries are
-free, whatever the other ports do.
+lanes its mask leaves off.
+
+The RFC ports push from the RFC's registers a cycle after their grant, so
+their readies are credits that the queue registers. A credit is given only
+when the entries left after the cycle, less the credits given in that cycle,
+cover it, and a push on a credit always finds a free entry. In the cycle a
+credit push arrives the queue shows it to the read search, to the written
+bits and to the warps' busy bits at the entry it takes, so a read sees it as
+queued from the cycle after its grant, as it did when the push came in the
+grant cycle. The ``count`` output includes these pushes. The load-store and
+control ports are ready when one and two entries are free beyond the credits
+and the credit pushes of the cycle. For example, with five entries held, two
+credits given and one credit push arriving, the load-store port is not
+ready (5 + 2 + 1 + 1 > 8), and the queue gives no credit for the next cycle
+unless an entry retires.
 
 The checker ``aby_mrf_wq_checker`` stamps every write as it arrives, apart
 from the age matrix, and asserts that two writes of one register retire in
 stamp order, that every pair of held entries is ordered one way only, that a
 bank with a held write always offers one, that a write retires only
-through its own bank, and that no entry retires before its data is in. ``aby_mrf_checker`` asserts that no read or debug read
+through its own bank, that no entry retires before its data is in, that an
+RFC port pushes only on a credit and that the credits never promise more
+entries than are free. ``aby_mrf_checker`` asserts that no read or debug read
 is granted while a write of its register is queued.
 
 Collectors
@@ -1624,23 +1700,27 @@ own head selection (age matrix and 8-entry select, about 11 levels) is not
 expected to fail.
 
 The RFC data of each slot (six registers of 1,024 bits) sits in its own
-module, ``aby_rfc_slot_data``, which holds the flops, the per-thread writes
-of the four write-back ports and an entry select for each read port. The
-large build has seven read ports (five sources and the two write-queue ports)
-and the small build five (three sources and the two write-queue ports). A read port of a slot
-that is not selected returns zero, so ``aby_rfc`` combines the eight slots
+module, ``aby_rfc_slot_data``, which holds the flops, one write path per
+write-back port and an entry select for each read port. The large build has
+seven read ports (five sources and the two write-queue ports) and the small
+build five (three sources and the two write-queue ports). A read port of a
+slot that is not selected returns zero, so ``aby_rfc`` combines the slots
 with an OR. Synthesis keeps the module, so it maps one slot once, and a
-source read is a 6-way select inside the slot followed by an 8-way OR.
+source read is a 6-way select inside the slot followed by an OR of the slots.
+
+Every data write lands a cycle after W from a register of its port, which
+holds the entry, the threads and the lane data. A hit and an allocation of
+one port share that register, because a port takes one result a cycle, so
+an entry has four writers. At most one port writes an entry in a cycle
+(``aby_rfc_tags_checker`` asserts it), and the entry's input is an AND-OR of
+the four ports with the lane data repeated over the beats. Each thread of an
+entry (32 flops) sits behind its own clock gate (``aby_clock_gate``), whose
+enable is that thread's write, so the flops need no hold path.
 
 The flush walker, the write-backs at R and the victims of the four write-back
 ports never need more than the two write-queue ports in one cycle, so each
 write-queue port reads the entry it sends, from the push stage's registers,
-instead of every source having a read port of its own. Only one hit writes an
-entry in a cycle (a register has one result in flight), and
-``aby_rfc_tags_checker`` asserts it. A late allocation write can land on the
-same entry as a hit, but never on the same threads, so each thread still
-takes one AND-OR of the writers, and ``aby_rfc_checker`` asserts one writer
-per thread. The RFC takes
+instead of every source having a read port of its own. The RFC takes
 the bypass bit from the control unit a cycle late, which is safe because the
 bit changes only while no CTA is resident, and the checker asserts that the
 RFC is empty whenever the two differ.

@@ -21,6 +21,8 @@ rtl/mrf/aby_mrf_checker.sv
 rtl/mrf/aby_mrf_wq_checker.sv
 rtl/mrf/aby_mrf_coherence_checker.sv
 rtl/rfc/aby_rfc_checker.sv
+rtl/rfc/aby_rfc_wb_buffer_checker.sv
+rtl/rfc/aby_rfc_queue_checker.sv
 rtl/rfc/aby_rfc_tags_checker.sv
 rtl/rfc/aby_rfc_flush_checker.sv
 rtl/rfc/aby_rfc_rstage_checker.sv

@@ -47,6 +47,9 @@ rtl/rfc/aby_rfc_tags.sv
 rtl/rfc/aby_rfc_flush.sv
 rtl/rfc/aby_rfc_rstage.sv
 rtl/rfc/aby_rfc_wstage.sv
+rtl/rfc/aby_rfc_wb_buffer.sv
+rtl/rfc/aby_rfc_queue.sv
+rtl/rfc/aby_rfc_update.sv
 rtl/rfc/aby_rfc_data.sv
 rtl/rfc/aby_rfc.sv
 rtl/mrf/aby_mrf_bank.sv

@@ -1,6 +1,7 @@
 rtl/cfg/formal/aby_cfg_pkg.sv
 rtl/common/aby_pkg.sv
 rtl/common/aby_sram_1p.sv
+rtl/common/aby_clock_gate.sv
 rtl/if/aby_branch_if.sv
 rtl/if/aby_count_if.sv
 rtl/if/aby_ctx_if.sv
@@ -33,6 +34,9 @@ rtl/rfc/aby_rfc_tags.sv
 rtl/rfc/aby_rfc_flush.sv
 rtl/rfc/aby_rfc_rstage.sv
 rtl/rfc/aby_rfc_wstage.sv
+rtl/rfc/aby_rfc_wb_buffer.sv
+rtl/rfc/aby_rfc_queue.sv
+rtl/rfc/aby_rfc_update.sv
 rtl/rfc/aby_rfc_data.sv
 rtl/rfc/aby_rfc.sv
 rtl/mrf/aby_mrf_bank.sv

@@ -1,4 +1,7 @@
-// Result beat or completion of an instruction from a unit to write-back
+// Result beat or completion of an instruction from a unit to write-back.
+// The write-back stage buffers results and reports a completion a few cycles
+// after its last beat, so a long-latency completion (long_done) comes back to
+// the unit as retire_long in the cycle that done reports it.
 interface aby_wb_if;
   import aby_pkg::*;
 
@@ -17,6 +20,8 @@ interface aby_wb_if;
   beat_t beat;
   logic last;
   lane_data_t data;
+  logic long_done;
+  logic retire_long;
 
   modport unit (
     output valid,
@@ -33,7 +38,9 @@ interface aby_wb_if;
     output beat,
     output last,
     output data,
-    input ready
+    output long_done,
+    input ready,
+    input retire_long
   );
 
   modport wb (
@@ -51,6 +58,8 @@ interface aby_wb_if;
     input beat,
     input last,
     input data,
-    output ready
+    input long_done,
+    output ready,
+    output retire_long
   );
 endinterface

@@ -370,7 +370,9 @@ module aby_lsu
   assign global_take = wb_take && pick_global;
   assign done_ready = wb.ready && pick_global && wb.last;
   assign out_pop = (shared_take && wb.last) || handoff_taken;
-  assign sched.done_long = (done_ready && done_valid) || (shared_take && wb.last && out_long);
+  // Write-back reports a completion a few cycles after its last beat, and
+  // hands a long-latency one back in the cycle it reaches the scheduler
+  assign sched.done_long = wb.retire_long;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -397,6 +399,7 @@ module aby_lsu
   always_comb begin
     wb.valid   = pick_global || shared_offer;
     wb.fma_acc = 1'b0;
+    wb.long_done = pick_global || out_long;
     if (pick_global) begin
       wb.warp  = done_head.warp;
       wb.seq   = done_head.seq;

@@ -23,6 +23,7 @@ module aby_lsu_checker
     input logic  wb_wr_en,
     input logic  wb_killed,
     input logic  done_long,
+    input logic  wb_long_done,
     input logic  pick_global,
     input logic  done_held,
     input logic  done_rd_en,
@@ -65,8 +66,18 @@ module aby_lsu_checker
   assert property (@(posedge clk) disable iff (!rst_n) wb_valid && wb_wr_en |-> !wb_killed)
   else $error("shared result of a killed warp written back");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-    done_long |-> wb_valid && wb_ready && wb_last)
+  // Long-latency completions handed to write-back and not yet reported back
+  logic [2:0] long_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      long_owed <= '0;
+    end else begin
+      long_owed <= long_owed + 3'(wb_valid && wb_ready && wb_last && wb_long_done) - 3'(done_long);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) done_long |-> long_owed != '0)
   else $error("done_long without a completion");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -113,6 +124,7 @@ bind aby_lsu aby_lsu_checker u_checker (
     .wb_wr_en      (wb.wr_en),
     .wb_killed     (ctx.warp_killed[wb.warp]),
     .done_long     (sched.done_long),
+    .wb_long_done  (wb.long_done),
     .pick_global   (pick_global),
     .done_held     (done_held),
     .done_rd_en    (done_head.rd_en),

@@ -3,7 +3,8 @@
 // writes leave in one cycle. A register always maps to one bank, so two
 // writes of one register leave in the order they came. The queue also keeps
 // the written bits, which turn the first write of a row into a full-row write.
-// The two RFC ports deliver their data one cycle after the push.
+// The two RFC ports push from registers on credit and deliver their data one
+// cycle after the push.
 module aby_mrf_wq
   import aby_pkg::*;
 #(
@@ -42,6 +43,7 @@ module aby_mrf_wq
   localparam int unsigned POP_W = $clog2(NB + 1);
   localparam int unsigned CTRL_PORT = 3;
   localparam int unsigned LATE_PORTS = 2;
+  localparam int unsigned CREDIT_PORTS = 2;
 
   typedef logic [NB_W-1:0] bank_t;
   typedef logic [SLOT_W-1:0] slot_t;
@@ -69,11 +71,33 @@ module aby_mrf_wq
     end
   end
 
-  // Port k is ready when k + 1 entries are free, so ready never depends on
-  // the valid of another port.
+  // The RFC ports push from the RFC's output registers, a cycle after their
+  // grant, so their readies are registered credits: ready in one cycle means
+  // a push in the next one always finds room. A credit is given only when the
+  // entries left after this cycle, less the credits already given, cover it.
+  // The load-store and control ports are ready when an entry is free for them
+  // beyond the credits given and the credit pushes of the cycle, and the
+  // control port also leaves one for the load-store port. The credit pushes
+  // come straight from the RFC's registers, so these readies stay shallow.
+  logic [CREDIT_PORTS-1:0] credit;
+  logic [CREDIT_PORTS-1:0] credit_used;
+  logic [COUNT_W-1:0] count_q;
+  logic [COUNT_W-1:0] count_next;
+  logic [COUNT_W:0] credit_room;
+
+  function automatic logic [COUNT_W:0] credit_count(logic [CREDIT_PORTS-1:0] bits);
+    return (COUNT_W + 1)'($countones(bits));
+  endfunction
+
   always_comb begin
     for (int k = 0; k < PORTS; k++) begin
-      port_ready[k] = (count <= COUNT_W'(DEPTH - k - 1));
+      if (k < CREDIT_PORTS) begin
+        port_ready[k] = credit[k];
+      end else begin
+        port_ready[k] = {1'b0, count_q} + credit_count(credit) +
+                        credit_count(port_valid[CREDIT_PORTS-1:0]) +
+                        (COUNT_W + 1)'(k - CREDIT_PORTS + 1) <= (COUNT_W + 1)'(DEPTH);
+      end
     end
   end
 
@@ -92,6 +116,12 @@ module aby_mrf_wq
   lane_mask_t [DEPTH-1:0] entry_enable_q;
   lane_data_t [DEPTH-1:0] entry_data_q;
   logic [DEPTH-1:0][DEPTH-1:0] older_q;
+  logic [WARPS-1:0][MRF_WRITTEN_REGS-1:0][BEATS-1:0] written_q;
+  logic [LATE_PORTS-1:0] late_due;
+  slot_t [LATE_PORTS-1:0] late_slot;
+  lane_mask_t [LATE_PORTS-1:0] late_mask;
+  lane_data_t [PORTS-1:0] port_masked;
+  lane_data_t [DEPTH-1:0] arriving;
 
   // Free entries, lowest index first, one for each pushing port
   slot_t [PORTS-1:0] free_slot;
@@ -121,14 +151,14 @@ module aby_mrf_wq
   always_comb begin
     push_count = '0;
     for (int k = 0; k < PORTS; k++) begin
-      port_push[k] = port_valid[k] && port_ready[k];
+      port_push[k] = port_valid[k] && (k < CREDIT_PORTS || port_ready[k]);
       port_slot[k] = free_slot[0];
       for (int n = 1; n < PORTS; n++) begin
         if (push_count == COUNT_W'(n)) begin
           port_slot[k] = free_slot[n];
         end
       end
-      port_first[k] = !written[port_warp[k]][port_rd[k]][port_beat[k]];
+      port_first[k] = !written_q[port_warp[k]][port_rd[k]][port_beat[k]];
       for (int j = 0; j < k; j++) begin
         if (port_push[j] && port_warp[j] == port_warp[k] && port_rd[j] == port_rd[k] &&
             port_beat[j] == port_beat[k]) begin
@@ -173,8 +203,9 @@ module aby_mrf_wq
     end
   end
 
-  // A bank whose oldest entry still waits for its data writes nothing this
-  // cycle. Taking the next oldest instead would reorder one register's writes.
+  // An RFC push's data arrives in the cycle after the push, and a bank whose
+  // oldest entry is that push writes the data straight from the port. The
+  // entry then holds a place for two cycles, as a push with its data does.
   always_comb begin
     head_valid  = '0;
     head_warp   = '0;
@@ -185,22 +216,29 @@ module aby_mrf_wq
     for (int b = 0; b < NB; b++) begin
       for (int e = 0; e < DEPTH; e++) begin
         if (head_onehot[b][e]) begin
-          head_valid[b]  = !entry_late_q[e];
+          head_valid[b]  = 1'b1;
           head_warp[b]   = head_warp[b] | entry_warp_q[e];
           head_rd[b]     = head_rd[b] | entry_rd_q[e];
           head_beat[b]   = head_beat[b] | entry_beat_q[e];
           head_enable[b] = head_enable[b] | entry_enable_q[e];
-          head_data[b]   = head_data[b] | entry_data_q[e];
+          head_data[b]   = head_data[b] | (entry_late_q[e] ? arriving[e] : entry_data_q[e]);
         end
       end
     end
   end
 
   // Control state
+  always_comb begin
+    count_next  = count_q + push_count - COUNT_W'(pop_count);
+    credit_room = (COUNT_W + 1)'(DEPTH) - {1'b0, count_next} - credit_count(credit);
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count <= '0;
+      count_q <= '0;
       entry_valid_q <= '0;
+      credit <= '0;
+      credit_used <= '0;
     end else begin
       entry_valid_q <= entry_valid_q & ~pop_entry;
       for (int k = 0; k < PORTS; k++) begin
@@ -208,7 +246,11 @@ module aby_mrf_wq
           entry_valid_q[port_slot[k]] <= 1'b1;
         end
       end
-      count <= count + push_count - COUNT_W'(pop_count);
+      count_q <= count_next;
+      credit_used <= credit;
+      for (int k = 0; k < CREDIT_PORTS; k++) begin
+        credit[k] <= !credit_room[COUNT_W] && credit_room >= (COUNT_W + 1)'(k + 1);
+      end
     end
   end
 
@@ -235,10 +277,6 @@ module aby_mrf_wq
   end
 
   // Late data of the RFC ports
-  logic [LATE_PORTS-1:0] late_due;
-  slot_t [LATE_PORTS-1:0] late_slot;
-  lane_mask_t [LATE_PORTS-1:0] late_mask;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       late_due <= '0;
@@ -266,8 +304,6 @@ module aby_mrf_wq
   end
 
   // Entry payload, with masked-off lanes zeroed for a first write
-  lane_data_t [PORTS-1:0] port_masked;
-
   always_comb begin
     for (int k = 0; k < PORTS; k++) begin
       for (int l = 0; l < LANES; l++) begin
@@ -276,6 +312,16 @@ module aby_mrf_wq
         end else begin
           port_masked[k][l] = port_data[k][l] & {32{port_mask[k][l]}};
         end
+      end
+    end
+  end
+
+  // Data arriving for each entry in this cycle
+  always_comb begin
+    arriving = '0;
+    for (int k = 0; k < LATE_PORTS; k++) begin
+      if (late_due[k]) begin
+        arriving[late_slot[k]] = port_masked[k];
       end
     end
   end
@@ -305,35 +351,64 @@ module aby_mrf_wq
   // Written bits, cleared at launch except for the hidden register
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      written <= '0;
+      written_q <= '0;
     end else begin
       if (launch.valid) begin
         for (int r = 0; r < MRF_WRITTEN_REGS; r++) begin
           if (r != HIDDEN_REG) begin
-            written[launch.warp][r] <= '0;
+            written_q[launch.warp][r] <= '0;
           end
         end
       end
       for (int k = 0; k < PORTS; k++) begin
         if (port_push[k]) begin
-          written[port_warp[k]][port_rd[k]][port_beat[k]] <= 1'b1;
+          written_q[port_warp[k]][port_rd[k]][port_beat[k]] <= 1'b1;
         end
       end
     end
   end
 
-  // Search view
-  assign entry_valid = entry_valid_q;
-  assign entry_warp = entry_warp_q;
-  assign entry_rd = entry_rd_q;
+  // Search view. A credit push is in the RFC's output register until this
+  // cycle, so reads see it here already, at the entry it takes, as they
+  // would have seen it queued if it had been pushed at its grant.
+  logic [DEPTH-1:0] landing;
+
+  always_comb begin
+    landing = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      entry_warp[e] = entry_warp_q[e];
+      entry_rd[e] = entry_rd_q[e];
+    end
+    for (int k = 0; k < CREDIT_PORTS; k++) begin
+      if (port_push[k]) begin
+        landing[port_slot[k]] = 1'b1;
+        entry_warp[port_slot[k]] = port_warp[k];
+        entry_rd[port_slot[k]] = port_rd[k];
+      end
+    end
+    entry_valid = entry_valid_q | landing;
+  end
+
+  assign count = count_q + COUNT_W'($countones(port_push[CREDIT_PORTS-1:0]));
 
   always_comb begin
     busy = '0;
     for (int w = 0; w < WARPS; w++) begin
       for (int e = 0; e < DEPTH; e++) begin
-        if (entry_valid_q[e] && entry_warp_q[e] == warp_t'(w)) begin
+        if (entry_valid[e] && entry_warp[e] == warp_t'(w)) begin
           busy[w] = 1'b1;
         end
+      end
+    end
+  end
+
+  // Written bits with the credit pushes of this cycle, so that a read taken
+  // now never mistakes a register on its way in for an unwritten one
+  always_comb begin
+    written = written_q;
+    for (int k = 0; k < CREDIT_PORTS; k++) begin
+      if (port_push[k]) begin
+        written[port_warp[k]][port_rd[k]][port_beat[k]] = 1'b1;
       end
     end
   end

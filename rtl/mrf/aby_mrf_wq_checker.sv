@@ -9,6 +9,9 @@ module aby_mrf_wq_checker
   input logic                                     clk,
   input logic                                     rst_n,
   input logic  [    PORTS-1:0]                    port_push,
+  input logic  [LATE_PORTS-1:0]                   credit_valid,
+  input logic  [LATE_PORTS-1:0]                   credit_used,
+  input logic  [      $clog2(DEPTH):0]            count,
   input logic  [    PORTS-1:0][$clog2(DEPTH)-1:0] port_slot,
   input logic  [    DEPTH-1:0]                    entry_valid,
   input warp_t [    DEPTH-1:0]                    entry_warp,
@@ -62,6 +65,17 @@ module aby_mrf_wq_checker
     difference = a - b;
     return difference[STAMP_W-1];
   endfunction
+
+  // A credit port pushes only on the credit given the cycle before, and the
+  // credits never promise more places than are free
+  for (genvar k = 0; k < LATE_PORTS; k++) begin : g_credit
+    assert property (@(posedge clk) disable iff (!rst_n) credit_valid[k] |-> credit_used[k])
+    else $error("aby_mrf_wq: port %0d pushed without a credit", k);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(count) + $countones(credit_used) <= DEPTH)
+  else $error("aby_mrf_wq: credits in flight exceed the free entries");
 
   // A push never lands on a held entry, and two ports never share one
   for (genvar k = 0; k < PORTS; k++) begin : g_push
@@ -157,7 +171,11 @@ module aby_mrf_wq_checker
     assert property (@(posedge clk) disable iff (!rst_n) |in_bank |-> |head_onehot[n])
     else $error("aby_mrf_wq: bank %0d holds writes but offers none", n);
 
-    assert property (@(posedge clk) disable iff (!rst_n) head_pop[n] |-> !(|(head_onehot[n] & entry_late)))
+    // An entry waiting for its data retires only in the cycle the data arrives
+    assert property (@(posedge clk) disable iff (!rst_n)
+      head_pop[n] && (|(head_onehot[n] & entry_late)) |->
+        (late_due[0] && head_onehot[n][late_slot[0]]) ||
+        (LATE_PORTS > 1 && late_due[LATE_PORTS-1] && head_onehot[n][late_slot[LATE_PORTS-1]]))
     else $error("aby_mrf_wq: bank %0d retired an entry before its data arrived", n);
 
     for (genvar e = 0; e < DEPTH; e++) begin : g_entry
@@ -196,6 +214,9 @@ bind aby_mrf_wq aby_mrf_wq_checker #(
   .clk        (clk),
   .rst_n      (rst_n),
   .port_push  (port_push),
+  .credit_valid(port_valid[LATE_PORTS-1:0]),
+  .credit_used(credit_used),
+  .count      (count_q),
   .port_slot  (port_slot),
   .entry_valid(entry_valid_q),
   .entry_warp (entry_warp_q),

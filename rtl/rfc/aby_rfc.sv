@@ -1,10 +1,10 @@
 // Register file cache. The R stages (aby_rfc_rstage) match an instruction's
-// sources at R1 and read the hit data at R2. At W (aby_rfc_wstage) every
-// result is matched against the tags as they are then, and it updates an
-// entry, replaces a victim or goes to the MRF write queue. A write-queue push
-// is granted at W with its register, mask and cause, and its data follows
-// from the push stage a cycle later, so an allocation's data also lands a
-// cycle late, after the push stage has read the victim it replaces.
+// sources at R1 and read the hit data at R2. Results wait in a small buffer
+// per port, and at W (aby_rfc_wstage) each is matched against the tags as
+// they are then and updates an entry, replaces a victim or goes to the MRF
+// write queue. Write-queue pushes are granted at W and leave from registers a
+// cycle later with their data a cycle after that, and every data write of W
+// lands a cycle late, after the push stage has read the victim it replaces.
 module aby_rfc
   import aby_pkg::*;
   import aby_rfc_pkg::*;
@@ -30,8 +30,6 @@ module aby_rfc
   localparam int unsigned LSU_PORT = int'(UNIT_LSU);
   localparam int unsigned SOURCES = RFC_SOURCES;
   localparam int unsigned WRITES = RFC_WRITES;
-  localparam int unsigned WRITE_CNT_W = 2;
-  localparam int unsigned WRITERS = 1 + ISSUE_W + PORTS;
   localparam int unsigned COUNT_BITS = RFC_COUNT_BITS;
 
   // Entry state
@@ -45,6 +43,8 @@ module aby_rfc
   logic [RFC_SLOTS-1:0][ENTRIES-1:0] rank_found;
   logic [RFC_SLOTS-1:0][ENTRIES-1:0] rank_valid;
   rfc_entry_mask_t [RFC_SLOTS-1:0] excluded;
+  rfc_entry_mask_t [RFC_SLOTS-1:0] pin_next;
+  rfc_entry_mask_t [RFC_SLOTS-1:0] pinned;
 
   // Entry updates
   rfc_entry_mask_t [RFC_SLOTS-1:0] entry_clear;
@@ -53,7 +53,6 @@ module aby_rfc
   rfc_entry_mask_t [RFC_SLOTS-1:0] entry_last;
   rfc_entry_mask_t [RFC_SLOTS-1:0] entry_change;
   logic [RFC_SLOTS-1:0][ENTRIES-1:0][PORTS-1:0] entry_port;
-  logic [RFC_SLOTS-1:0][ENTRIES-1:0][PORTS-1:0] hit_port;
   mask_t [RFC_SLOTS-1:0][ENTRIES-1:0] dead_set;
   logic [RFC_SLOTS-1:0] fifo_move;
   rfc_entry_t [RFC_SLOTS-1:0] fifo_next;
@@ -65,9 +64,7 @@ module aby_rfc
   rfc_slot_t flush_slot;
   logic flush_drop;
   rfc_entry_t flush_index;
-  logic flush_active;
   rfc_entry_t flush_entry;
-  logic flush_need;
   logic flush_grant;
   logic flush_step;
 
@@ -92,24 +89,26 @@ module aby_rfc
   rfc_entry_mask_t [ISSUE_W-1:0] r2_pin;
   warp_data_t [ISSUE_W-1:0][SOURCES-1:0] r2_read;
 
-  // W stage
+  // Input buffers and W stage
+  logic [PORTS-1:0] in_valid;
+  rfc_result_t [PORTS-1:0] in_result;
   logic [PORTS-1:0] w_valid;
   warp_t [PORTS-1:0] w_warp;
   reg_t [PORTS-1:0] w_rd;
   logic [PORTS-1:0] w_rd_en;
   logic [PORTS-1:0] w_fma_acc;
+  logic [PORTS-1:0] w_global_load;
+  logic [PORTS-1:0] w_long_done;
   beat_t [PORTS-1:0] w_beat;
   logic [PORTS-1:0] w_last;
   lane_data_t [PORTS-1:0] w_data;
   seq_t [PORTS-1:0] w_seq;
-  logic [PORTS-1:0] w_ready;
   logic [PORTS-1:0] w_write;
   logic [PORTS-1:0] w_slot_ok;
   rfc_slot_t [PORTS-1:0] w_slot;
   rfc_entry_mask_t [PORTS-1:0] w_hit_entry;
   rfc_wb_kind_e [PORTS-1:0] w_kind;
   mask_t [PORTS-1:0] w_threads;
-  warp_data_t [PORTS-1:0] w_wide_data;
   logic [PORTS-1:0] w_victim_found;
   rfc_entry_t [PORTS-1:0] w_victim;
   rfc_entry_mask_t [PORTS-1:0] w_victim_entry;
@@ -120,35 +119,23 @@ module aby_rfc
   logic [PORTS-1:0] w_grant;
   logic [PORTS-1:0] w_accept;
 
-  // Write-queue ports
-  logic [WRITE_CNT_W-1:0] write_capacity;
+  // Write-queue ports and push stage
   logic [WRITES-1:0] wr_valid;
-  warp_t [WRITES-1:0] wr_warp;
-  reg_t [WRITES-1:0] wr_rd;
-  beat_t [WRITES-1:0] wr_beat;
-  lane_mask_t [WRITES-1:0] wr_mask;
-  seq_t [WRITES-1:0] wr_seq;
   mrfwr_cause_e [WRITES-1:0] wr_cause;
   logic [WRITES-1:0] wr_from_entry;
   rfc_slot_t [WRITES-1:0] wr_slot;
   rfc_entry_t [WRITES-1:0] wr_entry;
   logic [WRITES-1:0][1:0] wr_port;
-
-  // Push stage
   logic [WRITES-1:0] push_valid;
   logic [WRITES-1:0] push_from_entry;
   rfc_slot_t [WRITES-1:0] push_slot;
   rfc_entry_t [WRITES-1:0] push_entry;
-  beat_t [WRITES-1:0] push_beat;
-  lane_data_t [WRITES-1:0] push_result;
-  lane_data_t [WRITES-1:0] push_data;
+  warp_data_t [WRITES-1:0] push_read;
 
-  // Late allocation writes
+  // Late data writes
   logic [RFC_SLOTS-1:0][ENTRIES-1:0][PORTS-1:0] late_port;
   mask_t [PORTS-1:0] late_threads;
   lane_data_t [PORTS-1:0] late_data;
-
-  assign write_capacity = mrfwr0.ready ? (mrfwr1.ready ? 2'd2 : 2'd1) : 2'd0;
 
   // The bypass bit changes only while no CTA is resident, so we take it a
   // cycle late. That keeps the port off the tag-match paths.
@@ -162,6 +149,45 @@ module aby_rfc
     end
   end
 
+  // Input buffers
+  aby_rfc_wb_buffer u_buffer_alu (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wb        (wb_alu),
+      .take      (w_accept[0]),
+      .head_valid(in_valid[0]),
+      .head      (in_result[0])
+  );
+
+  aby_rfc_wb_buffer u_buffer_fpu (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wb        (wb_fpu),
+      .take      (w_accept[1]),
+      .head_valid(in_valid[1]),
+      .head      (in_result[1])
+  );
+
+  aby_rfc_wb_buffer u_buffer_div (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wb        (wb_div),
+      .take      (w_accept[2]),
+      .head_valid(in_valid[2]),
+      .head      (in_result[2])
+  );
+
+  aby_rfc_wb_buffer #(
+      .LONG(1'b1)
+  ) u_buffer_lsu (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wb        (wb_lsu),
+      .take      (w_accept[LSU_PORT]),
+      .head_valid(in_valid[LSU_PORT]),
+      .head      (in_result[LSU_PORT])
+  );
+
   // Parts
   aby_rfc_flush u_flush (
       .clk        (clk),
@@ -169,7 +195,7 @@ module aby_rfc
       .slot       (slot),
       .flush_step (flush_step),
       .pending    (pending),
-      .held_first (wb_lsu.valid && wb_lsu.global_load && !wb_lsu.last),
+      .held_first (w_valid[LSU_PORT] && w_global_load[LSU_PORT] && !w_last[LSU_PORT]),
       .owner_valid(owner_valid),
       .owner      (owner),
       .flush_busy (flush_busy),
@@ -240,14 +266,13 @@ module aby_rfc
       .r2_load       (r2_load),
       .r2_wb_need    (r2_wb_need),
       .r2_wb_entry   (r2_wb_entry),
-      .r2_pin        (r2_pin)
+      .r2_pin        (r2_pin),
+      .pin_next      (pin_next)
   );
 
   aby_rfc_wstage u_wstage (
-      .wb_alu          (wb_alu),
-      .wb_fpu          (wb_fpu),
-      .wb_div          (wb_div),
-      .wb_lsu          (wb_lsu),
+      .in_valid        (in_valid),
+      .in_result       (in_result),
       .warp_killed     (ctx.warp_killed | slot.discard),
       .owner_valid     (owner_valid),
       .owner           (owner),
@@ -262,12 +287,13 @@ module aby_rfc
       .rank_entry      (rank_entry),
       .rank_found      (rank_found),
       .rank_valid      (rank_valid),
-      .w_ready         (w_ready),
       .w_valid         (w_valid),
       .w_warp          (w_warp),
       .w_rd            (w_rd),
       .w_rd_en         (w_rd_en),
       .w_fma_acc       (w_fma_acc),
+      .w_global_load   (w_global_load),
+      .w_long_done     (w_long_done),
       .w_beat          (w_beat),
       .w_last          (w_last),
       .w_data          (w_data),
@@ -278,7 +304,6 @@ module aby_rfc
       .w_hit_entry     (w_hit_entry),
       .w_kind          (w_kind),
       .w_threads       (w_threads),
-      .w_wide_data     (w_wide_data),
       .w_victim_found  (w_victim_found),
       .w_victim        (w_victim),
       .w_victim_entry  (w_victim_entry),
@@ -288,11 +313,101 @@ module aby_rfc
       .w_victim_threads(w_victim_threads)
   );
 
+  aby_rfc_queue u_queue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .mrfwr0          (mrfwr0),
+      .mrfwr1          (mrfwr1),
+      .owner           (owner),
+      .flush_busy      (flush_busy),
+      .flush_slot      (flush_slot),
+      .flush_drop      (flush_drop),
+      .flush_index     (flush_index),
+      .valid           (valid),
+      .dirty           (dirty),
+      .tag             (tag),
+      .dead            (dead),
+      .filled          (filled),
+      .r2_inst         (r2_inst),
+      .r2_wb_need      (r2_wb_need),
+      .r2_wb_entry     (r2_wb_entry),
+      .w_valid         (w_valid),
+      .w_warp          (w_warp),
+      .w_rd            (w_rd),
+      .w_beat          (w_beat),
+      .w_seq           (w_seq),
+      .w_fma_acc       (w_fma_acc),
+      .w_global_load   (w_global_load),
+      .w_data          (w_data),
+      .w_slot_ok       (w_slot_ok),
+      .w_slot          (w_slot),
+      .w_kind          (w_kind),
+      .w_threads       (w_threads),
+      .w_victim_found  (w_victim_found),
+      .w_victim        (w_victim),
+      .w_victim_valid  (w_victim_valid),
+      .w_victim_dirty  (w_victim_dirty),
+      .w_victim_tag    (w_victim_tag),
+      .w_victim_threads(w_victim_threads),
+      .push_read       (push_read),
+      .flush_grant     (flush_grant),
+      .flush_step      (flush_step),
+      .flush_entry     (flush_entry),
+      .r2_wb_grant     (r2_wb_grant),
+      .w_grant         (w_grant),
+      .wr_valid        (wr_valid),
+      .wr_from_entry   (wr_from_entry),
+      .wr_slot         (wr_slot),
+      .wr_entry        (wr_entry),
+      .wr_port         (wr_port),
+      .wr_cause        (wr_cause),
+      .push_valid      (push_valid),
+      .push_from_entry (push_from_entry),
+      .push_slot       (push_slot),
+      .push_entry      (push_entry)
+  );
+
+  aby_rfc_update u_update (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .assign_valid (slot.assign_valid),
+      .assign_slot  (slot.assign_slot),
+      .flush_busy   (flush_busy),
+      .flush_slot   (flush_slot),
+      .flush_drop   (flush_drop),
+      .flush_step   (flush_step),
+      .flush_entry  (flush_entry),
+      .r2_inst      (r2_inst),
+      .r2_act       (r2_act),
+      .r2_wb_grant  (r2_wb_grant),
+      .r2_wb_entry  (r2_wb_entry),
+      .r2_load_entry(r2_load_entry),
+      .r2_dead_free (r2_dead_free),
+      .r2_dead_entry(r2_dead_entry),
+      .w_accept     (w_accept),
+      .w_slot       (w_slot),
+      .w_kind       (w_kind),
+      .w_hit_entry  (w_hit_entry),
+      .w_victim     (w_victim),
+      .w_last       (w_last),
+      .w_threads    (w_threads),
+      .w_data       (w_data),
+      .entry_clear  (entry_clear),
+      .entry_alloc  (entry_alloc),
+      .entry_written(entry_written),
+      .entry_last   (entry_last),
+      .entry_port   (entry_port),
+      .dead_set     (dead_set),
+      .fifo_move    (fifo_move),
+      .fifo_next    (fifo_next),
+      .entry_change (entry_change),
+      .late_port    (late_port),
+      .late_threads (late_threads),
+      .late_data    (late_data)
+  );
+
   aby_rfc_data u_data (
       .clk            (clk),
-      .hit_port       (hit_port),
-      .w_wide_data    (w_wide_data),
-      .w_threads      (w_threads),
       .late_port      (late_port),
       .late_threads   (late_threads),
       .late_data      (late_data),
@@ -303,340 +418,54 @@ module aby_rfc
       .push_from_entry(push_from_entry),
       .push_slot      (push_slot),
       .push_entry     (push_entry),
-      .push_beat      (push_beat),
-      .push_result    (push_result),
       .r2_read        (r2_read),
-      .push_data      (push_data)
+      .push_read      (push_read)
   );
 
   // Victims never include an entry whose later beats are still to come or
-  // one pinned by R2. The W stage itself skips entries hit in its cycle.
-  always_comb begin
-    for (int s = 0; s < RFC_SLOTS; s++) begin
-      excluded[s] = pending[s];
-      for (int i = 0; i < ISSUE_W; i++) begin
-        excluded[s] = excluded[s] | ((r2_inst[i].slot == rfc_slot_t'(s)) ? r2_pin[i] : '0);
-      end
-    end
-  end
-
-  function automatic mask_t live_threads(rfc_slot_t s, rfc_entry_t e);
-    return filled[s][e] & ~dead[s][e];
-  endfunction
-
-  // Write-queue arbitration. Writers in priority order are the flush walker,
-  // the R2 pushes and the four ports. A writer that needs more room
-  // than is left is refused, and later writers may still go.
-  logic [WRITERS-1:0] writer_need;
-  logic [WRITERS-1:0][1:0] writer_demand;
-  logic [WRITERS-1:0] writer_grant;
-  logic [WRITERS-1:0][1:0] writer_start;
-  logic [WRITERS-1:0] writer_from_entry;
-  warp_t [WRITERS-1:0] writer_warp;
-  reg_t [WRITERS-1:0] writer_rd;
-  beat_t [WRITERS-1:0] writer_beat;
-  mask_t [WRITERS-1:0] writer_threads;
-  rfc_slot_t [WRITERS-1:0] writer_slot;
-  rfc_entry_t [WRITERS-1:0] writer_entry;
-  logic [WRITERS-1:0][1:0] writer_port;
-  seq_t [WRITERS-1:0] writer_seq;
-  mrfwr_cause_e [WRITERS-1:0] writer_cause;
-
-  always_comb begin
-    flush_active = flush_busy && !flush_drop;
-    flush_entry = flush_index;
-    flush_need = flush_active && valid[flush_slot][flush_entry] && dirty[flush_slot][flush_entry];
-
-    writer_need = '0;
-    writer_demand = '0;
-    writer_from_entry = '0;
-    writer_warp = '0;
-    writer_rd = '0;
-    writer_beat = '0;
-    writer_threads = '0;
-    writer_slot = '0;
-    writer_entry = '0;
-    writer_port = '0;
-    writer_seq = '0;
-    writer_cause = {WRITERS{MRFWR_FLUSH}};
-
-    // Flush walker, one entry per cycle
-    writer_need[0] = flush_need;
-    writer_demand[0] = 2'(BEATS);
-    writer_from_entry[0] = 1'b1;
-    writer_warp[0] = owner[flush_slot];
-    writer_rd[0] = tag[flush_slot][flush_entry];
-    writer_threads[0] = live_threads(flush_slot, flush_entry);
-    writer_slot[0] = flush_slot;
-    writer_entry[0] = flush_entry;
-
-    // Entries leaving at R2 for a load or a merge
-    for (int i = 0; i < ISSUE_W; i++) begin
-      writer_need[1+i] = r2_wb_need[i];
-      writer_demand[1+i] = 2'(BEATS);
-      writer_from_entry[1+i] = 1'b1;
-      writer_warp[1+i] = r2_inst[i].warp;
-      writer_rd[1+i] = tag[r2_inst[i].slot][r2_wb_entry[i]];
-      writer_threads[1+i] = live_threads(r2_inst[i].slot, r2_wb_entry[i]);
-      writer_slot[1+i] = r2_inst[i].slot;
-      writer_entry[1+i] = r2_wb_entry[i];
-      writer_cause[1+i] = MRFWR_SPILL;
-    end
-
-    // Results: a dirty victim is written back, a direct write takes one beat
-    for (int p = 0; p < PORTS; p++) begin
-      int w;
-      w = 1 + ISSUE_W + p;
-      writer_need[w] = w_valid[p] && (w_kind[p] != WB_ALLOC || w_victim_found[p]);
-      writer_warp[w] = w_warp[p];
-      writer_slot[w] = w_slot[p];
-      if (w_kind[p] == WB_ALLOC) begin
-        writer_demand[w] = (w_victim_valid[p] && w_victim_dirty[p]) ? 2'(BEATS) : 2'd0;
-        writer_from_entry[w] = 1'b1;
-        writer_rd[w] = w_victim_tag[p];
-        writer_threads[w] = w_victim_threads[p];
-        writer_entry[w] = w_victim[p];
-        writer_cause[w] = MRFWR_EVICT;
-      end else begin
-        writer_demand[w] = (w_kind[p] == WB_DIRECT) ? 2'd1 : 2'd0;
-        writer_rd[w] = w_rd[p];
-        writer_beat[w] = w_beat[p];
-        writer_threads[w] = w_threads[p];
-        writer_port[w] = 2'(p);
-        writer_seq[w] = w_seq[p];
-        if (p == LSU_PORT && wb_lsu.global_load) begin
-          writer_cause[w] = MRFWR_LOAD;
-        end else if (!w_slot_ok[p]) begin
-          writer_cause[w] = MRFWR_UNCACHED;
-        end else if (w_fma_acc[p]) begin
-          writer_cause[w] = MRFWR_ACCUM;
-        end else begin
-          writer_cause[w] = MRFWR_PARTIAL;
-        end
-      end
-    end
-  end
-
-  // With one beat a writer needs one place or none, so a writer goes when
-  // fewer earlier writers need a place than there is room. With two beats an
-  // entry needs both places, and the writers are granted one after another.
-  always_comb begin
-    writer_grant = '0;
-    writer_start = '0;
-    if (BEATS == 1) begin
-      for (int w = 0; w < WRITERS; w++) begin
-        logic [COUNT_BITS-1:0] earlier;
-        logic [RFC_COUNT_W-1:0] places;
-        earlier = '0;
-        for (int v = 0; v < w; v++) begin
-          earlier[v] = writer_need[v] && writer_demand[v] != '0;
-        end
-        places = rfc_count_ones(earlier);
-        writer_start[w] = places[1:0];
-        writer_grant[w] = writer_need[w] &&
-                          (writer_demand[w] == '0 || places < RFC_COUNT_W'(write_capacity));
-      end
-    end else begin
-      logic [1:0] used;
-      used = '0;
-      for (int w = 0; w < WRITERS; w++) begin
-        writer_start[w] = used;
-        if (writer_need[w] && {1'b0, used} + {1'b0, writer_demand[w]} <= {1'b0, write_capacity}) begin
-          writer_grant[w] = 1'b1;
-          used = used + writer_demand[w];
-        end
-      end
-    end
-  end
-
-  // Write-queue ports from the granted writers
-  always_comb begin
-    wr_valid = '0;
-    wr_warp = '0;
-    wr_rd = '0;
-    wr_beat = '0;
-    wr_mask = '0;
-    wr_seq = '0;
-    wr_cause = {WRITES{MRFWR_FLUSH}};
-    wr_from_entry = '0;
-    wr_slot = '0;
-    wr_entry = '0;
-    wr_port = '0;
-    for (int q = 0; q < WRITES; q++) begin
-      for (int w = 0; w < WRITERS; w++) begin
-        beat_t beat;
-        beat = writer_from_entry[w] ? beat_t'(q - int'(writer_start[w])) : writer_beat[w];
-        if (writer_grant[w] && int'(writer_start[w]) <= q &&
-            q < int'(writer_start[w]) + int'(writer_demand[w])) begin
-          wr_valid[q] = 1'b1;
-          wr_warp[q] = wr_warp[q] | writer_warp[w];
-          wr_rd[q] = wr_rd[q] | writer_rd[w];
-          wr_beat[q] = wr_beat[q] | beat;
-          wr_mask[q] = wr_mask[q] | beat_mask_slice(writer_threads[w], beat);
-          wr_seq[q] = wr_seq[q] | writer_seq[w];
-          wr_cause[q] = writer_cause[w];
-          wr_from_entry[q] = wr_from_entry[q] | writer_from_entry[w];
-          wr_slot[q] = wr_slot[q] | writer_slot[w];
-          wr_entry[q] = wr_entry[q] | writer_entry[w];
-          wr_port[q] = wr_port[q] | writer_port[w];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    flush_grant = writer_grant[0];
-    flush_step = flush_active && (!flush_need || flush_grant);
-    r2_wb_grant = writer_grant[1+:ISSUE_W];
-    for (int p = 0; p < PORTS; p++) begin
-      w_grant[p] = writer_grant[1+ISSUE_W+p];
-      w_ready[p] = !w_valid[p] || w_grant[p];
-    end
-  end
-
-  // Push stage. The queue takes the register at the grant and the data here,
-  // one cycle later. Entries read here cannot have changed since the grant,
-  // because allocations land late and freed entries are reallocated late too.
+  // one pinned by R2. The pins are registered a cycle ahead, so the ranking
+  // starts from flops. The W stage itself skips entries hit in its cycle.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      push_valid <= '0;
+      pinned <= '0;
     end else begin
-      push_valid <= wr_valid;
+      pinned <= pin_next;
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int q = 0; q < WRITES; q++) begin
-      if (wr_valid[q]) begin
-        push_from_entry[q] <= wr_from_entry[q];
-        push_slot[q] <= wr_slot[q];
-        push_entry[q] <= wr_entry[q];
-        push_beat[q] <= wr_beat[q];
-        push_result[q] <= w_data[wr_port[q]];
-      end
-    end
-  end
+  assign excluded = pending | pinned;
 
-  assign mrfwr0.valid = wr_valid[0];
-  assign mrfwr0.warp = wr_warp[0];
-  assign mrfwr0.rd = wr_rd[0];
-  assign mrfwr0.beat = wr_beat[0];
-  assign mrfwr0.mask = wr_mask[0];
-  assign mrfwr0.data = push_data[0];
-  assign mrfwr0.seq = wr_seq[0];
-  assign mrfwr0.cause = wr_cause[0];
-  assign mrfwr1.valid = wr_valid[1];
-  assign mrfwr1.warp = wr_warp[1];
-  assign mrfwr1.rd = wr_rd[1];
-  assign mrfwr1.beat = wr_beat[1];
-  assign mrfwr1.mask = wr_mask[1];
-  assign mrfwr1.data = push_data[1];
-  assign mrfwr1.seq = wr_seq[1];
-  assign mrfwr1.cause = wr_cause[1];
+  // Completion, registered toward the scheduler
+  assign w_accept = w_valid & w_grant;
 
-  // Completion
-  assign w_accept = w_valid & w_ready;
-
-  always_comb begin
-    for (int p = 0; p < PORTS; p++) begin
-      done.valid[p] = w_accept[p] && w_last[p];
-      done.warp[p] = w_warp[p];
-      done.rd[p] = w_rd[p];
-      done.rd_en[p] = w_rd_en[p];
-    end
-  end
-
-  // Entry updates
-  always_comb begin
-    rfc_entry_t e;
-    e = '0;
-    entry_clear = '0;
-    entry_alloc = '0;
-    entry_written = '0;
-    entry_last = '0;
-    entry_port = '0;
-    hit_port = '0;
-    dead_set = '0;
-    fifo_move = '0;
-    fifo_next = '0;
-
-    for (int s = 0; s < RFC_SLOTS; s++) begin
-      if (slot.assign_valid && slot.assign_slot == rfc_slot_t'(s)) begin
-        entry_clear[s] = '1;
-      end
-      if (flush_busy && flush_slot == rfc_slot_t'(s)) begin
-        if (flush_drop) begin
-          entry_clear[s] = '1;
-        end else if (flush_step) begin
-          entry_clear[s][flush_entry] = 1'b1;
-        end
-      end
-
-      for (int i = 0; i < ISSUE_W; i++) begin
-        if (r2_inst[i].slot == rfc_slot_t'(s)) begin
-          if (r2_wb_grant[i]) begin
-            entry_clear[s][r2_wb_entry[i]] = 1'b1;
-          end
-          if (r2_act[i]) begin
-            entry_clear[s] = entry_clear[s] | r2_load_entry[i] | r2_dead_free[i];
-            for (int j = 0; j < SOURCES; j++) begin
-              for (int k = 0; k < ENTRIES; k++) begin
-                if (r2_dead_entry[i][j][k]) begin
-                  dead_set[s][k] = dead_set[s][k] | r2_inst[i].mask;
-                end
-              end
-            end
-          end
-        end
-      end
-
-      for (int p = 0; p < PORTS; p++) begin
-        if (w_accept[p] && w_slot[p] == rfc_slot_t'(s) &&
-            (w_kind[p] == WB_HIT || w_kind[p] == WB_ALLOC)) begin
-          e = (w_kind[p] == WB_HIT) ? rfc_entry_index(w_hit_entry[p]) : w_victim[p];
-          entry_written[s][e] = 1'b1;
-          entry_last[s][e] = w_last[p];
-          entry_port[s][e][p] = 1'b1;
-          hit_port[s][e][p] = w_kind[p] == WB_HIT;
-          if (w_kind[p] == WB_ALLOC) begin
-            entry_alloc[s][e] = 1'b1;
-            fifo_move[s] = 1'b1;
-            fifo_next[s] = (e == rfc_entry_t'(ENTRIES - 1)) ? '0 : e + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < RFC_SLOTS; s++) begin
-      entry_change[s] = entry_clear[s] | entry_alloc[s];
-    end
-  end
-
-  // Allocation data, one cycle late. Only a first beat allocates, so the
-  // data sits in beat 0. A hit on the same entry in the landing cycle can only
-  // be the register's next beat, which writes other threads.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      late_port <= '0;
+      done.valid <= '0;
     end else begin
-      for (int s = 0; s < RFC_SLOTS; s++) begin
-        for (int k = 0; k < ENTRIES; k++) begin
-          late_port[s][k] <= entry_alloc[s][k] ? entry_port[s][k] : '0;
-        end
-      end
+      done.valid <= w_accept & w_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int p = 0; p < PORTS; p++) begin
-      if (w_accept[p] && w_kind[p] == WB_ALLOC) begin
-        late_threads[p] <= w_threads[p];
-        late_data[p] <= w_data[p];
-      end
+    done.warp  <= w_warp;
+    done.rd    <= w_rd;
+    done.rd_en <= w_rd_en;
+  end
+
+  // The load-store unit reports its long-latency completions to the
+  // scheduler, which counts them against done, so they go back to it in the
+  // cycle done reports them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_lsu.retire_long <= 1'b0;
+    end else begin
+      wb_lsu.retire_long <= w_accept[LSU_PORT] && w_last[LSU_PORT] && w_long_done[LSU_PORT];
     end
   end
+
+  assign wb_alu.retire_long = 1'b0;
+  assign wb_fpu.retire_long = 1'b0;
+  assign wb_div.retire_long = 1'b0;
 
   // Counters. Every enabled source is one hit or one miss, and reads of warps
   // without a slot or under bypass are misses. An elided write is an entry

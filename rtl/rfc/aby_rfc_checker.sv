@@ -14,7 +14,6 @@ module aby_rfc_checker
     input warp_t           [RFC_PORTS-1:0]                       w_warp,
     input rfc_wb_kind_e    [RFC_PORTS-1:0]                       w_kind,
     input logic            [RFC_PORTS-1:0]                       w_victim_found,
-    input logic            [          1:0]                       write_capacity,
     input logic            [RFC_WRITES-1:0]                      wr_valid,
     input logic            [  ISSUE_W-1:0]                       issue_valid,
     input rfc_entry_mask_t [RFC_SLOTS-1:0]                       dirty,
@@ -33,6 +32,7 @@ module aby_rfc_checker
     input logic            [  ISSUE_W-1:0]                       r2_wb_grant,
     input rfc_entry_mask_t [  ISSUE_W-1:0]                       r2_dead_free,
     input rfc_entry_mask_t [  ISSUE_W-1:0]                       r2_pin,
+    input rfc_entry_mask_t [RFC_SLOTS-1:0]                       pinned,
     input issue_t          [  ISSUE_W-1:0]                       r2_inst,
     input logic            [  ISSUE_W-1:0]                       r2_valid,
     input logic            [  ISSUE_W-1:0]                       r1_valid,
@@ -58,10 +58,15 @@ module aby_rfc_checker
     input logic            [RFC_WRITES-1:0]                      wr_from_entry,
     input rfc_slot_t       [RFC_WRITES-1:0]                      wr_slot,
     input rfc_entry_t      [RFC_WRITES-1:0]                      wr_entry,
-    input logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] hit_port,
+    input rfc_entry_mask_t [RFC_SLOTS-1:0]                       entry_written,
+    input rfc_entry_mask_t [RFC_SLOTS-1:0]                       entry_alloc,
     input logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] late_port,
-    input mask_t           [RFC_PORTS-1:0]                       w_threads,
-    input mask_t           [RFC_PORTS-1:0]                       late_threads,
+    input logic            [RFC_PORTS-1:0]                       w_accept,
+    input logic            [RFC_PORTS-1:0]                       w_last,
+    input reg_t            [RFC_PORTS-1:0]                       w_rd,
+    input logic            [RFC_PORTS-1:0]                       done_valid,
+    input warp_t           [RFC_PORTS-1:0]                       done_warp,
+    input reg_t            [RFC_PORTS-1:0]                       done_rd,
     input logic            [RFC_WRITES-1:0]                      push_valid,
     input logic            [RFC_WRITES-1:0]                      push_from_entry,
     input rfc_slot_t       [RFC_WRITES-1:0]                      push_slot,
@@ -72,39 +77,25 @@ module aby_rfc_checker
   localparam int unsigned PORTS = RFC_PORTS;
   localparam int unsigned LSU_PORT = int'(UNIT_LSU);
 
-  // Write-queue ports are raised only with room, in port order
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (wr_valid[0] -> write_capacity >= 2'd1) && (wr_valid[1] -> write_capacity >= 2'd2 && wr_valid[0]))
-  else $error("aby_rfc: write-queue port raised without room");
-
-  // The push stage reads an entry a cycle after the grant, so no hit may
-  // write that entry in the grant cycle
+  // The push stage reads an entry a cycle after the grant, so no hit of the
+  // grant cycle may write an entry being sent. Its data would land after the
+  // read, and the entry would be gone.
   for (genvar q = 0; q < RFC_WRITES; q++) begin : g_push
     assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid[q] && wr_from_entry[q] |-> hit_port[wr_slot[q]][wr_entry[q]] == '0)
+      wr_valid[q] && wr_from_entry[q] |->
+        !entry_written[wr_slot[q]][wr_entry[q]] || entry_alloc[wr_slot[q]][wr_entry[q]])
     else $error("aby_rfc: a hit wrote the entry that write-queue port %0d sends", q);
   end
 
-  // Hits and late allocation writes of one cycle never share a thread of an
-  // entry, because the slot data ORs them
-  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_thread
-    for (genvar k = 0; k < ENTRIES; k++) begin : g_entry
-      mask_t hit_threads;
-      mask_t late_landing;
-
-      always_comb begin
-        hit_threads = '0;
-        late_landing = '0;
-        for (int p = 0; p < PORTS; p++) begin
-          hit_threads = hit_threads | (hit_port[s][k][p] ? w_threads[p] : '0);
-          late_landing = late_landing | (late_port[s][k][p] ? late_threads[p] : '0);
-        end
-      end
-
-      assert property (@(posedge clk) disable iff (!rst_n)
-        $onehot0(late_port[s][k]) && (hit_threads & late_landing) == '0)
-      else $error("aby_rfc: two writes reached one thread of slot %0d entry %0d", s, k);
-    end
+  // Completion reaches the scheduler from a register, one cycle after W
+  for (genvar p = 0; p < PORTS; p++) begin : g_done
+    assert property (@(posedge clk) disable iff (!rst_n)
+      w_accept[p] && w_last[p] |=> done_valid[p] && done_warp[p] == $past(w_warp[p]) &&
+        done_rd[p] == $past(w_rd[p]))
+    else $error("aby_rfc: completion of port %0d did not follow its last beat", p);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid[p] |-> $past(w_accept[p] && w_last[p]))
+    else $error("aby_rfc: completion of port %0d without a last beat", p);
   end
 
   // An allocation's late data never lands on an entry that R2 still has to read
@@ -116,18 +107,23 @@ module aby_rfc_checker
     end
   end
 
-  // Pinned entries of each slot
-  logic [RFC_SLOTS-1:0][ENTRIES-1:0] pinned;
+  // Entries R2 pins now, which the exclusion registered a cycle ahead must cover
+  logic [RFC_SLOTS-1:0][ENTRIES-1:0] r2_pinned;
 
   always_comb begin
-    pinned = '0;
+    r2_pinned = '0;
     for (int i = 0; i < ISSUE_W; i++) begin
-      pinned[r2_inst[i].slot] = pinned[r2_inst[i].slot] | r2_pin[i];
+      r2_pinned[r2_inst[i].slot] = r2_pinned[r2_inst[i].slot] | r2_pin[i];
     end
   end
 
+  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_pinned
+    assert property (@(posedge clk) disable iff (!rst_n) (r2_pinned[s] & ~pinned[s]) == '0)
+    else $error("aby_rfc: slot %0d has an R2 pin the registered exclusion missed", s);
+  end
+
   for (genvar p = 0; p < PORTS; p++) begin : g_port
-    // Six entries leave a victim for four ports unless R2 pins some of them
+    // Six entries leave a victim for four ports unless some are pinned
     assert property (@(posedge clk) disable iff (!rst_n)
       w_valid[p] && w_kind[p] == WB_ALLOC && pinned[w_slot[p]] == '0 |-> w_victim_found[p])
     else $error("aby_rfc: no victim for port %0d", p);
@@ -135,7 +131,7 @@ module aby_rfc_checker
     // A victim is never pinned, and never an entry that another write of the
     // cycle hits
     assert property (@(posedge clk) disable iff (!rst_n)
-      w_grant[p] && w_kind[p] == WB_ALLOC |-> (w_victim_entry[p] & pinned[w_slot[p]]) == '0)
+      w_grant[p] && w_kind[p] == WB_ALLOC |-> (w_victim_entry[p] & r2_pinned[w_slot[p]]) == '0)
     else $error("aby_rfc: port %0d took a pinned entry as its victim", p);
     for (genvar q = 0; q < PORTS; q++) begin : g_other
       if (q != p) begin : g_pair
@@ -303,7 +299,6 @@ bind aby_rfc aby_rfc_checker u_checker (
     .w_warp          (w_warp),
     .w_kind          (w_kind),
     .w_victim_found  (w_victim_found),
-    .write_capacity  (write_capacity),
     .wr_valid        (wr_valid),
     .issue_valid     (issue.valid),
     .dirty           (dirty),
@@ -322,6 +317,7 @@ bind aby_rfc aby_rfc_checker u_checker (
     .r2_wb_grant     (r2_wb_grant),
     .r2_dead_free    (r2_dead_free),
     .r2_pin          (r2_pin),
+    .pinned          (pinned),
     .r2_inst         (r2_inst),
     .r2_valid        (r2_valid),
     .r1_valid        (r1_valid),
@@ -331,8 +327,8 @@ bind aby_rfc aby_rfc_checker u_checker (
     .w_slot          (w_slot),
     .w_victim        (w_victim),
     .w_victim_valid  (w_victim_valid),
-    .lsu_global_load (wb_lsu.global_load),
-    .lsu_beat        (wb_lsu.beat),
+    .lsu_global_load (w_global_load[LSU_PORT]),
+    .lsu_beat        (w_beat[LSU_PORT]),
     .valid           (valid),
     .pending         (pending),
     .flush_done      (slot.flush_done),
@@ -347,10 +343,15 @@ bind aby_rfc aby_rfc_checker u_checker (
     .wr_from_entry   (wr_from_entry),
     .wr_slot         (wr_slot),
     .wr_entry        (wr_entry),
-    .hit_port        (hit_port),
+    .entry_written   (entry_written),
+    .entry_alloc     (entry_alloc),
     .late_port       (late_port),
-    .w_threads       (w_threads),
-    .late_threads    (late_threads),
+    .w_accept        (w_accept),
+    .w_last          (w_last),
+    .w_rd            (w_rd),
+    .done_valid      (done.valid),
+    .done_warp       (done.warp),
+    .done_rd         (done.rd),
     .push_valid      (push_valid),
     .push_from_entry (push_from_entry),
     .push_slot       (push_slot),

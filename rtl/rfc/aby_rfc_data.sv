@@ -7,9 +7,6 @@ module aby_rfc_data
   import aby_rfc_pkg::*;
 (
     input  logic                                                         clk,
-    input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] hit_port,
-    input  warp_data_t      [RFC_PORTS-1:0]                              w_wide_data,
-    input  mask_t           [RFC_PORTS-1:0]                              w_threads,
     input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] late_port,
     input  mask_t           [RFC_PORTS-1:0]                              late_threads,
     input  lane_data_t      [RFC_PORTS-1:0]                              late_data,
@@ -20,10 +17,8 @@ module aby_rfc_data
     input  logic            [RFC_WRITES-1:0]                             push_from_entry,
     input  rfc_slot_t       [RFC_WRITES-1:0]                             push_slot,
     input  rfc_entry_t      [RFC_WRITES-1:0]                             push_entry,
-    input  beat_t           [RFC_WRITES-1:0]                             push_beat,
-    input  lane_data_t      [RFC_WRITES-1:0]                             push_result,
     output warp_data_t      [  ISSUE_W-1:0][RFC_SOURCES-1:0]             r2_read,
-    output lane_data_t      [RFC_WRITES-1:0]                             push_data
+    output warp_data_t      [RFC_WRITES-1:0]                             push_read
 );
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
@@ -35,7 +30,6 @@ module aby_rfc_data
   logic [RFC_SLOTS-1:0][READS-1:0][ENTRIES-1:0] read_select;
   warp_data_t [RFC_SLOTS-1:0][READS-1:0] slot_read;
   warp_data_t [READS-1:0] read_data;
-  warp_data_t [RFC_PORTS-1:0] late_wide_data;
 
   // R2 reads only in its first offered cycle, so the selects are quiet otherwise
   always_comb begin
@@ -56,12 +50,6 @@ module aby_rfc_data
     end
   end
 
-  always_comb begin
-    for (int p = 0; p < RFC_PORTS; p++) begin
-      late_wide_data[p] = warp_data_t'(late_data[p]);
-    end
-  end
-
   for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_slot
     aby_rfc_slot_data #(
         .ENTRIES(ENTRIES),
@@ -69,12 +57,9 @@ module aby_rfc_data
         .READS  (READS)
     ) u_data (
         .clk          (clk),
-        .write_port   (hit_port[s]),
-        .write_data   (w_wide_data),
-        .write_threads(w_threads),
-        .late_port    (late_port[s]),
-        .late_data    (late_wide_data),
-        .late_threads (late_threads),
+        .write_port   (late_port[s]),
+        .write_data   (late_data),
+        .write_threads(late_threads),
         .read_select  (read_select[s]),
         .read_data    (slot_read[s])
     );
@@ -93,11 +78,7 @@ module aby_rfc_data
       end
     end
     for (int q = 0; q < WRITES; q++) begin
-      if (push_from_entry[q]) begin
-        push_data[q] = beat_data_slice(read_data[QUEUE_READ+q], push_beat[q]);
-      end else begin
-        push_data[q] = push_result[q];
-      end
+      push_read[q] = read_data[QUEUE_READ+q];
     end
   end
 

@@ -17,6 +17,22 @@ package aby_rfc_pkg;
   typedef logic [RFC_ENTRY_W-1:0] rfc_entry_t;
   typedef logic [RFC_ENTRIES-1:0] rfc_entry_mask_t;
 
+  // A write-back port's result as the W stage sees it
+  typedef struct packed {
+    warp_t warp;
+    seq_t seq;
+    mask_t mask;
+    reg_t rd;
+    logic rd_en;
+    logic wr_en;
+    logic fma_acc;
+    logic global_load;
+    beat_t beat;
+    logic last;
+    logic long_done;
+    lane_data_t data;
+  } rfc_result_t;
+
   // What a write-back port does with its result
   typedef enum logic [1:0] {
     WB_NONE,

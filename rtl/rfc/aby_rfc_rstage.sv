@@ -42,7 +42,8 @@ module aby_rfc_rstage
     output logic            [  ISSUE_W-1:0]                        r2_load,
     output logic            [  ISSUE_W-1:0]                        r2_wb_need,
     output rfc_entry_t      [  ISSUE_W-1:0]                        r2_wb_entry,
-    output rfc_entry_mask_t [  ISSUE_W-1:0]                        r2_pin
+    output rfc_entry_mask_t [  ISSUE_W-1:0]                        r2_pin,
+    output rfc_entry_mask_t [RFC_SLOTS-1:0]                        pin_next
 );
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
@@ -234,6 +235,25 @@ module aby_rfc_rstage
   end
 
   assign operand.inst = r2_inst;
+
+  // Entries that R2 may pin in the next cycle: those R1 would bring along and
+  // those R2 pins now. Leaving out R1's removals and R2's acts and pushes
+  // keeps the offer and the grants off this path, and an entry kept for one
+  // cycle too many only narrows the victim choice.
+  always_comb begin
+    pin_next = '0;
+    for (int i = 0; i < ISSUE_W; i++) begin
+      rfc_entry_mask_t r1_pin;
+      r1_pin = r1_merge_entry[i] | r1_load_entry[i];
+      for (int j = 0; j < SOURCES; j++) begin
+        r1_pin = r1_pin | r1_hit_entry[i][j] | r1_dead_entry[i][j];
+      end
+      if (r1_valid[i]) begin
+        pin_next[r1_inst[i].slot] = pin_next[r1_inst[i].slot] | r1_pin;
+      end
+      pin_next[r2_inst[i].slot] = pin_next[r2_inst[i].slot] | r2_pin[i];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1,5 +1,5 @@
-// RFC write-back stage. Each result is matched against the tags as they are
-// in its cycle, never against a match made at R, because one warp's results
+// RFC write-back stage, fed by the input buffers of the four ports. Each
+// result is matched against the tags as they are in its cycle, never against a match made at R, because one warp's results
 // complete out of order. A hit updates its entry, a first beat that misses
 // with a slot takes the victim of its rank in the slot, and anything else
 // goes to the MRF write queue.
@@ -7,10 +7,8 @@ module aby_rfc_wstage
   import aby_pkg::*;
   import aby_rfc_pkg::*;
 (
-           aby_wb_if.wb                                           wb_alu,
-           aby_wb_if.wb                                           wb_fpu,
-           aby_wb_if.wb                                           wb_div,
-           aby_wb_if.wb                                           wb_lsu,
+    input  logic            [RFC_PORTS-1:0]                       in_valid,
+    input  rfc_result_t     [RFC_PORTS-1:0]                       in_result,
     input  logic            [    WARPS-1:0]                       warp_killed,
     input  logic            [RFC_SLOTS-1:0]                       owner_valid,
     input  warp_t           [RFC_SLOTS-1:0]                       owner,
@@ -25,12 +23,13 @@ module aby_rfc_wstage
     input  rfc_entry_mask_t [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      rank_entry,
     input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      rank_found,
     input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      rank_valid,
-    input  logic            [RFC_PORTS-1:0]                       w_ready,
     output logic            [RFC_PORTS-1:0]                       w_valid,
     output warp_t           [RFC_PORTS-1:0]                       w_warp,
     output reg_t            [RFC_PORTS-1:0]                       w_rd,
     output logic            [RFC_PORTS-1:0]                       w_rd_en,
     output logic            [RFC_PORTS-1:0]                       w_fma_acc,
+    output logic            [RFC_PORTS-1:0]                       w_global_load,
+    output logic            [RFC_PORTS-1:0]                       w_long_done,
     output beat_t           [RFC_PORTS-1:0]                       w_beat,
     output logic            [RFC_PORTS-1:0]                       w_last,
     output lane_data_t      [RFC_PORTS-1:0]                       w_data,
@@ -41,7 +40,6 @@ module aby_rfc_wstage
     output rfc_entry_mask_t [RFC_PORTS-1:0]                       w_hit_entry,
     output rfc_wb_kind_e    [RFC_PORTS-1:0]                       w_kind,
     output mask_t           [RFC_PORTS-1:0]                       w_threads,
-    output warp_data_t      [RFC_PORTS-1:0]                       w_wide_data,
     output logic            [RFC_PORTS-1:0]                       w_victim_found,
     output rfc_entry_t      [RFC_PORTS-1:0]                       w_victim,
     output rfc_entry_mask_t [RFC_PORTS-1:0]                       w_victim_entry,
@@ -60,22 +58,23 @@ module aby_rfc_wstage
   mask_t [PORTS-1:0] w_mask;
   lane_mask_t [PORTS-1:0] w_lanes;
 
-  assign w_valid = {wb_lsu.valid, wb_div.valid, wb_fpu.valid, wb_alu.valid};
-  assign w_warp = {wb_lsu.warp, wb_div.warp, wb_fpu.warp, wb_alu.warp};
-  assign w_rd = {wb_lsu.rd, wb_div.rd, wb_fpu.rd, wb_alu.rd};
-  assign w_rd_en = {wb_lsu.rd_en, wb_div.rd_en, wb_fpu.rd_en, wb_alu.rd_en};
-  assign w_wr_en = {wb_lsu.wr_en, wb_div.wr_en, wb_fpu.wr_en, wb_alu.wr_en};
-  assign w_fma_acc = {wb_lsu.fma_acc, wb_div.fma_acc, wb_fpu.fma_acc, wb_alu.fma_acc};
-  assign w_beat = {wb_lsu.beat, wb_div.beat, wb_fpu.beat, wb_alu.beat};
-  assign w_last = {wb_lsu.last, wb_div.last, wb_fpu.last, wb_alu.last};
-  assign w_mask = {wb_lsu.mask, wb_div.mask, wb_fpu.mask, wb_alu.mask};
-  assign w_data = {wb_lsu.data, wb_div.data, wb_fpu.data, wb_alu.data};
-  assign w_seq = {wb_lsu.seq, wb_div.seq, wb_fpu.seq, wb_alu.seq};
-
-  assign wb_alu.ready = w_ready[0];
-  assign wb_fpu.ready = w_ready[1];
-  assign wb_div.ready = w_ready[2];
-  assign wb_lsu.ready = w_ready[3];
+  always_comb begin
+    for (int p = 0; p < PORTS; p++) begin
+      w_valid[p] = in_valid[p];
+      w_warp[p] = in_result[p].warp;
+      w_rd[p] = in_result[p].rd;
+      w_rd_en[p] = in_result[p].rd_en;
+      w_wr_en[p] = in_result[p].wr_en;
+      w_fma_acc[p] = in_result[p].fma_acc;
+      w_global_load[p] = in_result[p].global_load;
+      w_long_done[p] = in_result[p].long_done;
+      w_beat[p] = in_result[p].beat;
+      w_last[p] = in_result[p].last;
+      w_mask[p] = in_result[p].mask;
+      w_data[p] = in_result[p].data;
+      w_seq[p] = in_result[p].seq;
+    end
+  end
 
   // Match against the current tags. Owners are unique, so a result matches
   // at most one slot and the slot match stays one-hot.
@@ -110,11 +109,10 @@ module aby_rfc_wstage
     end
   end
 
-  // Result threads and data placed by beat
+  // Result threads placed by beat
   always_comb begin
     for (int p = 0; p < PORTS; p++) begin
-      w_threads[p]   = mask_t'(w_lanes[p]) << (int'(w_beat[p]) * LANES);
-      w_wide_data[p] = warp_data_t'(w_data[p]) << (int'(w_beat[p]) * LANES * 32);
+      w_threads[p] = mask_t'(w_lanes[p]) << (int'(w_beat[p]) * LANES);
     end
   end
 

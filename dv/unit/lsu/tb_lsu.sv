@@ -22,6 +22,10 @@ module tb_lsu;
   aby_ctx_if ctx ();
   aby_exec_if exec ();
   aby_wb_if wb ();
+
+  // The testbench stands in for write-back, which hands a long-latency
+  // completion back when done reports it. Here that is the handshake itself.
+  assign wb.retire_long = wb.valid && wb.ready && wb.last && wb.long_done;
   aby_mrfwr_if mrfwr ();
   aby_dmem_if dmem ();
   aby_lsu_sched_if sched ();

@@ -1,5 +1,6 @@
 rtl/common/aby_pkg.sv
 rtl/common/aby_sram_1p.sv
+rtl/common/aby_clock_gate.sv
 rtl/if/aby_ctx_if.sv
 rtl/if/aby_launch_if.sv
 rtl/if/aby_issue_if.sv
@@ -18,9 +19,14 @@ rtl/rfc/aby_rfc_tags.sv
 rtl/rfc/aby_rfc_flush.sv
 rtl/rfc/aby_rfc_rstage.sv
 rtl/rfc/aby_rfc_wstage.sv
+rtl/rfc/aby_rfc_wb_buffer.sv
+rtl/rfc/aby_rfc_queue.sv
+rtl/rfc/aby_rfc_update.sv
 rtl/rfc/aby_rfc_data.sv
 rtl/rfc/aby_rfc.sv
 rtl/rfc/aby_rfc_checker.sv
+rtl/rfc/aby_rfc_wb_buffer_checker.sv
+rtl/rfc/aby_rfc_queue_checker.sv
 rtl/rfc/aby_rfc_tags_checker.sv
 rtl/rfc/aby_rfc_flush_checker.sv
 rtl/rfc/aby_rfc_rstage_checker.sv

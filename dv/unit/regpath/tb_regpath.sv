@@ -444,12 +444,14 @@ module tb_regpath;
 
   bit assigned;
 
-  // Queue-full stimulus. A port is ready only while the queue has room for it
-  // and every lower port, so the queue fills only when all four ports push
-  // into four entries held behind reads. At the falling edge, in cycles where
-  // nothing retires, we add LSU and control writes that either keep the queue
-  // at half full or complete a four-port push. The writes go to an idle warp
-  // whose hidden register and one other register share the stream's bank.
+  // Queue-full stimulus. The RFC ports push on credits, and the LSU and
+  // control ports are ready only while the queue has room for them beyond the
+  // credits and the RFC pushes of the cycle, so a full queue counts the places
+  // promised as credits. At the falling edge, once the readies have settled,
+  // we add LSU and control writes that keep the queue at half full in cycles
+  // in which reads hold the stream's bank, or take its last free places in a
+  // cycle in which nothing retires. The writes go to an idle warp whose hidden
+  // register and one other register share the stream's bank.
   bit fill_on;
   bit fill_pulse;
   int fill_warp;
@@ -461,15 +463,21 @@ module tb_regpath;
     int fill_total;
     int depth;
     bit held;
+    bit quiet;
+    bit fill_two;
+    bit fill_one;
     if (fill_pulse) begin
       mrfwr_lsu.valid  = 1'b0;
       mrfwr_ctrl.valid = 1'b0;
       fill_pulse = 1'b0;
     end
     depth = $size(u_mrf.wq_entry_valid);
-    fill_total = int'(u_mrf.wq_count) + 2 + int'(mrfwr_rfc0.valid) + int'(mrfwr_rfc1.valid);
+    fill_total = int'(u_mrf.wq_count) + 2;
     held = u_mrf.write_grant == '0 && u_mrf.read_any[(fill_warp+fill_reg)%NB];
-    if (fill_on && rst_n && held && (fill_total == depth || fill_total <= depth / 2)) begin
+    quiet = u_mrf.write_grant == '0;
+    fill_two = mrfwr_ctrl.ready && ((held && fill_total <= depth / 2) || (quiet && fill_total == depth));
+    fill_one = !fill_two && quiet && mrfwr_lsu.ready && fill_total == depth + 1;
+    if (fill_on && rst_n && (fill_two || fill_one)) begin
       mrfwr_lsu.warp = warp_t'(fill_warp);
       mrfwr_lsu.rd = reg_t'(fill_reg);
       mrfwr_lsu.beat = '0;
@@ -487,10 +495,10 @@ module tb_regpath;
       mrfwr_ctrl.seq = '0;
       for (int l = 0; l < n_lanes; l++) mrfwr_ctrl.data[l] = ref_value[fill_warp][HIDDEN_REG][l];
       mrfwr_lsu.valid = 1'b1;
-      mrfwr_ctrl.valid = 1'b1;
+      mrfwr_ctrl.valid = fill_two;
       fill_pulse = 1'b1;
       fill_pushes++;
-      if (stat_on) stat_results += 2;
+      if (stat_on) stat_results += fill_two ? 2 : 1;
     end
   end
 
@@ -598,7 +606,13 @@ module tb_regpath;
     end
   endtask
 
-  // Completion of an instruction, applied when its last write-back beat is taken
+  // Results whose last beat the RFC took, waiting for done, and the write
+  // queue's credits of the cycle before
+  int done_wait[UNITS][$];
+  bit rfc0_credit;
+  bit rfc1_credit;
+
+  // Completion of an instruction, applied when its done arrives
   task automatic complete(int key);
     int w;
     w = recs[key].warp;
@@ -843,13 +857,13 @@ module tb_regpath;
   longint gl_held_back;
 
   always @(posedge clk) begin
-    if (rst_n && wb_lsu.valid && wb_lsu.ready && wb_lsu.global_load && u_rfc.w_write[U_LSU]) begin
+    if (rst_n && u_rfc.w_accept[U_LSU] && u_rfc.w_global_load[U_LSU] && u_rfc.w_write[U_LSU]) begin
       bit own_flush;
       bit owned;
       own_flush = 1'b0;
       owned = 1'b0;
       for (int s = 0; s < RFC_SLOTS; s++) begin
-        if (u_rfc.owner_valid[s] && u_rfc.owner[s] == wb_lsu.warp) begin
+        if (u_rfc.owner_valid[s] && u_rfc.owner[s] == u_rfc.w_warp[U_LSU]) begin
           owned = 1'b1;
           if (u_rfc.flush_busy && u_rfc.flush_slot == rfc_slot_t'(s)) own_flush = 1'b1;
           if (slot.flush_valid && !slot.flush_ready && slot.flush_slot == rfc_slot_t'(s)
@@ -902,8 +916,8 @@ module tb_regpath;
       cnt_reads += count.mrf_reads;
       cnt_writes += count.mrf_writes;
       cnt_conflicts += count.bank_conflicts;
-      if (mrfwr_rfc0.valid && mrfwr_rfc0.ready && mrfwr_rfc0.beat == 0) beat0_writes++;
-      if (mrfwr_rfc1.valid && mrfwr_rfc1.ready && mrfwr_rfc1.beat == 0) beat0_writes++;
+      if (mrfwr_rfc0.valid && mrfwr_rfc0.beat == 0) beat0_writes++;
+      if (mrfwr_rfc1.valid && mrfwr_rfc1.beat == 0) beat0_writes++;
       if (mrfwr_lsu.valid && mrfwr_lsu.ready && mrfwr_lsu.beat == 0) beat0_writes++;
       if (mrfwr_ctrl.valid && mrfwr_ctrl.ready && mrfwr_ctrl.beat == 0) beat0_writes++;
       if (queued_twice()) cover_pairs++;
@@ -924,10 +938,13 @@ module tb_regpath;
         stat_drained += drained;
         if (drained > stat_peak) stat_peak = drained;
       end
-      check_cause(mrfwr_rfc0.valid && mrfwr_rfc0.ready, mrfwr_rfc0.warp, mrfwr_rfc0.seq, mrfwr_rfc0.cause);
-      check_cause(mrfwr_rfc1.valid && mrfwr_rfc1.ready, mrfwr_rfc1.warp, mrfwr_rfc1.seq, mrfwr_rfc1.cause);
-      if (mrfwr_rfc0.valid && !mrfwr_rfc0.ready) fail("rfc0 write raised without ready");
-      if (mrfwr_rfc1.valid && !mrfwr_rfc1.ready) fail("rfc1 write raised without ready");
+      // The RFC ports push on the credit of the cycle before
+      check_cause(mrfwr_rfc0.valid, mrfwr_rfc0.warp, mrfwr_rfc0.seq, mrfwr_rfc0.cause);
+      check_cause(mrfwr_rfc1.valid, mrfwr_rfc1.warp, mrfwr_rfc1.seq, mrfwr_rfc1.cause);
+      if (mrfwr_rfc0.valid && !rfc0_credit) fail("rfc0 write raised without a credit");
+      if (mrfwr_rfc1.valid && !rfc1_credit) fail("rfc1 write raised without a credit");
+      rfc0_credit = mrfwr_rfc0.ready;
+      rfc1_credit = mrfwr_rfc1.ready;
 
       // Dispatch checks
       if (exec_alu.valid && exec_alu.ready)
@@ -943,22 +960,30 @@ module tb_regpath;
       exec_div.ready <= ($urandom % 100) < exec_ready_pct[U_DIV];
       exec_lsu.ready <= ($urandom % 100) < exec_ready_pct[U_LSU];
 
-      // Write-back ports: completion, beats, done
+      // Write-back ports: beats, then completion through done. The RFC
+      // buffers results, so done follows the last beat by a few cycles, in
+      // the port's order.
       for (int p = 0; p < n_units; p++) begin
-        if (wb_fire(p)) begin
-          int key;
-          key = port_key[p];
-          if (port_data_phase[p]) apply_beat(key, port_beat[p], recs[key].ti.mask);
-          if (!done.valid[p] && (!port_data_phase[p] || port_beat[p] == BEATS - 1)) begin
-            fail($sformatf("port %0d: last beat taken without done", p));
-          end
-          if (!port_data_phase[p] || port_beat[p] == BEATS - 1) begin
+        if (done.valid[p]) begin
+          if (done_wait[p].size() == 0) begin
+            fail($sformatf("port %0d: done without a last beat", p));
+          end else begin
+            int key;
+            key = done_wait[p].pop_front();
             if (done.warp[p] != warp_t'(recs[key].warp) || done.rd_en[p] != recs[key].ti.rd_en ||
                 (recs[key].ti.rd_en && done.rd[p] != reg_t'(recs[key].ti.rd))) begin
               fail($sformatf("port %0d: done carries the wrong instruction", p));
             end
-            drive_wb(p, 1'b0, recs[key], 0, 1'b0, 1'b0);
             complete(key);
+          end
+        end
+        if (wb_fire(p)) begin
+          int key;
+          key = port_key[p];
+          if (port_data_phase[p]) apply_beat(key, port_beat[p], recs[key].ti.mask);
+          if (!port_data_phase[p] || port_beat[p] == BEATS - 1) begin
+            drive_wb(p, 1'b0, recs[key], 0, 1'b0, 1'b0);
+            done_wait[p].push_back(key);
             port_busy[p] = 1'b0;
           end else begin
             port_beat[p]++;
@@ -970,8 +995,6 @@ module tb_regpath;
               drive_wb(p, 1'b0, recs[key], port_beat[p], 1'b1, port_beat[p] == BEATS - 1);
             end
           end
-        end else if (done.valid[p]) begin
-          fail($sformatf("port %0d: done without a last beat", p));
         end else if (port_busy[p] && !wb_valid(p)) begin
           if (port_gap[p] > 0) port_gap[p]--;
           if (port_gap[p] == 0) begin
@@ -1027,7 +1050,9 @@ module tb_regpath;
       end
 
       // Global load data through the LSU write port, then completion
-      if (fill_on && u_mrf.wq_count == $size(u_mrf.wq_entry_valid)) fill_cycles++;
+      // Full means every place held or promised to the RFC ports as a credit
+      if (fill_on && int'(u_mrf.wq_count) + $countones(u_mrf.u_wq.credit) == $size(u_mrf.wq_entry_valid))
+        fill_cycles++;
       if (mrfwr_lsu.valid && mrfwr_lsu.ready && gld_busy) begin
         apply_beat(gld_key, gld_beat, recs[gld_key].ti.mask);
         gld_beat++;
@@ -1336,8 +1361,11 @@ module tb_regpath;
     group_size.delete();
     for (int p = 0; p < n_units; p++) begin
       done_jobs[p].delete();
+      done_wait[p].delete();
       port_busy[p] = 1'b0;
     end
+    rfc0_credit = 1'b0;
+    rfc1_credit = 1'b0;
     for (int i = 0; i < ISSUE_W; i++) lane_busy[i] = 1'b0;
     gld_busy = 1'b0;
     fl_state = 0;
@@ -1804,7 +1832,8 @@ module tb_regpath;
       end
       for (int s = 0; s < RFC_SLOTS; s++) begin
         for (int k = 0; k < RFC_ENTRIES; k++) begin
-          if ((|u_rfc.hit_port[s][k]) && (|u_rfc.late_port[s][k])) push_hit_land++;
+          if (u_rfc.entry_written[s][k] && !u_rfc.entry_alloc[s][k] && (|u_rfc.late_port[s][k]))
+            push_hit_land++;
         end
       end
     end
@@ -1983,9 +2012,88 @@ module tb_regpath;
     case_deadline = 0;
   endtask
 
+  // Directed, design review H1: an eviction followed in the next cycles by
+  // reads of the victim register in the same warp. The warp is relaunched
+  // first, so the victim has never reached the MRF and its written bit is
+  // clear. A read that R1 turns into a miss in the eviction's W cycle reaches
+  // the MRF while the write sits in the RFC's output register, and it must
+  // wait for that write instead of reading an unwritten zero.
+  int h1_meets;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < ISSUE_W; i++) begin
+        if (operand.valid[i] && operand.ready[i]) begin
+          for (int j = 0; j < 3; j++) begin
+            reg_t source;
+            source = (j == 0) ? operand.inst[i].uop.rs1 : (j == 1) ? operand.inst[i].uop.rs2 :
+                                                            operand.inst[i].uop.rs3;
+            if (((j == 0) ? operand.inst[i].uop.rs1_en : (j == 1) ? operand.inst[i].uop.rs2_en :
+                                                          operand.inst[i].uop.rs3_en) &&
+                !operand.hit[i][j]) begin
+              if ((mrfwr_rfc0.valid && mrfwr_rfc0.warp == operand.inst[i].warp &&
+                   mrfwr_rfc0.rd == source &&
+                   !u_mrf.u_wq.written_q[mrfwr_rfc0.warp][mrfwr_rfc0.rd][mrfwr_rfc0.beat]) ||
+                  (mrfwr_rfc1.valid && mrfwr_rfc1.warp == operand.inst[i].warp &&
+                   mrfwr_rfc1.rd == source &&
+                   !u_mrf.u_wq.written_q[mrfwr_rfc1.warp][mrfwr_rfc1.rd][mrfwr_rfc1.beat])) begin
+                h1_meets++;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic directed_evict_read();
+    int w;
+    tinst_t ti;
+    int saved_issue_pct;
+    int saved_ready_pct[UNITS];
+    w = 3;
+    case_name = "H1";
+    h1_meets = 0;
+
+    // Full issue and dispatch rates keep the gap to the read exact
+    saved_issue_pct = issue_pct;
+    issue_pct = 100;
+    for (int p = 0; p < n_units; p++) begin
+      saved_ready_pct[p] = exec_ready_pct[p];
+      exec_ready_pct[p] = 100;
+    end
+    for (int round = 0; round < 12; round++) begin
+      flush_all();
+      launch_all();
+      case_deadline = cycle + 20000;
+      prog[w].push_back(make_inst(K_PROMOTE, -1, -1, -1, -1, '1));
+      for (int r = 1; r <= RFC_ENTRIES; r++) prog[w].push_back(make_inst(K_ALU, r, -1, -1, -1, '1));
+      run_program(w);
+
+      // x7 takes entry 0 from x1, and one read of x1 issues a swept number
+      // of cycles later. The warp is held until then, so the read finds R1
+      // and R2 empty. A read that waited in R1 before x7's W cycle would pin
+      // x1, so the sweep looks for the read reaching R1 in that cycle.
+      prog[w].push_back(make_inst(K_ALU, 7, -1, -1, -1, '1));
+      while (prog[w].size() != 0) @(posedge clk);
+      frozen[w] = 1'b1;
+      prog[w].push_back(make_inst(K_ALU, -1, 1, -1, -1, '1));
+      repeat (round) @(posedge clk);
+      frozen[w] = 1'b0;
+      run_program(w);
+      drain();
+    end
+    issue_pct = saved_issue_pct;
+    for (int p = 0; p < n_units; p++) exec_ready_pct[p] = saved_ready_pct[p];
+    case_deadline = 0;
+    $display("H1 case: %0d reads met their register in the RFC's write-queue register", h1_meets);
+    if (h1_meets == 0) fail("H1 case: no read met its register on the way into the write queue");
+  endtask
+
   // Directed, design review V3: an FADD of x1 (partly filled, so merged
   // first), x2 and x3 pins three of the warp's six entries in R2 while four
-  // results of the warp allocate in one cycle. Three victims are left, so
+  // results of the warp allocate in one cycle. The results are let go when
+  // the FADD issues, because each spends a cycle in the RFC's input buffer. Three victims are left, so
   // one port waits until R2 has read and the pins end.
   int v3_warp = -1;
   bit v3_armed;
@@ -1995,17 +2103,15 @@ module tb_regpath;
     if (rst_n && v3_warp >= 0) begin
       logic [RFC_ENTRIES-1:0] pinned;
       for (int i = 0; i < ISSUE_W; i++) begin
-        if (v3_armed && u_rfc.r1_valid[i] && u_rfc.u_rstage.r1_inst[i].warp == warp_t'(v3_warp) &&
-            u_rfc.u_rstage.r1_inst[i].uop.unit == UNIT_FPU) begin
+        if (v3_armed && issue.valid[i] && issue.ready[i] && issue.inst[i].warp == warp_t'(v3_warp) &&
+            issue.inst[i].uop.unit == UNIT_FPU) begin
           gate_group = 0;
           v3_armed   = 1'b0;
         end
       end
+      // The victim choice excludes the pins registered a cycle ahead
       for (int p = 0; p < n_units; p++) begin
-        pinned = '0;
-        for (int i = 0; i < ISSUE_W; i++) begin
-          if (u_rfc.r2_inst[i].slot == u_rfc.w_slot[p]) pinned = pinned | u_rfc.r2_pin[i];
-        end
+        pinned = u_rfc.pinned[u_rfc.w_slot[p]];
         if (u_rfc.w_valid[p] && u_rfc.w_warp[p] == warp_t'(v3_warp) &&
             u_rfc.w_kind[p] == aby_rfc_pkg::WB_ALLOC && !u_rfc.w_victim_found[p] && pinned != '0) begin
           v3_wait++;
@@ -2575,6 +2681,7 @@ module tb_regpath;
     directed_held_flush();
     directed_held_beats_flush();
     directed_held_flush_overlap();
+    directed_evict_read();
     flush_all();
     check_mrf();
     report_counters("directed");
@@ -2630,8 +2737,8 @@ module tb_regpath;
     run_burst("burst full", 400, 100, 1, 1'b1);
     burst_fill = 1'b0;
     fill_on = 1'b0;
-    $display("burst full: %0d four-port pushes, %0d cycles with the write queue full", fill_pushes,
-             fill_cycles);
+    $display("burst full: %0d fill pushes, %0d cycles with every write-queue place held or promised",
+             fill_pushes, fill_cycles);
     if (fill_cycles == 0) fail("the write queue never filled");
     check_mrf();
     report_counters("burst");

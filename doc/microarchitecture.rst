@@ -1178,7 +1178,7 @@ bound checker where it carries invariants.
    * - ``aby_rfc_tags``
      - tags, valid, dirty, pending, filled and dead masks and FIFO pointers of every slot, victim candidates ranked per slot
    * - ``aby_rfc_rstage``
-     - R1 and R2 of each issue lane, the hold register, ``issue.ready``
+     - R1 and R2 of each issue lane, R2's registered offer, hits and data, ``issue.ready``
    * - ``aby_rfc_wb_buffer``
      - three-place input buffer of one write-back port, one per port
    * - ``aby_rfc_wstage``
@@ -1199,12 +1199,16 @@ The R stage is two cycles, R1 and R2, in each issue lane. R1 compares the
 sources of the instruction against its warp's slot and registers what it
 found: for each source a hit entry (one-hot) or a miss, the entries to merge,
 the load's destination entry and whether it must be written back, and the
-entries its DEAD hint names. R2 works only from those registers. It reads
-the data of each hit by its registered entry, makes the R-stage write-queue
-pushes, applies the DEAD hint and the load's removal, and offers the
-instruction to the collectors as before, with the hit bits and the data on
-``aby_operand_if``. The tag compares and cover checks therefore never share a
-path with the data select, the write-queue grant or the collector decision.
+entries its DEAD hint names. In the cycle the instruction moves to R2, the
+data of each hit is read by the entry R1 keeps and registered with it. R2
+works only from those registers. It makes the R-stage write-queue pushes,
+applies the DEAD hint and the load's removal, and offers the instruction to
+the collectors with the hit bits and the data on ``aby_operand_if``, all
+straight from flops. The offer itself is a flop, set a cycle ahead from
+R2's next state and the flush walker's next state, and
+``aby_rfc_rstage_checker`` asserts that it equals R2 with its pushes made
+and no flush on its slot. The tag compares and cover checks therefore never
+share a path with the write-queue grant or the collector decision.
 
 R1 matches only when the slot's owner is the instruction's own warp and no
 flush is running on the slot, so an instruction of a killed warp whose slot
@@ -1221,11 +1225,11 @@ scoreboard holds every source and destination of an issued instruction free
 of results in flight.
 
 Every R2 action on an entry happens in R2's first offered cycle, the cycle
-in which the instruction is first offered to the collectors. In that cycle the data is
-read, the DEAD hint sets dead bits and frees entries, and a load's
-destination entry is dropped. If no collector or dispatch register takes the
-instruction, the read data is captured in a hold register of the lane, and
-the instruction is offered from it in the following cycles. The
+in which the instruction is first offered to the collectors. In that cycle
+the DEAD hint sets dead bits and frees entries, and a load's destination
+entry is dropped. The hit data was read a cycle or more earlier and cannot
+have changed since, because its entries are pinned and the scoreboard keeps
+every write of a source away. The
 R-stage write-backs (merges and a load's spill) come before that cycle,
 because they need write-queue places. R2 makes them first, one entry a cycle
 as the single-cycle R stage did, and its first offered cycle follows the last

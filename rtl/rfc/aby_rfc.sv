@@ -67,6 +67,8 @@ module aby_rfc
   rfc_entry_t flush_entry;
   logic flush_grant;
   logic flush_step;
+  logic flush_busy_next;
+  rfc_slot_t flush_slot_next;
 
   // R stages
   logic [ISSUE_W-1:0] r1_valid;
@@ -76,7 +78,6 @@ module aby_rfc
   logic [ISSUE_W-1:0] r2_fire;
   logic [ISSUE_W-1:0][SOURCES-1:0] r2_src_en;
   logic [ISSUE_W-1:0][SOURCES-1:0] r2_hit;
-  rfc_entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r2_hit_entry;
   rfc_entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r2_dead_entry;
   rfc_entry_mask_t [ISSUE_W-1:0] r2_dead_free;
   rfc_entry_mask_t [ISSUE_W-1:0] r2_merge_entry;
@@ -88,6 +89,8 @@ module aby_rfc
   logic [ISSUE_W-1:0] r2_wb_grant;
   rfc_entry_mask_t [ISSUE_W-1:0] r2_pin;
   warp_data_t [ISSUE_W-1:0][SOURCES-1:0] r2_read;
+  rfc_slot_t [ISSUE_W-1:0] r1_read_slot;
+  rfc_entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r1_read_entry;
 
   // Input buffers and W stage
   logic [PORTS-1:0] in_valid;
@@ -98,7 +101,6 @@ module aby_rfc
   logic [PORTS-1:0] w_rd_en;
   logic [PORTS-1:0] w_fma_acc;
   logic [PORTS-1:0] w_global_load;
-  logic [PORTS-1:0] w_long_done;
   beat_t [PORTS-1:0] w_beat;
   logic [PORTS-1:0] w_last;
   lane_data_t [PORTS-1:0] w_data;
@@ -201,7 +203,9 @@ module aby_rfc
       .flush_busy (flush_busy),
       .flush_slot (flush_slot),
       .flush_drop (flush_drop),
-      .flush_index(flush_index)
+      .flush_index(flush_index),
+      .flush_busy_next(flush_busy_next),
+      .flush_slot_next(flush_slot_next)
   );
 
   aby_rfc_tags u_tags (
@@ -241,6 +245,8 @@ module aby_rfc
       .flush_busy    (flush_busy),
       .flush_slot    (flush_slot),
       .flush_drop    (flush_drop),
+      .flush_busy_next(flush_busy_next),
+      .flush_slot_next(flush_slot_next),
       .bypass        (bypass),
       .valid         (valid),
       .pending       (pending),
@@ -257,7 +263,6 @@ module aby_rfc
       .r2_fire       (r2_fire),
       .r2_src_en     (r2_src_en),
       .r2_hit        (r2_hit),
-      .r2_hit_entry  (r2_hit_entry),
       .r2_dead_entry (r2_dead_entry),
       .r2_dead_free  (r2_dead_free),
       .r2_merge_entry(r2_merge_entry),
@@ -267,7 +272,9 @@ module aby_rfc
       .r2_wb_need    (r2_wb_need),
       .r2_wb_entry   (r2_wb_entry),
       .r2_pin        (r2_pin),
-      .pin_next      (pin_next)
+      .pin_next      (pin_next),
+      .r1_read_slot  (r1_read_slot),
+      .r1_read_entry (r1_read_entry)
   );
 
   aby_rfc_wstage u_wstage (
@@ -293,7 +300,6 @@ module aby_rfc
       .w_rd_en         (w_rd_en),
       .w_fma_acc       (w_fma_acc),
       .w_global_load   (w_global_load),
-      .w_long_done     (w_long_done),
       .w_beat          (w_beat),
       .w_last          (w_last),
       .w_data          (w_data),
@@ -411,9 +417,8 @@ module aby_rfc
       .late_port      (late_port),
       .late_threads   (late_threads),
       .late_data      (late_data),
-      .r2_act         (r2_act),
-      .r2_inst        (r2_inst),
-      .r2_hit_entry   (r2_hit_entry),
+      .r1_read_slot   (r1_read_slot),
+      .r1_read_entry  (r1_read_entry),
       .push_valid     (push_valid),
       .push_from_entry(push_from_entry),
       .push_slot      (push_slot),
@@ -451,21 +456,6 @@ module aby_rfc
     done.rd    <= w_rd;
     done.rd_en <= w_rd_en;
   end
-
-  // The load-store unit reports its long-latency completions to the
-  // scheduler, which counts them against done, so they go back to it in the
-  // cycle done reports them
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      wb_lsu.retire_long <= 1'b0;
-    end else begin
-      wb_lsu.retire_long <= w_accept[LSU_PORT] && w_last[LSU_PORT] && w_long_done[LSU_PORT];
-    end
-  end
-
-  assign wb_alu.retire_long = 1'b0;
-  assign wb_fpu.retire_long = 1'b0;
-  assign wb_div.retire_long = 1'b0;
 
   // Counters. Every enabled source is one hit or one miss, and reads of warps
   // without a slot or under bypass are misses. An elided write is an entry

@@ -10,9 +10,8 @@ module aby_rfc_data
     input  logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] late_port,
     input  mask_t           [RFC_PORTS-1:0]                              late_threads,
     input  lane_data_t      [RFC_PORTS-1:0]                              late_data,
-    input  logic            [  ISSUE_W-1:0]                              r2_act,
-    input  issue_t          [  ISSUE_W-1:0]                              r2_inst,
-    input  rfc_entry_mask_t [  ISSUE_W-1:0][RFC_SOURCES-1:0]             r2_hit_entry,
+    input  rfc_slot_t       [  ISSUE_W-1:0]                              r1_read_slot,
+    input  rfc_entry_mask_t [  ISSUE_W-1:0][RFC_SOURCES-1:0]             r1_read_entry,
     input  logic            [RFC_WRITES-1:0]                             push_valid,
     input  logic            [RFC_WRITES-1:0]                             push_from_entry,
     input  rfc_slot_t       [RFC_WRITES-1:0]                             push_slot,
@@ -31,14 +30,14 @@ module aby_rfc_data
   warp_data_t [RFC_SLOTS-1:0][READS-1:0] slot_read;
   warp_data_t [READS-1:0] read_data;
 
-  // R2 reads only in its first offered cycle, so the selects are quiet otherwise
+  // R1 reads only as it moves to R2, so the selects are quiet otherwise
   always_comb begin
     read_select = '0;
     for (int s = 0; s < RFC_SLOTS; s++) begin
       for (int i = 0; i < ISSUE_W; i++) begin
         for (int j = 0; j < SOURCES; j++) begin
-          if (r2_act[i] && r2_inst[i].slot == rfc_slot_t'(s) && (j != 2 || RFC_THIRD_READ[i])) begin
-            read_select[s][i*SOURCES+j] = r2_hit_entry[i][j];
+          if (r1_read_slot[i] == rfc_slot_t'(s)) begin
+            read_select[s][i*SOURCES+j] = r1_read_entry[i][j];
           end
         end
       end

@@ -17,7 +17,9 @@ module aby_rfc_flush
     output logic                                        flush_busy,
     output rfc_slot_t                                   flush_slot,
     output logic                                        flush_drop,
-    output logic           [  ENTRY_W-1:0]              flush_index
+    output logic           [  ENTRY_W-1:0]              flush_index,
+    output logic                                        flush_busy_next,
+    output rfc_slot_t                                   flush_slot_next
 );
 
   always_ff @(posedge clk) begin
@@ -49,6 +51,18 @@ module aby_rfc_flush
       end else if (flush_step) begin
         flush_index <= flush_index + 1'b1;
       end
+    end
+  end
+
+  // Walker state of the next cycle, for R2's registered offer
+  always_comb begin
+    flush_busy_next = flush_busy;
+    flush_slot_next = flush_slot;
+    if (slot.flush_valid && slot.flush_ready) begin
+      flush_busy_next = 1'b1;
+      flush_slot_next = slot.flush_slot;
+    end else if (flush_busy && (flush_drop || (flush_step && flush_index == ENTRY_W'(ENTRIES - 1)))) begin
+      flush_busy_next = 1'b0;
     end
   end
 

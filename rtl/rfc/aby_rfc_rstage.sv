@@ -1,9 +1,9 @@
 // RFC read stages R1 and R2 of each issue lane. R1 matches the sources of an
 // issued instruction against its warp's slot and registers a hit entry or a
 // miss per source, the entries to merge, the load's destination entry and the
-// DEAD hint's entries. R2 makes the R-stage pushes, then in its first offered
-// cycle reads the hit data by the registered entries, applies the DEAD hint
-// and the load's removal, and holds the data while it waits for a collector.
+// DEAD hint's entries, and the hit data read as it moves to R2. R2 makes the
+// R-stage pushes, then in its first offered cycle applies the DEAD hint and
+// the load's removal. Its offer, hits and data leave from registers.
 module aby_rfc_rstage
   import aby_pkg::*;
   import aby_rfc_pkg::*;
@@ -17,6 +17,8 @@ module aby_rfc_rstage
     input  logic                                                   flush_busy,
     input  rfc_slot_t                                              flush_slot,
     input  logic                                                   flush_drop,
+    input  logic                                                   flush_busy_next,
+    input  rfc_slot_t                                              flush_slot_next,
     input  logic                                                   bypass,
     input  rfc_entry_mask_t [RFC_SLOTS-1:0]                        valid,
     input  rfc_entry_mask_t [RFC_SLOTS-1:0]                        pending,
@@ -33,7 +35,6 @@ module aby_rfc_rstage
     output logic            [  ISSUE_W-1:0]                        r2_fire,
     output logic            [  ISSUE_W-1:0][RFC_SOURCES-1:0]       r2_src_en,
     output logic            [  ISSUE_W-1:0][RFC_SOURCES-1:0]       r2_hit,
-    output rfc_entry_mask_t [  ISSUE_W-1:0][RFC_SOURCES-1:0]       r2_hit_entry,
     output rfc_entry_mask_t [  ISSUE_W-1:0][RFC_SOURCES-1:0]       r2_dead_entry,
     output rfc_entry_mask_t [  ISSUE_W-1:0]                        r2_dead_free,
     output rfc_entry_mask_t [  ISSUE_W-1:0]                        r2_merge_entry,
@@ -43,7 +44,9 @@ module aby_rfc_rstage
     output logic            [  ISSUE_W-1:0]                        r2_wb_need,
     output rfc_entry_t      [  ISSUE_W-1:0]                        r2_wb_entry,
     output rfc_entry_mask_t [  ISSUE_W-1:0]                        r2_pin,
-    output rfc_entry_mask_t [RFC_SLOTS-1:0]                        pin_next
+    output rfc_entry_mask_t [RFC_SLOTS-1:0]                        pin_next,
+    output rfc_slot_t       [  ISSUE_W-1:0]                        r1_read_slot,
+    output rfc_entry_mask_t [  ISSUE_W-1:0][RFC_SOURCES-1:0]       r1_read_entry
 );
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
@@ -68,8 +71,15 @@ module aby_rfc_rstage
   reg_t [ISSUE_W-1:0][SOURCES-1:0] r1_src;
   logic [ISSUE_W-1:0][SOURCES-1:0] r1_src_en;
 
-  // R2 stage: registered entries, hold register
+  // R2 stage: registered entries, offer and hit data
+  rfc_entry_mask_t [ISSUE_W-1:0][SOURCES-1:0] r2_hit_entry;
   logic [ISSUE_W-1:0] r2_acted;
+  logic [ISSUE_W-1:0] r2_offer;
+  logic [ISSUE_W-1:0] r2_offer_next;
+  logic [ISSUE_W-1:0] r2_valid_next;
+  logic [ISSUE_W-1:0] r2_load_spill_next;
+  rfc_entry_mask_t [ISSUE_W-1:0] r2_merge_next;
+  issue_t [ISSUE_W-1:0] r2_inst_next;
   warp_data_t [ISSUE_W-1:0][SOURCES-1:0] r2_data;
   logic [ISSUE_W-1:0] r2_flush_wait;
   logic [ISSUE_W-1:0] r2_drop;
@@ -193,9 +203,8 @@ module aby_rfc_rstage
     end
   end
 
-  // R2 offers the instruction once its pushes are made. The first offered
-  // cycle reads the data and acts on the entries, later ones use the hold
-  // register.
+  // R2 offers the instruction once its pushes are made, and its first offered
+  // cycle acts on the entries.
   always_comb begin
     for (int i = 0; i < ISSUE_W; i++) begin
       rfc_slot_t s;
@@ -207,14 +216,10 @@ module aby_rfc_rstage
       r2_wb_entry[i] = r2_load_spill[i] ? rfc_entry_index(r2_load_entry[i]) :
                                           rfc_lowest_entry(r2_merge_entry[i]);
 
-      operand.valid[i] = r2_valid[i] && !r2_flush_wait[i] && !r2_load_spill[i] && r2_merge_entry[i] == '0;
-      r2_act[i] = operand.valid[i] && !r2_acted[i];
-      r2_fire[i] = operand.valid[i] && operand.ready[i];
-
-      for (int j = 0; j < SOURCES; j++) begin
-        r2_hit[i][j] = |r2_hit_entry[i][j];
-        operand.hit[i][j] = r2_hit[i][j];
-      end
+      operand.valid[i] = r2_offer[i];
+      r2_act[i] = r2_offer[i] && !r2_acted[i];
+      r2_fire[i] = r2_offer[i] && operand.ready[i];
+      operand.hit[i] = r2_hit[i];
 
       r2_pin[i] = r2_merge_entry[i] | r2_load_entry[i];
       r2_dead_named[i] = '0;
@@ -255,51 +260,92 @@ module aby_rfc_rstage
     end
   end
 
+  // R2 next state. The offer is registered from it, so it waits for the
+  // flush state and the pushes of the next cycle as well.
+  always_comb begin
+    for (int i = 0; i < ISSUE_W; i++) begin
+      rfc_slot_t s;
+      r2_valid_next[i] = r2_valid[i];
+      r2_load_spill_next[i] = r2_load_spill[i];
+      r2_merge_next[i] = r2_merge_entry[i];
+      r2_inst_next[i] = r2_inst[i];
+      if (r1_move[i]) begin
+        // Entries allocated or cleared in this cycle no longer hold what R1 matched
+        r2_valid_next[i] = 1'b1;
+        r2_inst_next[i] = r1_inst[i];
+        r2_merge_next[i] = r1_merge_entry[i] & ~r1_change[i];
+        r2_load_spill_next[i] = r1_load_spill[i] && (r1_load_entry[i] & ~r1_change[i]) != '0;
+      end else begin
+        if (r2_fire[i]) begin
+          r2_valid_next[i] = 1'b0;
+        end
+        // A dropped slot leaves R2 with misses only, unless it has acted
+        if (r2_drop[i] && !r2_acted[i]) begin
+          r2_merge_next[i] = '0;
+          r2_load_spill_next[i] = 1'b0;
+        end else if (r2_wb_grant[i]) begin
+          if (r2_load_spill[i]) begin
+            r2_load_spill_next[i] = 1'b0;
+          end else begin
+            r2_merge_next[i][r2_wb_entry[i]] = 1'b0;
+          end
+        end
+      end
+      s = r2_inst_next[i].slot;
+      r2_offer_next[i] = r2_valid_next[i] && !r2_load_spill_next[i] && r2_merge_next[i] == '0 &&
+                         !(r2_inst_next[i].has_slot && flush_busy_next && flush_slot_next == s);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r2_valid <= '0;
+      r2_offer <= '0;
       r2_acted <= '0;
+      r2_hit <= '0;
       r2_hit_entry <= '0;
       r2_merge_entry <= '0;
       r2_load_entry <= '0;
       r2_load_spill <= '0;
       r2_dead_entry <= '0;
     end else begin
+      r2_valid <= r2_valid_next;
+      r2_offer <= r2_offer_next;
+      r2_load_spill <= r2_load_spill_next;
+      r2_merge_entry <= r2_merge_next;
       for (int i = 0; i < ISSUE_W; i++) begin
         if (r1_move[i]) begin
-          // Entries allocated or cleared in this cycle no longer hold what R1 matched
-          r2_valid[i] <= 1'b1;
           r2_acted[i] <= 1'b0;
           for (int j = 0; j < SOURCES; j++) begin
-            r2_hit_entry[i][j] <= r1_hit_entry[i][j] & r1_hit_keep[i];
+            r2_hit_entry[i][j] <= r1_read_entry[i][j];
+            r2_hit[i][j] <= |r1_read_entry[i][j];
             r2_dead_entry[i][j] <= r1_dead_entry[i][j] & ~r1_change[i];
           end
-          r2_merge_entry[i] <= r1_merge_entry[i] & ~r1_change[i];
           r2_load_entry[i] <= r1_load_entry[i] & ~r1_change[i];
-          r2_load_spill[i] <= r1_load_spill[i] && (r1_load_entry[i] & ~r1_change[i]) != '0;
         end else begin
           if (r2_fire[i]) begin
-            r2_valid[i] <= 1'b0;
             r2_acted[i] <= 1'b0;
           end else if (r2_act[i]) begin
             r2_acted[i] <= 1'b1;
           end
-
-          // A dropped slot leaves R2 with misses only, unless the data is held
           if (r2_drop[i] && !r2_acted[i]) begin
             r2_hit_entry[i] <= '0;
+            r2_hit[i] <= '0;
             r2_dead_entry[i] <= '0;
-            r2_merge_entry[i] <= '0;
             r2_load_entry[i] <= '0;
-            r2_load_spill[i] <= 1'b0;
-          end else if (r2_wb_grant[i]) begin
-            if (r2_load_spill[i]) begin
-              r2_load_spill[i] <= 1'b0;
-            end else begin
-              r2_merge_entry[i][r2_wb_entry[i]] <= 1'b0;
-            end
           end
         end
+      end
+    end
+  end
+
+  // The hit data is read in R1's last cycle, from the entries R1 keeps
+  always_comb begin
+    for (int i = 0; i < ISSUE_W; i++) begin
+      r1_read_slot[i] = r1_inst[i].slot;
+      for (int j = 0; j < SOURCES; j++) begin
+        r1_read_entry[i][j] = (r1_move[i] && (j != 2 || RFC_THIRD_READ[i])) ?
+                              r1_hit_entry[i][j] & r1_hit_keep[i] : '0;
       end
     end
   end
@@ -308,20 +354,11 @@ module aby_rfc_rstage
     for (int i = 0; i < ISSUE_W; i++) begin
       if (r1_move[i]) begin
         r2_inst[i] <= r1_inst[i];
-      end
-      if (r2_act[i]) begin
         r2_data[i] <= r2_read[i];
       end
     end
   end
 
-
-  always_comb begin
-    for (int i = 0; i < ISSUE_W; i++) begin
-      for (int j = 0; j < SOURCES; j++) begin
-        operand.data[i][j] = r2_acted[i] ? r2_data[i][j] : r2_read[i][j];
-      end
-    end
-  end
+  assign operand.data = r2_data;
 
 endmodule

@@ -19,6 +19,9 @@ module aby_rfc_rstage_checker
     input issue_t          [  ISSUE_W-1:0]                       r2_inst,
     input logic            [  ISSUE_W-1:0]                       r2_act,
     input logic            [  ISSUE_W-1:0]                       r2_acted,
+    input logic            [  ISSUE_W-1:0]                       r2_flush_wait,
+    input logic            [  ISSUE_W-1:0]                       r2_load_spill,
+    input rfc_entry_mask_t [  ISSUE_W-1:0]                       r2_merge_entry,
     input logic            [  ISSUE_W-1:0]                       r2_wb_grant,
     input rfc_entry_mask_t [  ISSUE_W-1:0][RFC_SOURCES-1:0]      r2_hit_entry,
     input rfc_entry_mask_t [  ISSUE_W-1:0]                       r2_pin,
@@ -67,6 +70,12 @@ module aby_rfc_rstage_checker
       r2_acted[i] |-> !r2_act[i] && !r2_wb_grant[i] && r2_pin[i] == '0)
     else $error("aby_rfc: lane %0d acted on its entries after its first offered cycle", i);
 
+    // The registered offer is exactly R2 with its pushes made and no flush
+    assert property (@(posedge clk) disable iff (!rst_n)
+      operand_valid[i] == (r2_valid[i] && !r2_flush_wait[i] && !r2_load_spill[i] &&
+                           r2_merge_entry[i] == '0))
+    else $error("aby_rfc: registered offer of lane %0d disagrees with R2", i);
+
     // Issue and operand handshakes
     assert property (@(posedge clk) disable iff (!rst_n)
       issue_valid[i] && !issue_ready[i] |=> issue_valid[i] && $stable(issue_inst[i]))
@@ -104,6 +113,9 @@ bind aby_rfc_rstage aby_rfc_rstage_checker u_checker (
     .r2_inst      (r2_inst),
     .r2_act       (r2_act),
     .r2_acted     (r2_acted),
+    .r2_flush_wait(r2_flush_wait),
+    .r2_load_spill(r2_load_spill),
+    .r2_merge_entry(r2_merge_entry),
     .r2_wb_grant  (r2_wb_grant),
     .r2_hit_entry (r2_hit_entry),
     .r2_pin       (r2_pin),

@@ -80,6 +80,16 @@ module aby_rfc_wb_buffer
     end
   end
 
+  // A long-latency completion goes back to the unit in the cycle done
+  // reports it, a cycle after W takes its last beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb.retire_long <= 1'b0;
+    end else begin
+      wb.retire_long <= take && head.last && head.long_done;
+    end
+  end
+
   assign head_valid = held_valid[read_place];
   assign head = held[read_place];
 

@@ -29,7 +29,6 @@ module aby_rfc_wstage
     output logic            [RFC_PORTS-1:0]                       w_rd_en,
     output logic            [RFC_PORTS-1:0]                       w_fma_acc,
     output logic            [RFC_PORTS-1:0]                       w_global_load,
-    output logic            [RFC_PORTS-1:0]                       w_long_done,
     output beat_t           [RFC_PORTS-1:0]                       w_beat,
     output logic            [RFC_PORTS-1:0]                       w_last,
     output lane_data_t      [RFC_PORTS-1:0]                       w_data,
@@ -67,7 +66,6 @@ module aby_rfc_wstage
       w_wr_en[p] = in_result[p].wr_en;
       w_fma_acc[p] = in_result[p].fma_acc;
       w_global_load[p] = in_result[p].global_load;
-      w_long_done[p] = in_result[p].long_done;
       w_beat[p] = in_result[p].beat;
       w_last[p] = in_result[p].last;
       w_mask[p] = in_result[p].mask;

@@ -481,7 +481,7 @@ found row H1.
      - Warp 3's ``ADDI x7`` allocates at W and evicts a dirty x1 that has never been written to the MRF. The write-back sits in the RFC's new write-queue register for a cycle. A read of x1 that R1 matched in the W cycle loses its hit to the entry change and reaches the collectors in the next cycle, finds the written bit clear and takes x1 as zero. With an older value in the bank it would wait only because the collector searches the queue a cycle later.
      - critical
      - The RFC's write-queue ports push on credits, so a push in its register always lands. In the cycle it arrives ``aby_mrf_wq`` shows it to every search as a queued entry at the place it takes, and sets its written bit in the view that the collectors read, so a read waits for it exactly as for a queued write. The busy bits of warp exit include it too.
-     - ``dv/unit/regpath`` directed case ``directed_evict_read`` (x1 to x6 written after a relaunch, x7 evicts x1, then one read of x1 after a gap swept from 0 to 15 instructions until it reaches R1 in x7's W cycle; the case requires such a read), both builds. It fails on a copy of ``aby_mrf_wq.sv`` without the search of the arriving pushes, outside the repository
+     - ``dv/unit/regpath`` directed case ``directed_evict_read`` (x1 to x6 written after a relaunch, x7 evicts x1, then one read of x1 after a gap swept from 0 to 15 instructions until it reaches R1 in x7's W cycle; the case requires such a read), both builds. The whole test fails in the small build on a copy of ``aby_mrf_wq.sv`` that leaves the arriving pushes out of the written bits, outside the repository, where a first-write eviction is already read back as zero in an earlier directed case
 
 Issue behind an address check
 -----------------------------

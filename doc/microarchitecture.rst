@@ -1635,25 +1635,25 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - levels
      - plan
    * - RFC source read into a collector
-     - R1: slot select of the tags and filled masks, 6-bit compares beside the filled-mask cover check, hit one-hot into a flop. R2: registered one-hot, 6-way select inside the slot, 8-way OR of the slots, hold-register mux, collector data mux
-     - R1 about 14, R2 about 8, with the registered selects driving about 6,000 mux inputs
-     - Built as the two-stage read (R1 and R2 above). Adds one cycle from I to X for every instruction.
+     - R1: slot select of the tags and filled masks, 6-bit compares beside the filled-mask cover check, entry change mask, then the 6-way select inside the slot and the OR of the slots into R2's data register. R2: its offer, hit and data registers straight onto ``aby_operand_if``
+     - R1 about 22, with the kept entries driving about 6,000 mux inputs. R2 none
+     - Built as the two-stage read with the data read as R1 moves. Adds one cycle from I to X for every instruction, and R2's outputs meet the 200 ps sending budget of a registered port.
    * - RFC hit to ``issue.ready``
-     - registered hits of R2, written-bit lookup (3,072 bits by warp and register), collector need, free-collector check, ``operand.ready``, R2 accept, R1 move, then the scheduler's issue logic
-     - about 14 in the register path
-     - The source match is off this path, because R2 offers from flops.
+     - ``operand.ready``, R2 accept, R1 move, ``issue.ready``
+     - about 4 in the register path
+     - A ready chain through the unit, with 1,100 ps receiving and 900 ps sending budgets on its two ends.
    * - R-stage write-back into a write-queue port
-     - registered merge and spill entries of R2, lowest entry, grant count over the flush walker, R2 lanes and W-stage ports, port entry select, slot read of 1,024 bits
-     - about 20
-     - The single-cycle R stage ran the source match into this path (105 cells in ``make synth``). R2's registered masks take it out, and the victim choice no longer takes R-stage hold-backs. Each push takes one cycle in R2 before the first offered cycle.
+     - registered merge and spill entries of R2, lowest entry, grant count over the flush walker, R2 lanes and W-stage ports (picked by the credits at the end), port field select, into the port registers
+     - about 16
+     - The port registers carry the push a cycle after its grant, and the push stage reads the entry then.
    * - W-stage result into a write-queue port
-     - port warp against the slot owners and destination against the slot's tags, hit and kind, count of lower allocating ports, skip of candidates hit in the cycle (candidates ranked from flops alongside), victim and its live threads and register by the one-hot entry, grant count over the flush walker, R2 lanes and W-stage ports, port select of register, mask and cause, and ``wb.ready``
-     - about 40, ports on both ends
-     - The push stage takes the victim's data read and the queue's data entry write out of the path. The rest still fails by the review's estimate (row W1), and the split of the W stage into a registered match and a grant stage is not built.
+     - buffered result's warp against the slot owners and destination against the slot's tags, hit and kind, count of lower allocating ports, skip of candidates hit in the cycle (ranked from flops and the registered pins alongside), victim and its live threads and register by the one-hot entry, grant count, port field select, into the port registers and the buffer's read pointer
+     - about 35, flops on both ends
+     - Starts at the input buffers and ends at the port registers, so no port of another unit is on it. The credits (the write queue's readies) enter only at the final pick between the grants for one place and for two.
    * - Push stage into a write-queue port's data
-     - registered slot, entry and beat, 6-way select inside the slot, OR of the slots, beat select, port data
+     - registered slot, entry and beat, 6-way select inside the slot, OR of the slots, beat select, into the data register
      - about 9
-     - Built. Every push's data comes one cycle after its grant, and allocations land their data in the RFC one cycle late.
+     - Built. The data reaches the port one cycle after ``valid``, and every data write of W lands in the RFC one cycle late.
    * - MRF write row
      - oldest entry of the bank, 8-entry select, warp times rows per warp, row add, bank row mux, address pins of 32 macros
      - about 23, plus macro setup
@@ -1681,19 +1681,21 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - Done without a new stage. The outcome leaves from the stage 1 flops, and the compare that used to follow stage 2 now follows stage 1.
 
 Synthesis of the two-stage read (``make synth SYN_SMALL= SYN_LARGE=aby_rfc``,
-large build) gives -1,959.2 ps. The R-side paths are gone, and the worst
-paths now start at a write-back port's warp and run through the W stage's
-slot and tag match, victim choice and write-queue grant into the data of
-write-queue port 0, 87 cells deep. They need the W stage's write-queue
-pushes registered in the way R2's are.
+large build) gave -1,959.2 ps, and with the push stage the unit missed by
+724.3 ps (1,230,899 cells), with R2's registered hit entries reaching the
+write-queue ports' valid and register fields through the victim ranks.
 
-With the push stage the unit misses by 724.3 ps (1,230,899 cells). The ten
-worst paths start at one of R2's registered hit entries and end at the
-valid, beat, register, mask and sequence outputs of the two write-queue
-ports, 62 cells deep. In the RTL those entries pin victims, so the path
-likely runs through the victim ranks, the W stage's victim choice and the
-write-queue grant. Ranking the victims from a registered exclusion mask,
-computed a cycle ahead, is the next step.
+Under the boundary budgets every output of the RFC must come from a flop and
+every input has 1,800 ps. The write-queue ports now leave from the push
+registers on credits, each write-back port enters through its buffer, the
+victim ranks take pins registered a cycle ahead, and ``done`` is a flop. An
+intermediate build with those changes and with R2 still offering
+combinationally gave -819.3 ps (794,833 cells, 77,111 flops). All ten worst
+paths ran from the flush walker's slot register through R2's flush wait and
+the hit-data read into ``operand.data``, 24 cells arriving at 1,019 ps
+against the 200 ps that a registered port has. None of them started at a
+write-back port or ended at a write-queue port. R2 now registers its offer,
+hits and data, so that path ends at R2's data register.
 
 One change was cheap and safe enough to make before measured figures. The
 beat of a small-build read is ORed into the collector's row rather than

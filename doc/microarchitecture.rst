@@ -185,14 +185,20 @@ Write-back (``aby_wb_if``)
   ``done`` uses the same numbering. A unit holds its result while ``ready``
   is low. The integer and FP lanes keep one more beat in a skid register
   behind a held result, so their ``exec.ready`` comes from flops and does not
-  follow ``wb.ready`` in the same cycle. A divergent JALR writes its link value only for the lanes that
+  follow ``wb.ready`` in the same cycle. The RFC takes each port into a
+  three-place buffer whose ``ready`` is its own fill state, so a result
+  reaches W one cycle after its handshake at the earliest. A load-store
+  completion that the address check reported long carries ``long_done``, and
+  the RFC hands it back as ``retire_long`` with its warp (``retire_warp``) in
+  the cycle ``done`` reports it, which is when the load-store unit raises
+  ``done_long`` toward the scheduler. A divergent JALR writes its link value only for the lanes that
   jump (``mask`` narrowed to them), and its result never allocates an RFC
   entry on a miss (``fma_acc`` set), because the group is known only after
   the last beat.
 
 Completion (``aby_done_if``)
-  One entry per write-back port, valid in the cycle that the final beat of an
-  instruction is written. The scheduler clears the scoreboard bit of ``rd``
+  One entry per write-back port, valid from a register in the cycle after
+  the final beat of an instruction is taken at W. The scheduler clears the scoreboard bit of ``rd``
   when ``rd_en`` is set and counts the instruction as finished.
 
 MRF write queue (``aby_mrfwr_if``)
@@ -200,12 +206,18 @@ MRF write queue (``aby_mrfwr_if``)
   warp register reach the banks in the order they were accepted, across all
   ports in the order rfc0, rfc1, lsu, ctrl within a cycle. Writes of
   different registers may pass each other. Reads of a register with a
-  queued write wait for it. Port k is ready when at least k + 1 entries are
-  free, so ``ready`` does not depend on ``valid``. A producer enqueues every
-  beat of a register write, beat 0 included, and writes from the control
-  unit always fill the whole row. On the two RFC ports ``data`` comes one
-  cycle after the handshake that carries the rest of the write, and the queue
-  does not retire the entry before its data is in.
+  queued write wait for it. The two RFC ports push on credits. Their
+  ``ready`` is a register of the queue, and a ``ready`` in one cycle lets the
+  RFC raise ``valid`` in the next, which the queue then always takes (port 1
+  has a credit only when port 0 has one). The queue gives a credit only when
+  the entries left after the cycle, less the credits already given, cover
+  it. The load-store port is ready when an entry is free beyond the credits
+  given and the RFC pushes of the cycle, and the control port when two are,
+  so these readies do not depend on their own ``valid``. A producer enqueues
+  every beat of a register write, beat 0 included, and writes from the
+  control unit always fill the whole row. On the two RFC ports ``data`` comes
+  one cycle after ``valid``, and the queue retires such an entry at the
+  earliest in the cycle its data arrives, taking the data from the port.
 
 Slots (``aby_slot_if``)
   The scheduler gives RFC slot s to warp w with ``assign_valid``. A flush of
@@ -1242,9 +1254,9 @@ merging entry), after the flush walker and before the write-back ports.
 RFC modules
 ~~~~~~~~~~~
 
-``aby_rfc`` arbitrates the two write-queue ports and drives the entry
-updates. The rest of the unit sits in five modules below it, each with its
-own bound checker where it carries invariants.
+``aby_rfc`` connects the parts below, registers the pins of the victim
+choice and the completions, and counts the events. Each part has its own
+bound checker where it carries invariants.
 
 .. list-table::
    :header-rows: 1
@@ -1254,13 +1266,19 @@ own bound checker where it carries invariants.
    * - ``aby_rfc_tags``
      - tags, valid, dirty, pending, filled and dead masks and FIFO pointers of every slot, victim candidates ranked per slot
    * - ``aby_rfc_rstage``
-     - R1 and R2 of each issue lane, the hold register, ``issue.ready``
+     - R1 and R2 of each issue lane, R2's registered offer, hits and data, ``issue.ready``
+   * - ``aby_rfc_wb_buffer``
+     - three-place input buffer of one write-back port, one per port
    * - ``aby_rfc_wstage``
-     - write-back port gather, the W-stage match and each port's victim
+     - the W-stage match of each buffered result and each port's victim
+   * - ``aby_rfc_queue``
+     - write-queue arbitration, the push stage and the registered write-queue ports
+   * - ``aby_rfc_update``
+     - entry updates of a cycle and the registered data write of each port
    * - ``aby_rfc_flush``
      - slot ownership and the flush walker
    * - ``aby_rfc_data``
-     - slot data (``aby_rfc_slot_data``, one per slot) with its read selects and the push stage's read of the entries it sends
+     - slot data (``aby_rfc_slot_data``, one per slot) with its clock gates, its read selects and the push stage's read of the entries it sends
 
 Two-stage read
 ~~~~~~~~~~~~~~
@@ -1269,12 +1287,16 @@ The R stage is two cycles, R1 and R2, in each issue lane. R1 compares the
 sources of the instruction against its warp's slot and registers what it
 found: for each source a hit entry (one-hot) or a miss, the entries to merge,
 the load's destination entry and whether it must be written back, and the
-entries its DEAD hint names. R2 works only from those registers. It reads
-the data of each hit by its registered entry, makes the R-stage write-queue
-pushes, applies the DEAD hint and the load's removal, and offers the
-instruction to the collectors as before, with the hit bits and the data on
-``aby_operand_if``. The tag compares and cover checks therefore never share a
-path with the data select, the write-queue grant or the collector decision.
+entries its DEAD hint names. In the cycle the instruction moves to R2, the
+data of each hit is read by the entry R1 keeps and registered with it. R2
+works only from those registers. It makes the R-stage write-queue pushes,
+applies the DEAD hint and the load's removal, and offers the instruction to
+the collectors with the hit bits and the data on ``aby_operand_if``, all
+straight from flops. The offer itself is a flop, set a cycle ahead from
+R2's next state and the flush walker's next state, and
+``aby_rfc_rstage_checker`` asserts that it equals R2 with its pushes made
+and no flush on its slot. The tag compares and cover checks therefore never
+share a path with the write-queue grant or the collector decision.
 
 R1 matches only when the slot's owner is the instruction's own warp and no
 flush is running on the slot, so an instruction of a killed warp whose slot
@@ -1284,17 +1306,18 @@ allocation, a flush step, a slot drop or an R2 removal can change an entry in
 that same cycle, so every registered entry is cleared if its entry is
 allocated or cleared in that cycle. A source whose entry was taken this way
 becomes a miss and reads the MRF, where the victim's write-back or the
-flushed value is already queued, since a victim's write is queued in the
-cycle it is taken (its data follows a cycle later, see Push stage). A W-stage write that hits a matched entry cannot occur, because the
+flushed value is already visible to the read. The write reaches the queue a
+cycle after it is taken, and in that cycle the queue shows it to reads as if
+it were queued (see Push stage). A W-stage write that hits a matched entry cannot occur, because the
 scoreboard holds every source and destination of an issued instruction free
 of results in flight.
 
 Every R2 action on an entry happens in R2's first offered cycle, the cycle
-in which the instruction is first offered to the collectors. In that cycle the data is
-read, the DEAD hint sets dead bits and frees entries, and a load's
-destination entry is dropped. If no collector or dispatch register takes the
-instruction, the read data is captured in a hold register of the lane, and
-the instruction is offered from it in the following cycles. The
+in which the instruction is first offered to the collectors. In that cycle
+the DEAD hint sets dead bits and frees entries, and a load's destination
+entry is dropped. The hit data was read a cycle or more earlier and cannot
+have changed since, because its entries are pinned and the scoreboard keeps
+every write of a source away. The
 R-stage write-backs (merges and a load's spill) come before that cycle,
 because they need write-queue places. R2 makes them first, one entry a cycle
 as the single-cycle R stage did, and its first offered cycle follows the last
@@ -1345,64 +1368,107 @@ R2 is empty or its instruction is accepted in that cycle, and ``issue.ready``
 is high when R1 is empty or moves. A stream of instructions therefore still
 takes one instruction a cycle per issue lane, and the MRF's collectors and
 dispatch registers see the same handshake as before, with the data arriving
-with ``valid``. Each instruction takes one more cycle from I to X. The
-scoreboard still releases a register when its result completes at W, and a
-dependent instruction issues after that as before, so the release time and
-the scheduler's issue and promotion bounds are unchanged. The added cycle
-lengthens a warp's short-latency work in flight by one cycle and so adds one
-cycle to D_short.
+with ``valid``. Each instruction takes one more cycle from I to X. The added
+cycle lengthens a warp's short-latency work in flight by one cycle and so
+adds one cycle to D_short.
 
 Push stage
 ~~~~~~~~~~
 
-The W stage grants write-queue places in its own cycle, but the data of a
-push follows a cycle later from a registered push stage. In the grant cycle
-the queue takes the warp, register, beat, lane mask, sequence number and
-cause of each push, so its search, its written bits, its age order and the
-warps' busy bits are exactly what they were before. The push stage holds,
-for each of the two RFC ports, whether the push comes from an entry, the
-slot, entry and beat it reads, and the result itself for a direct write. In
-the next cycle it reads the entry through the port's read select and drives
-``data``. The queue writes that data into the entry it allocated and keeps
-the entry off its bank's head for that one cycle. When a bank's oldest entry
-is still waiting for its data, the bank writes nothing that cycle, because
-taking the next oldest could reorder two writes of one register.
+The W stage grants write-queue places in its own cycle against the queue's
+credits, and every push then leaves the RFC from registers. In the cycle
+after the grant the push stage drives the warp, register, beat, lane mask,
+sequence number and cause of each push onto its port, and reads the entry a
+sent register comes from through the port's read select. The data goes into
+a register and reaches the port one cycle after ``valid``. The queue writes
+that data into the entry it allocated, and a bank whose oldest entry is that
+push writes the data straight from the port in the same cycle. An entry is
+never skipped for a younger one, because that could reorder two writes of
+one register.
 
-An entry must still hold the old value when the push stage reads it. We get
-that by writing an allocation's data one cycle late as well. The tags,
-valid, dirty, filled and dead bits of an allocation change at the end of the
-W cycle as before, and the data lands at the end of the next cycle from a
-late-write register of the port. A hit writes its data in its own cycle. A
-hit and a late write reach one entry together only when the second beat of a
-small-build register follows its first beat at once, and then they write
-different threads. The late write is safe for the reads of the R
-stage, because nothing reads an entry in the cycle after its allocation. An
-R1 match in the allocation cycle is cleared by the entry change rule, an R2
-instruction that still has to read holds its entries pinned so they are
-never victims, and an R1 match one cycle later reads at R2 after the data
-has landed.
+A push spends the cycle after its grant in the RFC's port register. The
+queue shows it in that cycle to the read search, to the written bits that
+the collectors read and to the warps' busy bits, at the entry it is about to
+take, so every read, debug read and warp exit treats it exactly as a queued
+write (design review row H1). The credit makes sure the entry is free.
+
+An entry must still hold the old value when the push stage reads it. Every
+data write of the W stage, a hit as well as an allocation, is therefore
+registered with its port's threads and lane data and lands at the end of the
+next cycle. The tags, valid, dirty, filled and dead bits change at the end
+of the W cycle as before. A hit and an allocation of one entry never land
+together, because a hit on an entry allocated in the cycle before can only
+be the next beat of the same register, which reaches W a cycle later. The
+late write is safe for the reads of the R stage, because nothing reads an
+entry in the cycle after it is written. An R1 match in an allocation cycle is
+cleared by the entry change rule, an R2 instruction that still has to read
+holds its entries pinned so they are never victims, the scoreboard keeps
+reads of a register away until a cycle after its result's W, and an R1 match
+one cycle later reads at R2 after the data has landed.
 
 For example, warp 3 finishes ``FADD.S f5`` on the FP port in cycle t and
 misses in its slot. The FIFO victim is entry 0 with a dirty f9. In cycle t
-the entry's tag becomes f5 and the queue takes the write of f9 with its mask.
-In t+1 the push stage reads entry 0, which still holds f9, and sends it on
-port 1, and at the end of t+1 the value of f5 lands in entry 0. A read of f9
-issued at t+1 misses in the RFC and waits on the queued write, and a read of
-f5 matched at t+1 reads entry 0 at R2 in t+2.
+the entry's tag becomes f5 and port 1 is granted for f9. In t+1 the port
+register offers the write of f9 with its mask, the push stage reads entry 0,
+which still holds f9, and at the end of t+1 the value of f5 lands in entry
+0. In t+2 the data of f9 reaches the queue. A read of f9 matched at R1 in t
+misses, is offered to the collectors in t+1 and finds the write of f9 in the
+queue's view, and a read of f5 matched at t+1 reads entry 0 at R2 in t+2.
 
 The same holds for the other entries the push stage reads. A flushed entry
 or one pushed at R2 is freed in the grant cycle. An allocation that takes it
 in the next cycle lands one cycle after that, when the push stage has read
-it. An entry allocated in cycle t-1 can be a victim again in t, and its
-value from t-1 has landed by the time the push stage reads it in t+1.
+it. An entry written in cycle t-1 can be a victim in t, and its value from
+t-1 has landed by the time the push stage reads it in t+1.
 
-Victim candidates are ranked per slot from flops (FIFO pointer, valid and
-pending bits and the pins of R2), so the ranking runs alongside the W-stage
-match. Every entry gets a rank. The W stage then skips candidates that a
+Victim candidates are ranked per slot from flops, so the ranking runs
+alongside the W-stage match. The ranking excludes the pending entries and a
+registered pin mask, which is worked out a cycle ahead from the entries R1
+would bring into R2 and the entries R2 pins now. Leaving out R1's removals
+and R2's own act and pushes keeps the collector handshake and the grants off
+that path, at the cost of keeping an entry out of the choice for one cycle
+too many. ``aby_rfc_checker`` asserts that the registered mask covers every
+pin of R2. Every entry gets a rank. The W stage then skips candidates that a
 write of its own cycle hits and takes the usable candidate whose place among
 the usable ones equals the number of allocating ports of its slot below it.
 Skipping keeps the order of the remaining candidates, so the choice is the
 one the earlier ranking after the hits would have made.
+
+RFC boundary timing
+~~~~~~~~~~~~~~~~~~~
+
+Every output of the RFC toward another unit comes from a flop, and every
+result enters through the port's buffer, so three latencies are a cycle
+longer than the same-cycle design had them. The scoreboard therefore
+releases a register two cycles after its last beat's handshake at the
+earliest. Nothing in the scheduler waits for a fixed count of these cycles,
+and the load-store unit's ``done_long`` follows ``done`` through
+``retire_long``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - a result's handshake on ``aby_wb_if``
+     - its W cycle
+     - 1 or more (the buffer holds three results, and ``ready`` is low only while all three places are full)
+   * - W cycle of a result's last beat
+     - ``done`` and ``retire_long``
+     - 1
+   * - write-queue grant at W, R2 or the flush walker
+     - ``valid`` on ``mrfwr0`` or ``mrfwr1``
+     - 1
+   * - ``valid`` on an RFC write-queue port
+     - ``data`` of that push
+     - 1
+   * - ``ready`` (a credit) on an RFC write-queue port
+     - the push it allows
+     - 1
+   * - W cycle of a hit or an allocation
+     - its data in the slot
+     - 1
 
 The cause of each write-queue push does not change. A dirty victim is
 ``MRFWR_EVICT``, the flush walker ``MRFWR_FLUSH``, an R2 push of a load's
@@ -1418,8 +1484,8 @@ Every MRF write waits in the write queue (``aby_mrf_wq``) until its logical
 bank takes it. The queue is a pool of eight entries rather than a FIFO. A
 write takes the lowest free entry, up to four a cycle (one per port), and an
 age matrix records which of any two held entries came first. Each logical
-bank offers its own oldest entry to the bank arbiter (unless that entry is
-still waiting for its data, which lasts exactly one cycle), so up to ``MRF_BANKS``
+bank offers its own oldest entry to the bank arbiter (an RFC push whose data
+arrives in this cycle with that data taken from the port), so up to ``MRF_BANKS``
 writes retire in one cycle (four in the large build, two in the small build).
 A warp register lives in exactly one logical bank, so two writes of the same
 register always retire in the order they arrived, and that is the only order
@@ -1435,17 +1501,31 @@ with a queued write is not requested until that write has retired, so an
 evicted value is never read stale and late load data never lands under an
 older write-back. The queue also keeps the written bit of every register row.
 The first write of a row is stored with all lanes enabled and zeros in the
-lanes its mask leaves off. Port k is ready when at least k + 1 entries are
-free, whatever the other ports do.
+lanes its mask leaves off.
+
+The RFC ports push from the RFC's registers a cycle after their grant, so
+their readies are credits that the queue registers. A credit is given only
+when the entries left after the cycle, less the credits given in that cycle,
+cover it, and a push on a credit always finds a free entry. In the cycle a
+credit push arrives the queue shows it to the read search, to the written
+bits and to the warps' busy bits at the entry it takes, so a read sees it as
+queued from the cycle after its grant, as it did when the push came in the
+grant cycle. The ``count`` output includes these pushes. The load-store and
+control ports are ready when one and two entries are free beyond the credits
+and the credit pushes of the cycle. For example, with five entries held, two
+credits given and one credit push arriving, the load-store port is not
+ready (5 + 2 + 1 + 1 > 8), and the queue gives no credit for the next cycle
+unless an entry retires.
 
 The checker ``aby_mrf_wq_checker`` stamps every write as it arrives, apart
 from the age matrix, and asserts that two writes of one register retire in
 stamp order, that every pair of held entries is ordered one way only, that a
 bank with a held write always offers one, that a write retires only
-through its own bank, and that no entry retires before its data is in.
-``aby_mrf_checker`` asserts that no read is granted while a write of its
-register is queued, and ``aby_mrf_debug_checker`` asserts the same of a debug
-read.
+through its own bank, that no entry retires before its data is in, that an
+RFC port pushes only on a credit and that the credits never promise more
+entries than are free. ``aby_mrf_checker`` asserts that no read is granted
+while a write of its register is queued, and ``aby_mrf_debug_checker``
+asserts the same of a debug read.
 
 Collectors
 ~~~~~~~~~~
@@ -1859,29 +1939,29 @@ that ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - levels
      - plan
    * - RFC source read into a collector
-     - R1: slot select of the tags and filled masks, 6-bit compares beside the filled-mask cover check, hit one-hot into a flop. R2: registered one-hot, 6-way select inside the slot, 8-way OR of the slots, hold-register mux, collector data mux
-     - R1 about 14, R2 about 8, with the registered selects driving about 6,000 mux inputs
-     - Built as the two-stage read (R1 and R2 above). Adds one cycle from I to X for every instruction.
+     - R1: slot select of the tags and filled masks, 6-bit compares beside the filled-mask cover check, entry change mask, then the 6-way select inside the slot and the OR of the slots into R2's data register. R2: its offer, hit and data registers straight onto ``aby_operand_if``
+     - R1 about 22, with the kept entries driving about 6,000 mux inputs. R2 none
+     - Built as the two-stage read with the data read as R1 moves. Adds one cycle from I to X for every instruction, and R2's outputs meet the 200 ps sending budget of a registered port.
    * - MRF ready to ``issue.ready``
-     - ``operand.ready`` from the MRF's flops (free collectors, free dispatch registers, registered need of a waiting offer), R2 accept, R1 move, then the scheduler's issue logic
-     - about 6 in ``aby_mrf``
-     - Built. The source match is off this path because R2 offers from flops, and the collector need is off it because the MRF registers the need of a waiting offer (see Acceptance from R2).
+     - ``operand.ready`` from the MRF's flops (free collectors, free dispatch registers, registered need of a waiting offer), R2 accept, R1 move, then ``issue.ready``
+     - about 4 in the register path, about 6 in ``aby_mrf``
+     - Built. A ready chain through the RFC, with 1,100 ps receiving and 900 ps sending budgets on its two ends. The collector need is off it because the MRF registers the need of a waiting offer (see Acceptance from R2).
    * - operand offer into the holders
      - ``operand.inst``, written-bit lookup (3,072 bits by warp and register), need for a collector, holder kind, then the valid, pending and age-order flops of the holder taken
      - about 18
      - Built. In an offer's first cycle the payload goes into both candidate holders, so the wide payload enables wait only for ``valid`` and the registered ready, not for the need.
    * - R-stage write-back into a write-queue port
-     - registered merge and spill entries of R2, lowest entry, grant count over the flush walker, R2 lanes and W-stage ports, port entry select, slot read of 1,024 bits
-     - about 20
-     - The single-cycle R stage ran the source match into this path (105 cells in ``make synth``). R2's registered masks take it out, and the victim choice no longer takes R-stage hold-backs. Each push takes one cycle in R2 before the first offered cycle.
+     - registered merge and spill entries of R2, lowest entry, grant count over the flush walker, R2 lanes and W-stage ports (picked by the credits at the end), port field select, into the port registers
+     - about 16
+     - The port registers carry the push a cycle after its grant, and the push stage reads the entry then.
    * - W-stage result into a write-queue port
-     - port warp against the slot owners and destination against the slot's tags, hit and kind, count of lower allocating ports, skip of candidates hit in the cycle (candidates ranked from flops alongside), victim and its live threads and register by the one-hot entry, grant count over the flush walker, R2 lanes and W-stage ports, port select of register, mask and cause, and ``wb.ready``
-     - about 40, ports on both ends
-     - The push stage takes the victim's data read and the queue's data entry write out of the path. The rest still fails by the review's estimate (row W1), and the split of the W stage into a registered match and a grant stage is not built.
+     - buffered result's warp against the slot owners and destination against the slot's tags, hit and kind, count of lower allocating ports, skip of candidates hit in the cycle (ranked from flops and the registered pins alongside), victim and its live threads and register by the one-hot entry, grant count, port field select, into the port registers and the buffer's read pointer
+     - about 35, flops on both ends
+     - Starts at the input buffers and ends at the port registers, so no port of another unit is on it. The credits (the write queue's readies) enter only at the final pick between the grants for one place and for two.
    * - Push stage into a write-queue port's data
-     - registered slot, entry and beat, 6-way select inside the slot, OR of the slots, beat select, port data
+     - registered slot, entry and beat, 6-way select inside the slot, OR of the slots, beat select, into the data register
      - about 9
-     - Built. Every push's data comes one cycle after its grant, and allocations land their data in the RFC one cycle late.
+     - Built. The data reaches the port one cycle after ``valid``, and every data write of W lands in the RFC one cycle late.
    * - MRF write row
      - oldest entry of the bank, 8-entry select, warp times rows per warp, row add, bank row mux, address pins of 32 macros
      - about 23, plus macro setup
@@ -1913,19 +1993,21 @@ that ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - Done without a new stage. The outcome leaves from the stage 1 flops, and the compare that used to follow stage 2 now follows stage 1.
 
 Synthesis of the two-stage read (``make synth SYN_SMALL= SYN_LARGE=aby_rfc``,
-large build) gives -1,959.2 ps. The R-side paths are gone, and the worst
-paths now start at a write-back port's warp and run through the W stage's
-slot and tag match, victim choice and write-queue grant into the data of
-write-queue port 0, 87 cells deep. They need the W stage's write-queue
-pushes registered in the way R2's are.
+large build) gave -1,959.2 ps, and with the push stage the unit missed by
+724.3 ps (1,230,899 cells), with R2's registered hit entries reaching the
+write-queue ports' valid and register fields through the victim ranks.
 
-With the push stage the unit misses by 724.3 ps (1,230,899 cells). The ten
-worst paths start at one of R2's registered hit entries and end at the
-valid, beat, register, mask and sequence outputs of the two write-queue
-ports, 62 cells deep. In the RTL those entries pin victims, so the path
-likely runs through the victim ranks, the W stage's victim choice and the
-write-queue grant. Ranking the victims from a registered exclusion mask,
-computed a cycle ahead, is the next step.
+Under the boundary budgets every output of the RFC must come from a flop and
+every input has 1,800 ps. The write-queue ports now leave from the push
+registers on credits, each write-back port enters through its buffer, the
+victim ranks take pins registered a cycle ahead, and ``done`` is a flop. An
+intermediate build with those changes and with R2 still offering
+combinationally gave -819.3 ps (794,833 cells, 77,111 flops). All ten worst
+paths ran from the flush walker's slot register through R2's flush wait and
+the hit-data read into ``operand.data``, 24 cells arriving at 1,019 ps
+against the 200 ps that a registered port has. None of them started at a
+write-back port or ended at a write-queue port. R2 now registers its offer,
+hits and data, so that path ends at R2's data register.
 
 One change was cheap and safe enough to make before measured figures. The
 beat of a small-build read is ORed into the collector's row rather than
@@ -1936,23 +2018,27 @@ own head selection (age matrix and 8-entry select, about 11 levels) is not
 expected to fail.
 
 The RFC data of each slot (six registers of 1,024 bits) sits in its own
-module, ``aby_rfc_slot_data``, which holds the flops, the per-thread writes
-of the four write-back ports and an entry select for each read port. The
-large build has seven read ports (five sources and the two write-queue ports)
-and the small build five (three sources and the two write-queue ports). A read port of a slot
-that is not selected returns zero, so ``aby_rfc`` combines the eight slots
+module, ``aby_rfc_slot_data``, which holds the flops, one write path per
+write-back port and an entry select for each read port. The large build has
+seven read ports (five sources and the two write-queue ports) and the small
+build five (three sources and the two write-queue ports). A read port of a
+slot that is not selected returns zero, so ``aby_rfc`` combines the slots
 with an OR. Synthesis keeps the module, so it maps one slot once, and a
-source read is a 6-way select inside the slot followed by an 8-way OR.
+source read is a 6-way select inside the slot followed by an OR of the slots.
+
+Every data write lands a cycle after W from a register of its port, which
+holds the entry, the threads and the lane data. A hit and an allocation of
+one port share that register, because a port takes one result a cycle, so
+an entry has four writers. At most one port writes an entry in a cycle
+(``aby_rfc_tags_checker`` asserts it), and the entry's input is an AND-OR of
+the four ports with the lane data repeated over the beats. Each thread of an
+entry (32 flops) sits behind its own clock gate (``aby_clock_gate``), whose
+enable is that thread's write, so the flops need no hold path.
 
 The flush walker, the write-backs at R and the victims of the four write-back
 ports never need more than the two write-queue ports in one cycle, so each
 write-queue port reads the entry it sends, from the push stage's registers,
-instead of every source having a read port of its own. Only one hit writes an
-entry in a cycle (a register has one result in flight), and
-``aby_rfc_tags_checker`` asserts it. A late allocation write can land on the
-same entry as a hit, but never on the same threads, so each thread still
-takes one AND-OR of the writers, and ``aby_rfc_checker`` asserts one writer
-per thread. The RFC takes
+instead of every source having a read port of its own. The RFC takes
 the bypass bit from the control unit a cycle late, which is safe because the
 bit changes only while no CTA is resident, and the checker asserts that the
 RFC is empty whenever the two differ.

@@ -364,7 +364,6 @@ module aby_lsu
   logic shared_take;
   logic global_take;
   logic wb_take;
-  logic long_done;
 
   assign shared_offer = out_valid && !out_to_return;
   assign pick_global = done_valid && !hold_shared && (out_beat == '0)
@@ -374,7 +373,10 @@ module aby_lsu
   assign global_take = wb_take && pick_global;
   assign done_ready = wb.ready && pick_global && wb.last;
   assign out_pop = (shared_take && wb.last) || handoff_taken;
-  assign long_done = (done_ready && done_valid) || (shared_take && wb.last && out_long);
+  // Write-back reports a completion a few cycles after its last beat, and
+  // hands a long-latency one back in the cycle it reaches the scheduler
+  assign sched.done_long = wb.retire_long;
+  assign sched.done_long_warp = wb.retire_warp;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -401,6 +403,7 @@ module aby_lsu
   always_comb begin
     wb.valid   = pick_global || shared_offer;
     wb.fma_acc = 1'b0;
+    wb.long_done = pick_global || out_long;
     if (pick_global) begin
       wb.warp  = done_head.warp;
       wb.seq   = done_head.seq;
@@ -430,23 +433,16 @@ module aby_lsu
     end
   end
 
-  // Completion kind and miss marks toward the scheduler, from flops. A long
-  // completion reaches the scheduler one cycle after its write-back handshake,
-  // which is never later than write-back reports it on done.
+  // Miss marks toward the scheduler, from flops
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sched.done_long  <= 1'b0;
       sched.mark_valid <= 1'b0;
     end else begin
-      sched.done_long  <= long_done;
       sched.mark_valid <= miss_mark_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (long_done) begin
-      sched.done_long_warp <= wb.warp;
-    end
     if (miss_mark_valid) begin
       sched.mark_warp <= miss_mark_warp;
       sched.mark_rd   <= miss_mark_rd;

@@ -78,11 +78,12 @@ module aby_mrf
   warp_t [MRF_WRITE_PORTS-1:0] push_warp;
   reg_t [MRF_WRITE_PORTS-1:0] push_rd;
 
+  // The RFC ports push on a credit given the cycle before, so their valid is the push
   assign push = {
     wr_ctrl.valid && wr_ctrl.ready,
     wr_lsu.valid && wr_lsu.ready,
-    wr_rfc1.valid && wr_rfc1.ready,
-    wr_rfc0.valid && wr_rfc0.ready
+    wr_rfc1.valid,
+    wr_rfc0.valid
   };
   assign push_warp = {wr_ctrl.warp, wr_lsu.warp, wr_rfc1.warp, wr_rfc0.warp};
   assign push_rd = {wr_ctrl.rd, wr_lsu.rd, wr_rfc1.rd, wr_rfc0.rd};

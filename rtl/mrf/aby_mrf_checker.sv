@@ -23,6 +23,8 @@ module aby_mrf_checker
   input reg_t        [WQ_DEPTH-1:0]                          wq_entry_rd,
   input logic        [   WARPS-1:0]                          wq_busy,
   input logic        [   WARPS-1:0]                          wq_busy_q,
+  input logic        [MRF_WRITE_PORTS-1:0]                   push,
+  input warp_t       [MRF_WRITE_PORTS-1:0]                   push_warp,
   input logic        [ ISSUE_W-1:0]                          accept,
   input mrf_holder_t [ ISSUE_W-1:0]                          accept_holder,
   input logic        [ ISSUE_W-1:0][SOURCES-1:0][BEATS-1:0]  accept_pend,
@@ -42,9 +44,22 @@ module aby_mrf_checker
   ))
   else $error("aby_mrf: write queue count %0d disagrees with its entries", wq_count);
 
-  // The registered busy bits never hide a queued write
+  // The registered busy bits never hide a queued write. A credit push is in
+  // the queue's view in the cycle it lands, and the registered bits take it
+  // from the next cycle on, as they took an accepted push before.
+  logic [WARPS-1:0] landing;
+
+  always_comb begin
+    landing = '0;
+    for (int k = 0; k < MRF_WRITE_PORTS; k++) begin
+      if (push[k]) begin
+        landing[push_warp[k]] = 1'b1;
+      end
+    end
+  end
+
   for (genvar w = 0; w < WARPS; w++) begin : g_busy
-    assert property (@(posedge clk) disable iff (!rst_n) wq_busy[w] |-> wq_busy_q[w])
+    assert property (@(posedge clk) disable iff (!rst_n) wq_busy[w] |-> wq_busy_q[w] || landing[w])
     else $error("aby_mrf: warp %0d has queued writes but is reported idle", w);
   end
 
@@ -138,6 +153,8 @@ bind aby_mrf aby_mrf_checker #(
   .wq_entry_rd   (wq_entry_rd),
   .wq_busy       (wq_busy),
   .wq_busy_q     (wq_busy_q),
+  .push          (push),
+  .push_warp     (push_warp),
   .accept        (accept),
   .accept_holder (accept_holder),
   .accept_pend   (accept_pend),

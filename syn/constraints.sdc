@@ -16,12 +16,31 @@ set ready_receive [expr {$clock_period - $wire_allowance - $ready_send}]
 # receiving budget. Each has its row in the timing table.
 set same_cycle_ports {}
 
+# Clock insertion delay of a unit's flops after the clock tree, at the slow
+# and the fast corner
+set insertion_slow 300
+set insertion_fast 150
+
 # The SM's own ports face the L2 and the host, whose timing is not ours
 set external_delay_max 500
+
+# Minimum delays. A hold check at an output captures on the virtual clock's
+# slow-corner latency, whatever the corner. At the fast corner the receiving
+# flop is clocked as early as ours, so the output's minimum delay gives back
+# the difference instead of buffering every registered output.
 set input_delay_min 50
-set output_delay_min 0
+set output_delay_min [expr {$insertion_slow - $insertion_fast}]
 
 create_clock -name clk -period $clock_period [get_ports clk]
+
+# Ports are timed against a virtual clock that arrives as late as the flops
+# will once the tree is built. Before the tree, the core clock carries the
+# same latency as an ideal one, so synthesis sees the plain budgets. The
+# flow drops that ideal latency when it propagates the clock, but keeps the
+# virtual clock's source latency, which is why it is given as -source.
+create_clock -name clk_ports -period $clock_period
+set_clock_latency $insertion_slow [get_clocks clk]
+set_clock_latency -source $insertion_slow [get_clocks clk_ports]
 
 proc port_budget {port} {
   foreach entry $::same_cycle_ports {
@@ -44,8 +63,8 @@ foreach port [all_inputs -no_clocks] {
   } else {
     set delay [expr {$clock_period - [lindex [port_budget $name] 1]}]
   }
-  set_input_delay -max $delay -clock clk $port
-  set_input_delay -min $input_delay_min -clock clk $port
+  set_input_delay -max $delay -clock clk_ports $port
+  set_input_delay -min $input_delay_min -clock clk_ports $port
 }
 foreach port [all_outputs] {
   set name [get_full_name $port]
@@ -54,8 +73,8 @@ foreach port [all_outputs] {
   } else {
     set delay [expr {$clock_period - [lindex [port_budget $name] 0]}]
   }
-  set_output_delay -max $delay -clock clk $port
-  set_output_delay -min $output_delay_min -clock clk $port
+  set_output_delay -max $delay -clock clk_ports $port
+  set_output_delay -min $output_delay_min -clock clk_ports $port
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]

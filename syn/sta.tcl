@@ -107,10 +107,11 @@ proc logic_depth {path_end} {
   return $depth
 }
 
-# Ten worst endpoints, one path each
+# Ten worst endpoints, one path each. Port paths sit in the virtual clock's
+# group, so the search returns ten of each group and we keep the worst ten.
 puts $fh "=== paths"
-set paths [find_timing_paths -path_delay max -group_path_count $path_count \
-  -endpoint_path_count 1 -sort_by_slack]
+set paths [lrange [find_timing_paths -path_delay max -group_path_count $path_count \
+  -endpoint_path_count 1 -sort_by_slack] 0 [expr {$path_count - 1}]]
 foreach path $paths {
   set start [get_full_name [get_property $path startpoint]]
   set end [get_full_name [get_property $path endpoint]]

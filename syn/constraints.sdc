@@ -17,9 +17,10 @@ set ready_receive [expr {$clock_period - $wire_allowance - $ready_send}]
 set same_cycle_ports {}
 
 # Clock insertion delay of a unit's flops after the clock tree, at the slow
-# and the fast corner
+# and the fast corner. The fast figure keeps the ratio measured on the tree
+# of aby_fetch (338 ps mean at BC against 488 ps at WC).
 set insertion_slow 300
-set insertion_fast 150
+set insertion_fast 210
 
 # The SM's own ports face the L2 and the host, whose timing is not ours
 set external_delay_max 500

@@ -1,0 +1,320 @@
+Layout
+======
+
+Every unit is placed and routed on its own with the stock OpenROAD flow on
+ASAP7, from the same configuration and SDC that synthesis uses
+(``syn/config.mk`` and ``syn/constraints.sdc``). A unit keeps its interface
+ports, which the frontend flattens into one port per signal, so a layout
+shows what the unit needs from its neighbours at the boundary. Setup is timed
+at the slow corner (WC) and hold at the fast corner (BC).
+
+A layout run here may take 9 GB and 3 threads, because the machine is shared.
+Detailed routing decides the peak, and it grows by roughly 0.3 GB for every
+1,000 standard cells. No unit of either build fits at full size, so we build
+each unit from the same RTL at smaller parameters. ``rtl/cfg/layout`` has 4
+threads on 2 lanes, 4 warps, 2 RFC slots, 2 MRF banks of 32 rows, one issue
+slot, 2 CTAs, one SFU lane and 2 divider lanes, a 2 KB L1 with 4 MSHRs and 2
+fill buffers, and 1 KB of shared memory. ``rtl/cfg/narrow`` is the same on one
+lane and 2 warps, with one divider lane and one MRF lane a bank.
+
+Port timing
+-----------
+
+Each unit port is held to its side of the boundary budget in the timing
+table of the microarchitecture (Timing at 2.5 ns). A port driven from a flop
+may use 200 ps, and the receiving unit gets 1,800 ps. The ready of a
+valid/ready handshake is a same-cycle signal with 900 ps on the sending side
+and 1,100 ps on the receiving side.
+
+Inside the SM both ends of a unit port are clocked by the same tree. A unit
+laid out alone has no neighbour, so the port delays are taken against a
+virtual clock (``clk_ports``) that arrives as late as the unit's own flops
+are expected to after clock tree synthesis. The SM's own ports are timed
+against it as well. Before the tree exists, the core clock is ideal and
+carries the same latency, so synthesis and ``make synth`` see the same
+budgets as with the ideal edge (the timing report of ``aby_div`` in the small
+build is unchanged). Once the flow propagates the core clock it drops
+that ideal latency, while the virtual clock keeps its latency because it is
+given as a source latency. A virtual clock's network latency would be
+dropped there as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - constraint
+     - value
+   * - clock period
+     - 2,500 ps
+   * - expected insertion delay, WC
+     - 300 ps
+   * - expected insertion delay, BC
+     - 210 ps
+   * - maximum input delay, registered port / ready
+     - 700 / 1,400 ps
+   * - maximum output delay, registered port / ready
+     - 2,300 / 1,600 ps
+   * - minimum input delay, every input
+     - 50 ps
+   * - minimum output delay, every output
+     - 90 ps
+   * - maximum delay on the SM's own ports
+     - 500 ps
+
+For example, a unit input that is loaded straight into a flop is launched at
+300 + 50 ps by the virtual clock, and the flop is clocked at its own
+insertion delay of about 300 ps at WC. The hold check therefore sees the
+50 ps that the sending flop's clock-to-Q gives in the SM, instead of the
+300 ps shortfall it saw when the ports were timed against the ideal edge.
+
+The output minimum delay is not zero because the virtual clock has one
+latency, which the hold check of an output uses at every corner. At BC the
+unit's flops are clocked about 90 ps earlier than at WC, and so are the
+neighbour's, so the difference is given back at the output. Otherwise every
+registered output would be buffered for hold at BC. The BC figure keeps the
+ratio of the two corners measured on the clock tree of ``aby_fetch`` (a mean
+of 338 ps at BC against 488 ps at WC).
+
+The one insertion delay is a compromise. ``aby_ctrl`` measured 283 to 318 ps
+at WC, while the tree of ``aby_fetch`` around its 16 macros reaches 379 to
+552 ps. Where a unit's tree is slower than 300 ps, its registered outputs
+lose the difference in setup slack and its inputs need that much hold
+buffering, as in the ideal-clock case but smaller.
+
+Unit sizes
+----------
+
+The cell counts are those of the flow's synthesis step, which ``make pnr``
+runs first. ``make synth SYN_SMALL=<unit> SYN_LARGE=`` gives the small build's
+figure of a unit, and ``SYN_TIMING=0 syn/synth.sh build/synth <configuration>
+<unit>`` gives it for a layout configuration. The units are listed by their
+size in the large build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - large
+     - small
+     - ``layout``
+     - ``narrow``
+   * - ``aby_div``
+     - 51,092
+     - 33,966
+     - 11,305
+     -
+   * - ``aby_ctrl``
+     - 66,335
+     - 56,451
+     - 29,456
+     - 29,205
+   * - ``aby_simt``
+     - 133,288
+     - 47,417
+     - 21,000
+     - 11,886
+   * - ``aby_fetch``
+     - 172,113
+     - 77,492
+     - 42,303
+     - 36,503
+   * - ``aby_sched``
+     - 174,050
+     - not synthesized
+     - 10,425
+     -
+   * - ``aby_alu``
+     - 320,396
+     - 161,047
+     - 22,276
+     - 11,965
+   * - ``aby_lsu``
+     - 618,871
+     - not synthesized
+     - 129,758
+     - 131,709
+   * - ``aby_l1d``
+     - 685,793
+     - not synthesized
+     - 276,064
+     - not synthesized
+   * - ``aby_fpu``
+     - 752,085
+     - not synthesized
+     - 54,701
+     - 39,571
+   * - ``aby_mrf``
+     - 851,296
+     - not synthesized
+     - 99,818
+     - does not synthesize
+   * - ``aby_rfc``
+     - 1,230,540
+     - not synthesized
+     - 44,571
+     - 42,372
+
+The small build's load-store unit and L1 together (``aby_lsu_l1d``) are
+1,024,520 cells. Some units shrink far less than the lanes and warps. The
+instruction cache has a fixed 16 KB in 16 macros in every configuration, and
+every line path of the load-store unit and the L1 is 128 bytes wide whatever
+the lane count. ``aby_mrf`` does not synthesize in ``narrow``, because the
+slang frontend stops on a construct it does not implement at one MRF lane a
+bank.
+
+At 9 GB a run can route about 25,000 cells after synthesis, so not even the
+smallest unit of the small build (``aby_div``, 33,966 cells, about 12 GB by
+the rate above) fits. Every unit is therefore laid out in ``layout`` where
+that fits and in ``narrow`` otherwise.
+
+Results
+-------
+
+The runs below use the SDC with the virtual port clock and the per-port
+budgets. Each was made with ``PNR_MEMORY_GB=9 NUM_CORES=3 make pnr
+PNR_BUILD=<configuration> PNR_TOP=<unit>`` and read with ``make pnr-table``
+under the same settings. The run time covers synthesis through the last
+stage reached, on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - configuration (cells)
+     - why this size
+     - area (um2)
+     - utilization
+     - setup WNS / TNS at WC (ps)
+     - hold WNS at BC (ps)
+     - DRC violations
+     - run time (s)
+     - peak memory (GB)
+     - stage reached
+   * - ``aby_fetch``
+     - ``narrow`` (36,503)
+     - the smallest configuration, because the line buffer and the 16 cache macros do not shrink
+     - 10,834.4
+     - 31.3%
+     - -922.3 / -104,324
+     - +44.0 (flow's metric after global routing)
+     - not routed
+     - 3,440
+     - 9.1
+     - stopped at the 9 GB limit 10% into the first detailed routing pass
+
+The clock tree step of ``aby_fetch`` shows what the virtual clock changes.
+Its hold repair found 1,095 endpoints at up to -101.8 ps, inserted 1,476
+buffers and closed hold. With the ports on the ideal edge the same step had
+found 1,997 endpoints at up to -366 ps and stopped at the repairer's buffer
+limit after 7,736 buffers with -93.8 ps left. The remaining hold repair is
+there because this unit's tree is slower than 300 ps (379 to 552 ps at WC).
+
+Every setup failure of ``aby_fetch`` is at an output, while its paths
+between flops keep +409.2 ps and its paths from inputs +129.3 ps (placement
+parasitics after global routing). The 32 debug outputs (``dbg.pc``) are a
+same-cycle read selected by ``dbg.sel_warp`` and miss by about 904 ps, and
+the 267 outputs of ``ibuf.head`` are a multiplexed read of the instruction
+buffer that misses the 200 ps of a registered port by up to 413 ps. Neither
+can be met by layout. Each needs a registered output or a same-cycle entry
+in the budget.
+
+The detailed routing of ``aby_fetch`` needs more than the 9 GB. It reached
+9.1 GB a tenth of the way through its first pass with 40,544 standard
+cells, and ``narrow`` is its smallest configuration.
+
+Earlier runs
+------------
+
+The units below were routed before the per-port budgets and the virtual
+clock, when every unit port had 500 ps of delay against the ideal clock
+edge. Their slacks are not comparable with the table above, and each must
+be run again under the current SDC. Their run time is with 3 threads (2 for
+``aby_div``) and limits of 8 to 12 GB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - configuration (cells)
+     - area (um2)
+     - standard cells
+     - utilization
+     - setup WNS / TNS at WC (ps)
+     - hold WNS at BC (ps)
+     - DRC violations
+     - power WC / BC (mW)
+     - run time (s)
+     - peak memory (GB)
+   * - ``aby_sched``
+     - ``layout`` (10,425)
+     - 1,491.9
+     - 12,761
+     - 34.0%
+     - +178.5 / 0
+     - +40.2
+     - 0
+     - 1.27 / 2.02
+     - 3,866
+     - 4.6
+   * - ``aby_simt``
+     - ``narrow`` (11,886)
+     - 1,636.8
+     - 12,959
+     - 31.9%
+     - +524.3 / 0
+     - +45.2
+     - 0
+     - 1.94 / 3.07
+     - 2,808
+     - 4.7
+   * - ``aby_div``
+     - ``layout`` (11,303)
+     - 1,456.9
+     - 13,201
+     - 33.2%
+     - +598.9 / 0
+     - +46.2
+     - 0
+     - 2.87 / 4.60
+     - 2,940
+     - 5.5
+   * - ``aby_alu``
+     - ``narrow`` (11,965)
+     - 1,547.8
+     - 13,435
+     - 32.1%
+     - +682.4 / 0
+     - +31.2
+     - 0
+     - 3.13 / 5.16
+     - 1,638
+     - 4.6
+   * - ``aby_ctrl``
+     - ``narrow`` (29,205)
+     - 4,229.5
+     - 33,439
+     - 32.7%
+     - +652.0 / 0
+     - +46.4
+     - 0
+     - 3.89 / 6.15
+     - 3,103
+     - 10.5
+
+The ``aby_alu`` run was made in two parts, through global routing and then
+detailed routing and the finish stage on its result (``PNR_STAGES="route
+finish"``). ``aby_ctrl`` ran with ``PNR_MEMORY_GB=12 PNR_TIME_LIMIT=9000``.
+
+Units not laid out
+------------------
+
+The RTL of the RFC, the MRF and the scheduler is being changed, so they wait
+for that work. Under the earlier SDC ``aby_rfc`` in ``narrow`` was still in
+the setup repair of its clock tree step at -736.9 ps, and ``aby_mrf`` in
+``layout`` stopped in the hold repair after its clock tree. ``aby_fpu`` in
+``narrow`` (39,571 cells) passed its 10 GB limit 70% of the way through its
+first detailed routing pass, and ``aby_lsu`` in ``narrow`` (131,709 cells)
+was run through global routing only, because its detailed routing would need
+about 43 GB. ``aby_l1d`` (276,064 cells in ``layout``) has not been run.
+
+The whole small build has not been laid out. After synthesis it has
+2,821,865 cells, and its run waits for a machine with the memory to spare.

@@ -200,6 +200,17 @@ stage reached, on a machine shared with other jobs.
      - 3,440
      - 9.1
      - stopped at the 9 GB limit 10% into the first detailed routing pass
+   * - ``aby_div``
+     - ``layout`` (11,305)
+     - the small build's smallest unit is 33,966 cells, about 12 GB to route
+     - 1,432.0
+     - 32.6%
+     - -1,319.4 / -3,755.4
+     - +14.1 (flow's metric after global routing)
+     - not routed
+     - 3,208
+     - 4.2
+     - global routing; the first detailed routing pass was ended by the machine running out of memory
 
 The clock tree step of ``aby_fetch`` shows what the virtual clock changes.
 Its hold repair found 1,095 endpoints at up to -101.8 ps, inserted 1,476
@@ -216,6 +227,19 @@ the 267 outputs of ``ibuf.head`` are a multiplexed read of the instruction
 buffer that misses the 200 ps of a registered port by up to 413 ps. Neither
 can be met by layout. Each needs a registered output or a same-cycle entry
 in the budget.
+
+``aby_div`` fails setup on its outputs in the same way. ``wb.ready`` reaches
+``fcsr.flags_valid`` in the same cycle (-1,315.5 ps), ``exec.inst`` reaches
+``fcsr.frm_warp``, and 67 outputs of ``wb.data`` and ``fcsr.flags`` leave
+``fcsr.flags_beat`` through 7 levels of logic and miss by up to 32.2 ps.
+Between flops it keeps +586.9 ps and from inputs +770.7 ps. Its tree is
+faster than the one insertion delay (185 to 206 ps at WC), so the clock tree
+step found 139 hold endpoints on outputs (``wb.pc``, ``wb.data``) at up to
+-26.4 ps with the 20 ps margin, and closed them with 735 buffers (3.9% more
+area). The run used 4.2 GB when the machine's memory ran out under other
+jobs and the router was killed, and its detailed routing and finish stages
+were started again on the global routing result (``SYN_REUSE=1
+PNR_STAGES="route finish"``).
 
 The detailed routing of ``aby_fetch`` needs more than the 9 GB. It reached
 9.1 GB a tenth of the way through its first pass with 40,544 standard

@@ -210,7 +210,7 @@ stage reached, on a machine shared with other jobs.
      - not routed
      - 3,208
      - 4.2
-     - global routing; the first detailed routing pass was ended by the machine running out of memory
+     - global routing, with two detailed routing attempts ended by the machine running out of memory
 
 The clock tree step of ``aby_fetch`` shows what the virtual clock changes.
 Its hold repair found 1,095 endpoints at up to -101.8 ps, inserted 1,476
@@ -236,10 +236,12 @@ Between flops it keeps +586.9 ps and from inputs +770.7 ps. Its tree is
 faster than the one insertion delay (185 to 206 ps at WC), so the clock tree
 step found 139 hold endpoints on outputs (``wb.pc``, ``wb.data``) at up to
 -26.4 ps with the 20 ps margin, and closed them with 735 buffers (3.9% more
-area). The run used 4.2 GB when the machine's memory ran out under other
-jobs and the router was killed, and its detailed routing and finish stages
-were started again on the global routing result (``SYN_REUSE=1
-PNR_STAGES="route finish"``).
+area). The router was killed twice when the machine's memory ran out under other
+jobs, not by the run's own limit. The first time it held 4.2 GB 40% of the
+way through its second pass, and the second time, with detailed routing and
+the finish stage started again on the global routing result (``SYN_REUSE=1
+PNR_STAGES="route finish"``), it held 3.3 GB after 297 s in its first pass.
+The unit has not been routed under the current SDC.
 
 The detailed routing of ``aby_fetch`` needs more than the 9 GB. It reached
 9.1 GB a tenth of the way through its first pass with 40,544 standard

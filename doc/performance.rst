@@ -1,7 +1,7 @@
 Performance
 ===========
 
-The customer's three targets are measured on the kernel suite with
+The SM has three performance targets, all measured on the kernel suite with
 ``make measure``. Every measurement case runs as a full top-level test against
 a fixed 200-cycle L2 with no backpressure, and the figures are read from the
 SM's own counters over AXI4-Lite at the end of the run. Each case runs three
@@ -117,23 +117,23 @@ cycles. The figure cannot exceed 50% there.
 Unit throughput
 ---------------
 
-The unit testbenches measure the rates below on their own units, on this
-tree.
+The unit testbenches measure the rates below on their own units. The tree
+column names the commit of a figure that was not measured on this tree.
 
 .. csv-table::
-   :header: "measurement", "figure", "make target"
+   :header: "measurement", "figure", "make target", "tree"
 
-   "SFU throughput", "64 back-to-back beats in 265 cycles", "``make unit TEST=sfu``"
-   "MRF write queue at two results a cycle under bypass", "large 1.90 writes retired a cycle, no write-back stall", "``make unit TEST=regpath``"
-   "shared loads, conflict-free stream", "large 256 loads in 256 cycles (1.000 a cycle), small 0.501 a cycle", "``make unit TEST=lsu``"
-   "L1 streaming loads at a 200-cycle L2 latency, 256 lines, whole stream", "large 26.5, small 8.5 bytes a cycle", "``make unit TEST=l1d``"
-   "the same stream after the first round trip", "large 31.9 of a 32.0 bound (R never held by the L1), small 10.8 bytes a cycle", "``make unit TEST=l1d``"
-   "L1 hitting loads taken a cycle", "large 1.00, small 0.26 (32 B a read)", "``make unit TEST=l1d``"
-   "L1 misses to distinct lines taken a cycle", "large 1.00, small 1.00", "``make unit TEST=l1d``"
-   "L1 store lines taken a cycle", "streams of 4 lines 1.00, of 32 lines 0.22", "``make unit TEST=l1d``"
-   "L1 histogram atomics at a 200-cycle L2 latency", "large 0.44, small 0.46 lanes a cycle", "``make unit TEST=l1d``"
-   "static guess in the instruction buffer", "a matching guess is at the head 1 cycle after resolution, and a mismatch refills in 4 cycles at the least (both asserted)", "``make unit TEST=fetch``"
-   "branch outcome and redirect", "the outcome leaves the integer lanes 1 cycle after acceptance, and the redirect follows 2 cycles later", "``make unit TEST=alu``, ``make unit TEST=simt``"
+   "SFU throughput", "64 back-to-back beats in 265 cycles", "``make unit TEST=sfu``", "this tree"
+   "MRF write queue at two results a cycle under bypass", "large 1.90 writes retired a cycle, no write-back stall", "``make unit TEST=regpath``", "f4efd61"
+   "shared loads, conflict-free stream", "large 256 loads in 256 cycles (1.000 a cycle), small 0.501 a cycle", "``make unit TEST=lsu``", "f4efd61"
+   "L1 streaming loads at a 200-cycle L2 latency, 256 lines, whole stream", "large 26.5, small 8.5 bytes a cycle", "``make unit TEST=l1d``", "this tree"
+   "the same stream after the first round trip", "large 31.9 of a 32.0 bound (R never held by the L1), small 10.8 bytes a cycle", "``make unit TEST=l1d``", "this tree"
+   "L1 hitting loads taken a cycle", "large 1.00, small 0.26 (32 B a read)", "``make unit TEST=l1d``", "this tree"
+   "L1 misses to distinct lines taken a cycle", "large 1.00, small 1.00", "``make unit TEST=l1d``", "this tree"
+   "L1 store lines taken a cycle", "streams of 4 lines 1.00, of 32 lines 0.22", "``make unit TEST=l1d``", "this tree"
+   "L1 histogram atomics at a 200-cycle L2 latency", "large 0.44, small 0.46 lanes a cycle", "``make unit TEST=l1d``", "this tree"
+   "static guess in the instruction buffer", "a matching guess is at the head 1 cycle after resolution, and a mismatch refills in 4 cycles at the least (both asserted)", "``make unit TEST=fetch``", "f4efd61"
+   "branch outcome and redirect", "the outcome leaves the integer lanes 1 cycle after acceptance, and the redirect follows 2 cycles later", "``make unit TEST=alu``, ``make unit TEST=simt``", "f4efd61"
 
 A long stream of store lines is taken at one line every 5 cycles (four W
 beats and one issuer cycle), so scattered per-thread stores are slow. The
@@ -343,10 +343,10 @@ Options
 .. csv-table::
    :header: "setting", "effect"
 
-   "``STA_REPAIR=0``", "times the netlist without the repair step, keeping ABC's buffers and buffering only the ports; its report and table row say so"
+   "``STA_REPAIR=0``", "times the netlist without the repair step, keeping ABC's buffers and buffering only the ports, and its report and table row say so"
    "``SYN_REUSE=1``", "times the netlist of an earlier run again without synthesizing it (``make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_REPAIR=0``)"
    "``STA_ENGINE=opensta``", "times the netlist in OpenSTA alone, from the Liberty files, the netlist and the SDC with no OpenROAD database, so nothing is buffered and the ports are driven and loaded as the SDC says"
-   "``STA_MEMORY_GB``", "memory guard of either timing engine (20 GB by default); ``sta.log`` records the last stage reached and the peak"
+   "``STA_MEMORY_GB``", "memory guard of either timing engine (20 GB by default), with the last stage reached and the peak in ``sta.log``"
    "``SYN_TIMING=0``", "stops after synthesis, for a netlist wanted only for gate-level simulation"
 
 Do not pass ``-t`` in ``YOSYS_FLAGS``. The flow reads module lists back from
@@ -372,8 +372,11 @@ operand register (``u_rfc/u_rstage/operand.inst``) and ends at the enables of
 the MRF's write-queue entries (``u_mrf/u_wq/entry_enable_q``), 92 cells deep.
 The path report puts 64 of them in the RFC (its tag lookup, its W stage and
 the write-queue port) and 28 in the entry allocation of the MRF write queue,
-all in the same cycle. Nothing is buffered or repaired in this run, so a wide
-net keeps ABC's buffer chains, and there is no wire delay.
+all in the same cycle. Write-back into the RFC's slot data, dispatch to the
+FP lanes, and the load-store unit's and the control unit's paths into the
+scheduler's in-flight count also miss (see the table below). Nothing is
+buffered or repaired in this run, so a wide net keeps ABC's buffer chains,
+and there is no wire delay.
 
 OpenROAD's own timing does not fit the machine on the whole SM. The stock
 step ran for over an hour past 10.7 GB on an earlier tree, and the
@@ -431,8 +434,8 @@ whole-SM run above.
 Register file cache
 ~~~~~~~~~~~~~~~~~~~
 
-``aby_rfc`` is the one unit of the large build that misses 2,500 ps on its
-own. Its read is split into R1 and R2, and its write-queue pushes go through
+``aby_rfc`` misses 2,500 ps by 731.8 ps in unit synthesis of the large build
+(``make synth SYN_SMALL= SYN_LARGE=aby_rfc``, tree of commit 008820e). Its read is split into R1 and R2, and its write-queue pushes go through
 a registered push stage that sends each push's data a cycle after its grant.
 The worst paths start at one of R2's registered hit entries
 (``u_rstage/r2_hit_entry``) and end at the valid, cause, beat, register, mask

@@ -224,8 +224,8 @@ memory-bound limit and the load-store return fix.
 .. csv-table::
    :header: "check", "result", "make target"
 
-   "reset from unknown state", "passes: the 11 control outputs are known from the last reset cycle on for 33 cycles; rewrite as UDPs 23 s, compile 350 s at 8.2 GB, run 49 s at 2.2 GB", "``make gate-reset``"
-   "saxpy", "passes: the kernel ends in 7,115 cycles, as the RTL does in this testbench, and the final memory matches the model; compile 349 s at 8.2 GB, run 3,648 s at 2.2 GB from the zero start (about 2 cycles a second)", "``make gate-saxpy``"
+   "reset from unknown state", "passes, the 11 control outputs known from the last reset cycle on for 33 cycles (rewrite as UDPs 23 s, compile 350 s at 8.2 GB, run 49 s at 2.2 GB)", "``make gate-reset``"
+   "saxpy", "passes, the kernel ending in 7,115 cycles as the RTL does in this testbench and the final memory matching the model (compile 349 s at 8.2 GB, run 3,648 s at 2.2 GB from the zero start, about 2 cycles a second)", "``make gate-saxpy``"
    "cell rewrites", "169 combinational cells proved equal to Yosys's reading of the Liberty functions, and all 185 cells agree between the assignment and UDP forms", "``make gate-cells``"
 
 The netlist built for ``make gate-saxpy`` starts every flop, latch and RAM
@@ -329,3 +329,19 @@ passed in 1,668 s with a gate-level simulation running beside it. Lint and
 elaboration took 120 s, ``make test`` took 968 s with ``make formal`` beside
 it (both done at 1,088 s), and ``make mutants`` took the rest.
 It has not been timed on a 2-core machine.
+
+Where things are
+----------------
+
+.. csv-table::
+   :header: "folder", "contents"
+
+   "``dv/unit/``", "unit testbenches"
+   "``dv/tb/``, ``dv/model/``", "top-level testbench with its probes, and the C reference model over DPI"
+   "``dv/gen/``", "random program generator and the DEAD-hint liveness check"
+   "``dv/tests/cases/``", "kernels and test cases written for the project, with the measurement cases in ``measure/`` and the qemu cross-check programs in ``isa/``"
+   "``dv/formal/``", "SymbiYosys harnesses and tasks"
+   "``dv/coverage/``", "coverage report script, cover points and exclusions"
+   "``dv/gate/``", "netlist rewrite for simulation, its cell models and check, gate-level testbenches and the fakeram simulation model"
+   "``dv/mutants/``", "table of deliberate test bugs"
+   "``dv/model_check/``", "Murphi model of the L1 protocol"

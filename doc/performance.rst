@@ -58,22 +58,21 @@ In the large build ``msgemm`` takes 396,158 cycles at 8 active against
 Target 1
 ~~~~~~~~
 
-Reads meet the target in the large build's suite, and writes miss it in both
-builds. SGEMM decides the sums, because its 258,944 bypassed writes are most
+Reads meet the target in the large build's suite but not in the small
+build's, and writes miss it in both builds. SGEMM decides the sums, because its 258,944 bypassed writes are most
 of the large suite's 421,224. Most of ``msgemm``'s MRF writes are FMA
 accumulators, which rule 1 of the register path writes around the RFC, and
 most of the rest are demotion flushes (see the traffic table below). The held
 result register already returns 90.1% of ``msgemm``'s global loads through
-write-back, so loads are no longer a large share. The other
-refinement the architecture names, a read miss that fills the RFC from the
-collector, is not built.
+write-back, so loads are no longer a large share. The other refinement the
+architecture names, a read miss that fills the RFC from the collector, is not
+built.
 
 Target 2
 ~~~~~~~~
 
-Every kernel misses target 2 in both builds. The largest single cost in the
-large build is the limit on memory-bound work (Design review, rows C1 and
-C2). Work that waits for the load-store unit, that is a memory instruction
+Every kernel misses target 2 in both builds. One cost in the large build is
+the limit on memory-bound work (Design review, rows C1 and C2). Work that waits for the load-store unit, that is a memory instruction
 until its address check and the instructions its warp issues behind it, is
 limited to three instructions in flight, and the limit counts an instruction
 from its pick. A kernel with many memory instructions therefore issues fewer
@@ -101,11 +100,11 @@ Target 3
 ~~~~~~~~
 
 Target 3 is missed in both builds. In the large build the collectors are the
-limit. In ``msgemm4x4`` each is held 3.18 cycles an allocation, so the four
-collectors give at most about 1.26 allocations a cycle against the 1.6 to 1.7
-that Design review, row D1 estimates for SGEMM, and issue lanes found no free
-collector in 110,942 lane cycles (collector table below). More collectors or a shorter hold
-is the next step. In ``msgemm`` the FMAs picked behind an unchecked FLW count
+limit. In the collector table below each collector is held 3.18 cycles an
+allocation in ``msgemm4x4``, so the four collectors give at most about 1.26
+allocations a cycle against the 1.6 to 1.7 that Design review, row D1
+estimates for SGEMM, and issue lanes found no free collector in 110,942 lane
+cycles. More collectors or a shorter hold is the next step. In ``msgemm`` the FMAs picked behind an unchecked FLW count
 against the memory-bound limit, so ready FP work that is not picked has
 grown and waits for operands have fallen (Design review, row C4). The probes
 do not see the limit, so a warp held by it shows as ready and not picked.

@@ -317,7 +317,8 @@ block build and one model agreed over the 3,000 cycles (97 distinct output
 values). The ``aby_lsu_l1d`` column is ``make gate-cost GATE_JOBS=2``. The
 ``aby_sched`` column was measured by running the same commands by hand, with
 blocks of 10,000 cells and Verilator's default two C++ groups for the one
-model.
+model. The Yosys script that the one-pass rewrite replaced took 78 s and
+2.1 GB on ``aby_sched``.
 
 Continuous integration
 ----------------------

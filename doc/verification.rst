@@ -77,11 +77,11 @@ longest FP stall against the bound of 64 cycles is:
 .. csv-table::
    :header: "case", "what it does", "small build (cycles)", "large build (cycles)"
 
-   "``atomic_fp_issue``", "global atomics beside FP work", "28", "5"
+   "``atomic_fp_issue``", "four warps streaming global AMOADDs beside FMA warps", "28", "5"
    "``fp_issue_atomic_one``", "one atomic warp", "16", "5"
    "``fp_issue_bank_storm``", "four warps whose shared accesses conflict on one bank", "22", "3"
    "``fp_issue_scatter``", "four warps storing to 32 lines an instruction", "32", "11"
-   "``fp_issue_atomic_data``", "atomics whose data returns beside FP work", "30", "4"
+   "``fp_issue_atomic_data``", "four warps whose atomics return data through the MRF write queue", "30", "4"
 
 The ``sched`` and ``regpath`` unit testbenches (``make unit TEST=sched``,
 ``make unit TEST=regpath``) and ``make lint elab`` pass with the limit.
@@ -154,8 +154,8 @@ from the clean-clone CI run.
    "``regpath:reach_walk``", "a flush walk of all three entries that meets a full queue", "reached at step 8", ""
    "``regpath:reach_read``", "a read of a value written by a unit", "reached at step 10, in a narrower environment", ""
 
-The MRF half runs at the formal configuration's 4-place write queue, with 3
-RFC entries a slot. Register coherence of the whole register path is not
+The MRF half is proved at the formal configuration's 4-place write queue.
+Register coherence of the whole register path is not
 proved for written values, bounded or unbounded. The first read of a value
 written by a unit lies past the bound of ``regpath:bmc``, so that task checks
 only reads of registers not yet written, under every order of writes, pushes
@@ -176,6 +176,9 @@ Deliberate test bugs
 RTL and runs the test the row names. 29 of the 30 are killed. M18 is waived as
 equivalent, because its extra loop iteration indexes out of range, reads zero
 and writes nothing.
+
+Register-path directed cases
+----------------------------
 
 The regpath directed cases for Design review, rows V1 (``directed_kill_reuse``)
 and V3 (``directed_pinned_wait``) have been seen to fail only on copies of the

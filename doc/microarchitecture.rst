@@ -1660,7 +1660,7 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
    * - MRF read arbitration
      - write-queue search (18 sources against 8 entries), blocked and any-blocked, write-first, oldest-first among 18 requests, holder and source select, 18-way row mux, bank row mux, address pins
      - about 27
-     - Done without a new stage. The bank winner's holder and source are an OR of the one-hot grants, and the counter events are registered and summed by an adder tree in the next cycle. ``make synth`` (large build) then gives ``aby_mrf`` a worst setup slack of +591 ps, on the path from ``operand.inst`` to ``operand.ready``, where it was -1,402 ps with the same-cycle counter sum. Those figures were taken with 500 ps of neighbouring logic on every port. Under the per-port boundary budgets, the first run with the dispatch flops (``make synth SYN_SMALL= SYN_LARGE=aby_mrf``, 922,551 cells) gave -653.3 ps, and all ten worst paths ran from the counter event flops through the adder tree to the ``count`` port, 15 to 18 cells deep. The sums are now registered as well.
+     - Done without a new stage. The bank winner's holder and source are an OR of the one-hot grants, and the counter events are registered and summed by an adder tree in the next cycle. ``make synth`` (large build) then gives ``aby_mrf`` a worst setup slack of +591 ps, on the path from ``operand.inst`` to ``operand.ready``, where it was -1,402 ps with the same-cycle counter sum. Those figures were taken with 500 ps of neighbouring logic on every port. Under the per-port boundary budgets, the first run with the dispatch flops (``make synth SYN_SMALL= SYN_LARGE=aby_mrf``, 922,551 cells) gave -653.3 ps, and all ten worst paths ran from the counter event flops through the adder tree to the ``count`` port, 15 to 18 cells deep. With the sums registered as well, the unit gives +24.5 ps (922,835 cells, 51,250 flops, 128 macros), and its worst paths run from the dispatch flops' warp bits to the ``exec`` ports, 3 cells deep.
 
    * - MRF read data to a unit operand
      - macro read data, match of the four bank returns against the picked holder, source and beat, 4-way OR, 2:1 select against the holder register, into the unit's dispatch flops

@@ -196,8 +196,9 @@ bind aby_mrf aby_tb_mrf_probe #(
 ) u_tb_mrf_probe (
   .clk        (clk),
   .rst_n      (rst_n),
+  // The RFC ports push on the credit of the cycle before, so valid alone is a push
   .push       ({wr_ctrl.valid & wr_ctrl.ready, wr_lsu.valid & wr_lsu.ready,
-                wr_rfc1.valid & wr_rfc1.ready, wr_rfc0.valid & wr_rfc0.ready}),
+                wr_rfc1.valid, wr_rfc0.valid}),
   .push_warp  ({wr_ctrl.warp, wr_lsu.warp, wr_rfc1.warp, wr_rfc0.warp}),
   .push_rd    ({wr_ctrl.rd, wr_lsu.rd, wr_rfc1.rd, wr_rfc0.rd}),
   .push_beat  ({wr_ctrl.beat, wr_lsu.beat, wr_rfc1.beat, wr_rfc0.beat}),

@@ -31,7 +31,7 @@ DPI_SRC     := dv/model/aby_dpi.c
 TB_SRC      := dv/tb/aby_tb_pkg.sv dv/tb/aby_tb_l2.sv dv/tb/aby_tb_host.sv dv/tb/aby_tb_monitor.sv \
                dv/tb/aby_tb_sram_count.sv dv/tb/aby_tb_counts.sv dv/tb/aby_tb_probe.sv \
                dv/tb/aby_tb_mrf_probe.sv dv/tb/aby_tb_coll_probe.sv dv/tb/aby_tb_held_probe.sv \
-               dv/tb/tb_aby_sm.sv
+               dv/tb/aby_tb_wb_probe.sv dv/tb/aby_tb_order_check.sv dv/tb/tb_aby_sm.sv
 MODEL_CFLAGS := -O2 -frounding-math -Wall -Wextra -Idv/model
 RV_FLAGS    := -march=rv32imaf_zicsr -mabi=ilp32f -nostdlib -I$(CASE_DIR) -T $(CASE_DIR)/kernel.ld
 VLT_INCLUDE := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd

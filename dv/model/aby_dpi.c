@@ -56,6 +56,17 @@ static uint64_t dead_registers;
 static uint64_t behind_fault;
 static uint64_t dead_hints;
 
+/* What the model ran, against which counters 2, 3, 6 and 13 are checked. Instructions issued
+   past a faulting memory instruction are not stepped, and the interface document allows up to
+   two of them per fault, with up to six source operands. */
+#define FAULT_EXTRA_ISSUES 2
+#define FAULT_EXTRA_SOURCES 6
+static uint64_t stepped;
+static uint64_t stepped_fma;
+static uint64_t stepped_sources;
+static uint64_t memory_faults;
+static uint64_t after_kill;
+
 /* Distinct registers named by a DEAD; a field naming x0 without its FP bit is unused */
 static int dead_hint_registers(uint32_t insn) {
   if ((insn & 0x7F) != 0x0B || ((insn >> 12) & 7) != 6) return 0;
@@ -100,6 +111,7 @@ static uint64_t debug_reads;
 static int warp_faulted[ABY_MAX_WARPS];
 static int warp_behind_fault[ABY_MAX_WARPS];
 static int cta_killed[ABY_MAX_CTAS];
+static uint64_t cta_kill_cycle[ABY_MAX_CTAS];
 typedef struct {
   int warp;
   int is_amo;
@@ -210,6 +222,7 @@ int tb_case_load(const char *cfg, const char *elf) {
   memset(smem_issued, 0, sizeof(smem_issued));
   memset(smem_retired, 0, sizeof(smem_retired));
   dead_registers = dead_hints = 0;
+  stepped = stepped_fma = stepped_sources = memory_faults = after_kill = 0;
   l2_mem = aby_mem_new();
   model_mem = aby_mem_new();
   initial_mem = aby_mem_new();
@@ -449,6 +462,9 @@ void tb_issue(int warp, int seq, int pc, int mask) {
     return;
   }
   if (cta_killed[w->cta]) {
+    if (after_kill++ < 4)
+      printf("monitor: warp %d seq %d pc 0x%08x issued %llu cycles after the kill of its CTA\n",
+             warp, seq, pc, (unsigned long long)(cycle - cta_kill_cycle[w->cta]));
     e->killed = 1;
     return;
   }
@@ -486,7 +502,14 @@ void tb_issue(int warp, int seq, int pc, int mask) {
     smem_issued[1] += (uint64_t)e->smem_replays[1];
   }
   uint32_t opcode = e->expect.insn & 0x7F;
-  if (opcode == 0x43 || opcode == 0x47 || opcode == 0x4B || opcode == 0x4F) fma_issued++;
+  int is_fma = opcode == 0x43 || opcode == 0x47 || opcode == 0x4B || opcode == 0x4F;
+  if (is_fma) fma_issued++;
+  if (e->expect.status != ABY_STEP_NOT_RUNNABLE) {
+    stepped++;
+    stepped_fma += (uint64_t)is_fma;
+    stepped_sources += (uint64_t)e->expect.sources;
+    if (e->expect.status == ABY_STEP_FAULT && e->expect.is_mem) memory_faults++;
+  }
   switch (e->expect.status) {
     case ABY_STEP_NOT_RUNNABLE:
       error("warp %d pc 0x%08x issued: %s", warp, pc, e->expect.message);
@@ -641,11 +664,58 @@ void tb_wb(int port, int warp, int seq, int pc, int mask, int rd, int rd_en, int
   finish(e, warp, seq);
 }
 
+/* Counters 6, 13 and 2 plus 3 as the SM read them, against the model's own run */
+static void counter_range(const char *name, long long seen, uint64_t low, uint64_t allowed) {
+  uint64_t high = low + allowed;
+  printf("monitor: counter %s %lld, model %llu, allowed %llu to %llu\n", name, seen,
+         (unsigned long long)low, (unsigned long long)low, (unsigned long long)high);
+  if (seen < 0 || (uint64_t)seen < low || (uint64_t)seen > high)
+    error("counter %s reads %lld, the model ran %llu and %llu faulting memory instructions "
+          "allow %llu to %llu", name, seen, (unsigned long long)low,
+          (unsigned long long)memory_faults, (unsigned long long)low,
+          (unsigned long long)high);
+}
+
+int tb_counter_model_check(long long issue_used, long long fma_issues, long long sources) {
+  int before = errors;
+  printf("monitor: %llu instructions stepped, %llu faulting memory instructions, %llu issued "
+         "past a fault, %llu issued after their CTA's kill\n", (unsigned long long)stepped,
+         (unsigned long long)memory_faults, (unsigned long long)behind_fault,
+         (unsigned long long)after_kill);
+  counter_range("issue slots used", issue_used, stepped, FAULT_EXTRA_ISSUES * memory_faults);
+  counter_range("FMA issues", fma_issues, stepped_fma, FAULT_EXTRA_ISSUES * memory_faults);
+  counter_range("RFC read hits and misses", sources, stepped_sources,
+                FAULT_EXTRA_SOURCES * memory_faults);
+  return errors - before;
+}
+
+/* Register writes that the load-store unit's response stage makes for an instruction: one per
+   global line of a load or atomic with a destination, and one for the shared part of a mixed
+   one. Zero when the instruction writes nothing there or its warp was killed. */
+int tb_result_lines(int warp, int seq) {
+  if (warp < 0 || warp >= ABY_MAX_WARPS) return 0;
+  const entry_t *e = &entry[warp][seq & (SEQS - 1)];
+  const aby_result_t *x = &e->expect;
+  if (!e->valid || e->killed || x->status != ABY_STEP_OK || !x->has_rd || !x->global_lanes)
+    return 0;
+  uint32_t line[ABY_THREADS];
+  int lines = 0;
+  for (int lane = 0; lane < ABY_THREADS; lane++) {
+    if (!(x->global_lanes >> lane & 1)) continue;
+    uint32_t l = x->mem_addr[lane] >> 7;
+    int seen = 0;
+    for (int i = 0; i < lines; i++) seen |= line[i] == l;
+    if (!seen) line[lines++] = l;
+  }
+  return lines + (x->shared_lanes != 0);
+}
+
 void tb_cta_kill(int cta) {
   if (cta < 0 || cta >= ABY_MAX_CTAS) return;
   if (!kill_view_valid) take_kill_view();
   model.cta[cta].killed = 1;
   cta_killed[cta] = 1;
+  cta_kill_cycle[cta] = cycle;
   kills++;
   for (int w = 0; w < ABY_MAX_WARPS; w++) {
     if (!model.warp[w].valid || model.warp[w].cta != cta) continue;

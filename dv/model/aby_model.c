@@ -100,12 +100,14 @@ static int check_dead(ctx_t *c, int core, const char *name) {
 
 static void read_x_check(ctx_t *c, int r) {
   if (r == 0) return;
+  c->r->sources++;
   char name[8];
   snprintf(name, sizeof(name), "x%d", r);
   check_dead(c, core_x(c, r), name);
 }
 
 static void read_f_check(ctx_t *c, int r) {
+  c->r->sources++;
   char name[8];
   snprintf(name, sizeof(name), "f%d", r);
   check_dead(c, core_f(c, r), name);
@@ -746,6 +748,8 @@ static void exec_simt(ctx_t *c) {
     case 5: { /* GETID */
       int sel = (int)(imm & 0xF);
       if (c->rs1 || (imm >> 4) || sel == 15 || !x_ok(c, c->rd)) { illegal(c); return; }
+      /* the thread index comes from the hidden register, core register 0 */
+      if (sel <= 2) c->r->sources++;
       dest_x(c, c->rd);
       for (int lane = 0; lane < ABY_THREADS; lane++)
         if (c->active >> lane & 1) put(c, lane, getid(c, sel, lane));
@@ -930,6 +934,8 @@ void aby_model_step(aby_model_t *model, int warp, aby_result_t *result) {
   }
 
   if (result->status == ABY_STEP_FAULT) {
+    /* an illegal instruction reaches the register path with every field but its PC zero */
+    if (result->fault_cause == ABY_F_ILLEGAL) result->sources = 0;
     memcpy(w, &saved_control, offsetof(aby_warp_t, xreg));
     memcpy(w->fflags, saved_flags, sizeof(saved_flags));
     record_fault(model, warp, result);

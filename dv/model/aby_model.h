@@ -63,6 +63,7 @@ typedef struct {
   uint32_t pc;
   uint32_t insn;
   uint32_t mask;
+  int sources; /* register operands read, x0 left out and the hidden register of GETID in */
   int has_rd;
   int rd;           /* core register number: xi is i, fj is NX + j */
   int rd_fp;

@@ -122,6 +122,15 @@ package aby_tb_pkg;
     output longint issued,
     output longint retired
   );
+  import "DPI-C" function int tb_counter_model_check(
+    input longint issue_used,
+    input longint fma_issues,
+    input longint sources
+  );
+  import "DPI-C" function int tb_result_lines(
+    input int warp,
+    input int seq
+  );
   import "DPI-C" function longint tb_dead_registers();
   import "DPI-C" function longint tb_dead_hints();
 

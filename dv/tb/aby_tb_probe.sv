@@ -80,6 +80,7 @@ module aby_tb_probe
   longint fp_idle[REASONS];
   longint fp_stall;
   longint fp_stall_longest;
+  longint fp_stall_longest_end;
   int fp_stall_limit;
 
   logic [WARPS-1:0] ctrl_open;
@@ -195,6 +196,7 @@ module aby_tb_probe
       for (int r = 0; r < REASONS; r++) fp_idle[r] <= 0;
       fp_stall <= 0;
       fp_stall_longest <= 0;
+      fp_stall_longest_end <= 0;
       cycle <= 0;
       latency_count <= 0;
       latency_sum <= 0;
@@ -254,7 +256,10 @@ module aby_tb_probe
       // consecutive cycles without an FP issue while FP work is ready
       if (!fp_issued && fp_wanted()) begin
         fp_stall <= fp_stall + 1;
-        if (fp_stall + 1 > fp_stall_longest) fp_stall_longest <= fp_stall + 1;
+        if (fp_stall + 1 > fp_stall_longest) begin
+          fp_stall_longest <= fp_stall + 1;
+          fp_stall_longest_end <= cycle;
+        end
       end else begin
         fp_stall <= 0;
       end
@@ -345,10 +350,13 @@ module aby_tb_probe
     line = {line, $sformatf(" gt%0d=%0d", LATENCY_EDGE[LATENCY_BINS-1], latency_hist[LATENCY_BINS])};
     $display("%s", line);
     $display("probe: barrier count=%0d warp_cycles=%0d", barrier_count, barrier_sum);
-    $display("probe: fp stall longest=%0d limit=%0d", fp_stall_longest, fp_stall_limit);
+    $display("probe: fp stall longest=%0d limit=%0d ending at cycle %0d", fp_stall_longest,
+             fp_stall_limit, fp_stall_longest_end);
     if (fp_stall_limit > 0 && fp_stall_longest > longint'(fp_stall_limit))
-      tb_error($sformatf("FP issue stopped for %0d cycles with FP work ready, more than %0d",
-                         fp_stall_longest, fp_stall_limit));
+      tb_error($sformatf(
+          "FP issue stopped for %0d cycles with FP work ready, more than %0d (cycles %0d to %0d)",
+          fp_stall_longest, fp_stall_limit, fp_stall_longest_end - fp_stall_longest + 1,
+          fp_stall_longest_end));
   endfunction
 
 endmodule

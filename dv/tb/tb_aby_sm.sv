@@ -264,11 +264,15 @@ module tb_aby_sm;
              counter[CNT_L1_HITS], counter[CNT_L1_MISSES], counter[CNT_CYCLES]);
     for (int n = 0; n < COUNTERS; n++) sm_count[n] = longint'(counter[n]);
     u_dut.u_tb_counts.compare(sm_count, rfc_bypass);
+    void'(tb_counter_model_check(sm_count[CNT_ISSUE_USED], sm_count[CNT_FMA_ISSUE],
+                                 sm_count[CNT_RFC_HITS] + sm_count[CNT_RFC_MISSES]));
     u_dut.u_tb_probe.report();
     u_dut.u_mrf.u_tb_mrf_probe.report(sm_count[CNT_MRF_READS], sm_count[CNT_MRF_WRITES],
                                       sm_count[CNT_BANK_CONFL]);
     u_dut.u_mrf.u_tb_coll_probe.report();
     u_dut.u_lsu.u_return.u_tb_held_probe.report();
+    u_dut.u_tb_wb_probe.report();
+    u_dut.u_tb_order_check.report();
     $display("measure: %s %s limit %0d bypass %0d mrf_reads %0d mrf_writes %0d cycles %0d issue_used %0d issue_idle %0d fma %0d",
              case_name, build_name, active_limit, rfc_bypass, counter[CNT_MRF_READS],
              counter[CNT_MRF_WRITES], counter[CNT_CYCLES], counter[CNT_ISSUE_USED],

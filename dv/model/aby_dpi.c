@@ -61,11 +61,78 @@ static uint64_t dead_hints;
    two of them per fault, with up to six source operands. */
 #define FAULT_EXTRA_ISSUES 2
 #define FAULT_EXTRA_SOURCES 6
+/* Instructions a warp of a killed CTA may still issue after kill_valid. The interface document
+   states no such window, so none is allowed. */
+#define KILL_EXTRA_ISSUES 0
 static uint64_t stepped;
 static uint64_t stepped_fma;
 static uint64_t stepped_sources;
 static uint64_t memory_faults;
 static uint64_t after_kill;
+static uint64_t killed_warps;
+static int warp_after_kill[ABY_MAX_WARPS];
+
+/* Global accesses of each warp in issue order, so that every line request on the data-memory
+   interface can be matched to its instruction. A warp leaves the match at its CTA's kill,
+   because an access that reaches the address check after the kill sends nothing. */
+#define GLOBAL_QUEUE 64
+enum { DMEM_LOAD = 0, DMEM_STORE = 1, DMEM_ATOMIC = 2, DMEM_FENCE = 3 };
+typedef struct {
+  int seq;
+  int kind;
+  int lines;
+} global_access_t;
+static global_access_t global_queue[ABY_MAX_WARPS][GLOBAL_QUEUE];
+static int global_head[ABY_MAX_WARPS];
+static int global_count[ABY_MAX_WARPS];
+static int global_untracked[ABY_MAX_WARPS];
+static uint64_t global_matched;
+
+static int distinct_lines(const aby_result_t *x, uint32_t lanes) {
+  uint32_t line[ABY_THREADS];
+  int lines = 0;
+  for (int lane = 0; lane < ABY_THREADS; lane++) {
+    if (!(lanes >> lane & 1)) continue;
+    uint32_t l = x->mem_addr[lane] >> 7;
+    int seen = 0;
+    for (int i = 0; i < lines; i++) seen |= line[i] == l;
+    if (!seen) line[lines++] = l;
+  }
+  return lines;
+}
+
+static void global_clear(int warp, int untracked) {
+  global_head[warp] = global_count[warp] = 0;
+  global_untracked[warp] = untracked;
+}
+
+static void global_push(int warp, int seq, const aby_result_t *x) {
+  int kind = -1;
+  int lines = 0;
+  if ((x->insn & 0x7F) == 0x0F) {
+    kind = DMEM_FENCE;
+    lines = 1;
+  } else if (x->is_amo) {
+    kind = DMEM_ATOMIC;
+    lines = distinct_lines(x, x->global_stores);
+  } else if (x->global_stores) {
+    kind = DMEM_STORE;
+    lines = distinct_lines(x, x->global_stores);
+  } else if (x->global_lanes) {
+    kind = DMEM_LOAD;
+    lines = distinct_lines(x, x->global_lanes);
+  }
+  if (lines == 0 || global_untracked[warp]) return;
+  if (global_count[warp] == GLOBAL_QUEUE) {
+    global_clear(warp, 1);
+    return;
+  }
+  global_access_t *a = &global_queue[warp][(global_head[warp] + global_count[warp]) % GLOBAL_QUEUE];
+  a->seq = seq;
+  a->kind = kind;
+  a->lines = lines;
+  global_count[warp]++;
+}
 
 /* Distinct registers named by a DEAD; a field naming x0 without its FP bit is unused */
 static int dead_hint_registers(uint32_t insn) {
@@ -222,7 +289,10 @@ int tb_case_load(const char *cfg, const char *elf) {
   memset(smem_issued, 0, sizeof(smem_issued));
   memset(smem_retired, 0, sizeof(smem_retired));
   dead_registers = dead_hints = 0;
-  stepped = stepped_fma = stepped_sources = memory_faults = after_kill = 0;
+  stepped = stepped_fma = stepped_sources = memory_faults = after_kill = killed_warps = 0;
+  memset(warp_after_kill, 0, sizeof(warp_after_kill));
+  for (int w = 0; w < ABY_MAX_WARPS; w++) global_clear(w, 0);
+  global_matched = 0;
   l2_mem = aby_mem_new();
   model_mem = aby_mem_new();
   initial_mem = aby_mem_new();
@@ -385,6 +455,8 @@ void tb_warp_launch(int warp, int cta, int pc, int mask, int index, int id_x, in
   for (int s = 0; s < SEQS; s++)
     if (entry[warp][s].valid) error("warp %d relaunched with seq %d outstanding", warp, s);
   aby_model_launch_warp(&model, warp, cta, index, (uint32_t)pc, (uint32_t)mask);
+  global_clear(warp, 0);
+  warp_after_kill[warp] = 0;
   warp_faulted[warp] = 0;
   warp_behind_fault[warp] = 0;
 }
@@ -462,9 +534,12 @@ void tb_issue(int warp, int seq, int pc, int mask) {
     return;
   }
   if (cta_killed[w->cta]) {
-    if (after_kill++ < 4)
-      printf("monitor: warp %d seq %d pc 0x%08x issued %llu cycles after the kill of its CTA\n",
-             warp, seq, pc, (unsigned long long)(cycle - cta_kill_cycle[w->cta]));
+    after_kill++;
+    if (++warp_after_kill[warp] > KILL_EXTRA_ISSUES)
+      error("warp %d seq %d pc 0x%08x issued %llu cycles after the kill of its CTA, as "
+            "instruction %d after the kill (at most %d)", warp, seq, pc,
+            (unsigned long long)(cycle - cta_kill_cycle[w->cta]), warp_after_kill[warp],
+            KILL_EXTRA_ISSUES);
     e->killed = 1;
     return;
   }
@@ -496,6 +571,7 @@ void tb_issue(int warp, int seq, int pc, int mask) {
   for (int r = 0; r < ABY_CORE_REGS; r++)
     if (dead_before[r] != 0xFFFFFFFFu && w->dead[r] == 0xFFFFFFFFu) dead_registers++;
   if (e->expect.status == ABY_STEP_OK) {
+    global_push(warp, seq, &e->expect);
     e->smem_replays[0] = smem_replays(&e->expect, 16);
     e->smem_replays[1] = smem_replays(&e->expect, 32);
     smem_issued[0] += (uint64_t)e->smem_replays[0];
@@ -664,6 +740,30 @@ void tb_wb(int port, int warp, int seq, int pc, int mask, int rd, int rd_en, int
   finish(e, warp, seq);
 }
 
+/* A line request taken by the L1: the sequence number of its instruction when it was that
+   instruction's last line, otherwise -1 */
+int tb_dmem_request(int warp, int kind) {
+  if (warp < 0 || warp >= ABY_MAX_WARPS || global_untracked[warp]) return -1;
+  if (global_count[warp] == 0) {
+    error("line request of warp %d (kind %d), which has no global access left in the model", warp,
+          kind);
+    global_clear(warp, 1);
+    return -1;
+  }
+  global_access_t *a = &global_queue[warp][global_head[warp]];
+  if (a->kind != kind) {
+    error("line request of warp %d has kind %d, its next global access (seq %d) has kind %d",
+          warp, kind, a->seq, a->kind);
+    global_clear(warp, 1);
+    return -1;
+  }
+  if (--a->lines > 0) return -1;
+  global_head[warp] = (global_head[warp] + 1) % GLOBAL_QUEUE;
+  global_count[warp]--;
+  global_matched++;
+  return a->seq;
+}
+
 /* Counters 6, 13 and 2 plus 3 as the SM read them, against the model's own run */
 static void counter_range(const char *name, long long seen, uint64_t low, uint64_t allowed) {
   uint64_t high = low + allowed;
@@ -679,13 +779,17 @@ static void counter_range(const char *name, long long seen, uint64_t low, uint64
 int tb_counter_model_check(long long issue_used, long long fma_issues, long long sources) {
   int before = errors;
   printf("monitor: %llu instructions stepped, %llu faulting memory instructions, %llu issued "
-         "past a fault, %llu issued after their CTA's kill\n", (unsigned long long)stepped,
-         (unsigned long long)memory_faults, (unsigned long long)behind_fault,
-         (unsigned long long)after_kill);
-  counter_range("issue slots used", issue_used, stepped, FAULT_EXTRA_ISSUES * memory_faults);
-  counter_range("FMA issues", fma_issues, stepped_fma, FAULT_EXTRA_ISSUES * memory_faults);
+         "past a fault, %llu issued by %llu warps of killed CTAs after the kill\n",
+         (unsigned long long)stepped, (unsigned long long)memory_faults,
+         (unsigned long long)behind_fault, (unsigned long long)after_kill,
+         (unsigned long long)killed_warps);
+  uint64_t kill_issues = (uint64_t)KILL_EXTRA_ISSUES * killed_warps;
+  counter_range("issue slots used", issue_used, stepped,
+                FAULT_EXTRA_ISSUES * memory_faults + kill_issues);
+  counter_range("FMA issues", fma_issues, stepped_fma,
+                FAULT_EXTRA_ISSUES * memory_faults + kill_issues);
   counter_range("RFC read hits and misses", sources, stepped_sources,
-                FAULT_EXTRA_SOURCES * memory_faults);
+                FAULT_EXTRA_SOURCES * memory_faults + 3 * kill_issues);
   return errors - before;
 }
 
@@ -716,6 +820,11 @@ void tb_cta_kill(int cta) {
   model.cta[cta].killed = 1;
   cta_killed[cta] = 1;
   cta_kill_cycle[cta] = cycle;
+  for (int w = 0; w < ABY_MAX_WARPS; w++) {
+    if (!model.warp[w].valid || model.warp[w].cta != cta) continue;
+    global_clear(w, 1);
+    if (!model.warp[w].ended) killed_warps++;
+  }
   kills++;
   for (int w = 0; w < ABY_MAX_WARPS; w++) {
     if (!model.warp[w].valid || model.warp[w].cta != cta) continue;

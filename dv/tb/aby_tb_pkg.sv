@@ -127,6 +127,10 @@ package aby_tb_pkg;
     input longint fma_issues,
     input longint sources
   );
+  import "DPI-C" function int tb_dmem_request(
+    input int warp,
+    input int kind
+  );
   import "DPI-C" function int tb_result_lines(
     input int warp,
     input int seq

@@ -7,6 +7,7 @@ module aby_tb_wb_probe
   input logic rst_n,
   aby_wb_if wb_lsu,
   aby_mrfwr_if mrfwr_lsu,
+  aby_dmem_if dmem,
   aby_launch_if launch,
   aby_ctx_if ctx
 );
@@ -14,8 +15,9 @@ module aby_tb_wb_probe
   localparam int SEQS = 256;
 
   // A load or atomic whose data went to the MRF write queue is complete once the queue has
-  // taken the last beat of its last line, and from then on it only waits for the port. We
-  // count the cycles of that wait in which the port carried held data or nothing at all.
+  // taken the last beat of its last line, and a store once the L1 has taken its last line.
+  // From then on it only waits for the port. We count the cycles of that wait in which the
+  // port carried held data or nothing at all.
   // Cycles refused by the register path and other completions are left out, because row G10
   // and the order of completions cover them.
   int     lines_written [WARPS][SEQS];
@@ -26,6 +28,7 @@ module aby_tb_wb_probe
   longint behind_total;
   longint held_beats;
   longint measured;
+  longint stores;
   longint longest_wait;
   longint longest_behind;
   int     behind_limit;
@@ -45,6 +48,7 @@ module aby_tb_wb_probe
       behind_total <= 0;
       held_beats <= 0;
       measured <= 0;
+      stores <= 0;
       longest_wait <= 0;
       longest_behind <= 0;
       for (int w = 0; w < WARPS; w++) begin
@@ -67,6 +71,17 @@ module aby_tb_wb_probe
         if (expected > 0 && lines_written[w][s] + 1 == expected) begin
           complete_at[w][s] <= cycle;
           behind_at[w][s]   <= behind_total + longint'(!port_refused && !port_other);
+        end
+      end
+
+      // last line of a store taken by the L1
+      if (dmem.req_valid && dmem.req_ready) begin
+        automatic int w = int'(dmem.req_warp);
+        automatic int s = tb_dmem_request(w, int'(dmem.req_kind));
+        if (s >= 0 && dmem.req_kind == DMEM_STORE) begin
+          complete_at[w][s] <= cycle;
+          behind_at[w][s]   <= behind_total + longint'(!port_refused && !port_other);
+          stores <= stores + 1;
         end
       end
 
@@ -103,8 +118,8 @@ module aby_tb_wb_probe
 
   function automatic void report();
     $display(
-        "probe: tagged completions measured %0d, longest wait %0d, longest behind held results %0d (bound %0d), held beats %0d",
-        measured, longest_wait, longest_behind, behind_limit, held_beats);
+        "probe: tagged completions measured %0d, stores sent %0d, longest wait %0d, longest behind held results %0d (bound %0d), held beats %0d",
+        measured, stores, longest_wait, longest_behind, behind_limit, held_beats);
   endfunction
 
 endmodule
@@ -114,6 +129,7 @@ bind aby_sm aby_tb_wb_probe u_tb_wb_probe (
   .rst_n    (rst_n),
   .wb_lsu   (wb_lsu),
   .mrfwr_lsu(mrfwr_lsu),
+  .dmem     (dmem),
   .launch   (launch),
   .ctx      (ctx)
 );

@@ -1858,6 +1858,10 @@ ahead of a load miss, so that ``ifill.req_ready`` depends only on
 ``make synth SYN_SMALL= SYN_LARGE=aby_l1d`` (685,793 cells, 46,108 flops, 39
 macros). Its worst path was that decision, from ``req_line`` through the MSHR
 line compares and the allocating miss into ``ifill.req_ready``, 38 cells deep.
+With the intake and the budgets, the same run gives +25.7 ps (706,987 cells,
+51,068 flops, 39 macros). Its worst path is the response register's flop to
+``dmem.resp_valid``, and the worst path inside runs 31 cells from
+``dmem.resp_ready`` into the MSHRs' installed bits with +60.9 ps.
 
 The fetch pick in F1 is written for depth. The synthesis flow maps without
 restructuring, so a priority loop over 48 warps stays a ripple of about 20

@@ -606,6 +606,13 @@ instructions of its warp past the fault, and counters 2 and 3 their source
 operands (at most six). For example, a faulting LW followed by six
 independent FMADD.S adds zero, one or two to counter 13.
 
+The other warps of a killed CTA stop issuing within two cycles of the kill,
+because the scheduler picks from ready bits registered in the cycle before
+and the pick reaches the register path a cycle later. So each warp of the
+killed CTA may issue up to two more instructions after the kill, which are
+discarded like the ones above and are counted in counters 6 and 13, with
+their source operands in counters 2 and 3.
+
 Launching a kernel
 ------------------
 

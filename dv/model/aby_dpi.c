@@ -61,9 +61,9 @@ static uint64_t dead_hints;
    two of them per fault, with up to six source operands. */
 #define FAULT_EXTRA_ISSUES 2
 #define FAULT_EXTRA_SOURCES 6
-/* Instructions a warp of a killed CTA may still issue after kill_valid. The interface document
-   states no such window, so none is allowed. */
-#define KILL_EXTRA_ISSUES 0
+/* Instructions a warp of a killed CTA may still issue after kill_valid, as the interface
+   document's Counters section states */
+#define KILL_EXTRA_ISSUES 2
 static uint64_t stepped;
 static uint64_t stepped_fma;
 static uint64_t stepped_sources;

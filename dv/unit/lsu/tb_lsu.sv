@@ -24,8 +24,13 @@ module tb_lsu;
   aby_wb_if wb ();
 
   // The testbench stands in for write-back, which hands a long-latency
-  // completion back when done reports it. Here that is the handshake itself.
-  assign wb.retire_long = wb.valid && wb.ready && wb.last && wb.long_done;
+  // completion back with its warp when done reports it, here the cycle after
+  // the handshake
+  always @(posedge clk) begin
+    wb.retire_long <= rst_n && wb.valid && wb.ready && wb.last && wb.long_done;
+    wb.retire_warp <= wb.warp;
+  end
+
   aby_mrfwr_if mrfwr ();
   aby_dmem_if dmem ();
   aby_lsu_sched_if sched ();

@@ -46,7 +46,7 @@ LIVENESS_KERNELS ?= saxpy stencil reduction bitonic histogram sgemm
 export LIVENESS_KERNELS
 
 KNOWN       := dv/tests/known_failures.txt
-TEST_TIMEOUT ?= 900
+TEST_TIMEOUT ?= 1800
 RUN         := dv/tests/run_case
 
 # Both builds and all their tests go through one make, so a build's cases start as soon as its

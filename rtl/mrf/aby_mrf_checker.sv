@@ -124,14 +124,6 @@ module aby_mrf_checker
     end
   end
 
-  // verilator lint_off UNUSEDSIGNAL
-  covergroup mrf_cover @(posedge clk);
-    option.per_instance = 0;
-    queue_full: coverpoint wq_count iff (rst_n) {bins full = {WQ_DEPTH};}
-  endgroup
-
-  mrf_cover cover_mrf = new();
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule
 

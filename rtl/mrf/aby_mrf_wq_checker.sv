@@ -11,6 +11,7 @@ module aby_mrf_wq_checker
   input logic  [    PORTS-1:0]                    port_push,
   input logic  [LATE_PORTS-1:0]                   credit_valid,
   input logic  [LATE_PORTS-1:0]                   credit_used,
+  input logic  [LATE_PORTS-1:0]                   promised,
   input logic  [      $clog2(DEPTH):0]            count,
   input logic  [    PORTS-1:0][$clog2(DEPTH)-1:0] port_slot,
   input logic  [    DEPTH-1:0]                    entry_valid,
@@ -76,6 +77,21 @@ module aby_mrf_wq_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     int'(count) + $countones(credit_used) <= DEPTH)
   else $error("aby_mrf_wq: credits in flight exceed the free entries");
+
+  // Queue full, with this cycle's credit pushes and the places promised as
+  // credits for the next cycle counted as taken
+  logic full;
+
+  assign full = int'(count) + $countones(credit_valid) + $countones(promised) == DEPTH;
+
+  // verilator lint_off UNUSEDSIGNAL
+  covergroup wq_cover @(posedge clk);
+    option.per_instance = 0;
+    queue_full: coverpoint full iff (rst_n) {bins full = {1'b1};}
+  endgroup
+
+  wq_cover cover_wq = new();
+  // verilator lint_on UNUSEDSIGNAL
 
   // A push never lands on a held entry, and two ports never share one
   for (genvar k = 0; k < PORTS; k++) begin : g_push
@@ -216,6 +232,7 @@ bind aby_mrf_wq aby_mrf_wq_checker #(
   .port_push  (port_push),
   .credit_valid(port_valid[LATE_PORTS-1:0]),
   .credit_used(credit_used),
+  .promised   (credit),
   .count      (count_q),
   .port_slot  (port_slot),
   .entry_valid(entry_valid_q),

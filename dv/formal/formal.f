@@ -27,6 +27,11 @@ rtl/sched/aby_sched_age.sv
 rtl/sched/aby_sched_board.sv
 rtl/sched/aby_sched_issue.sv
 rtl/sched/aby_sched_oldest.sv
+rtl/sched/aby_sched_demote.sv
+rtl/sched/aby_sched_fault.sv
+rtl/sched/aby_sched_membound.sv
+rtl/sched/aby_sched_slots.sv
+rtl/sched/aby_sched_track.sv
 rtl/sched/aby_sched.sv
 rtl/rfc/aby_rfc_pkg.sv
 rtl/rfc/aby_rfc_slot_data.sv

@@ -41,3 +41,4 @@ rtl/mrf/aby_mrf.sv
 dv/formal/aby_sched_formal.sv
 dv/formal/aby_regpath_formal.sv
 dv/formal/aby_mrfpath_formal.sv
+dv/formal/aby_rfcpath_formal.sv

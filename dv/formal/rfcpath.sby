@@ -1,0 +1,54 @@
+[tasks]
+prove
+bmc
+reach_walk reach
+reach_hit reach
+reach_deep reach
+reach_partial reach
+reach_evict reach
+reach_merge reach
+reach_load reach
+reach_held reach
+reach_dead reach
+reach_bypass reach
+
+[options]
+prove: mode prove
+prove: depth 1
+bmc: mode bmc
+bmc: depth 20
+reach: mode bmc
+reach: depth 30
+reach: expect fail
+bmc: aigsmt none
+reach: aigsmt none
+
+[engines]
+prove: smtbmc yices
+bmc: abc bmc3
+reach: abc bmc3
+
+[script]
+prove: read_slang --top aby_rfcpath_formal -f files.f
+bmc: read_slang --top aby_rfcpath_formal -f files.f
+reach_walk: read_slang -D REACH=0 --top aby_rfcpath_formal -f files.f
+reach_hit: read_slang -D REACH=1 --top aby_rfcpath_formal -f files.f
+reach_deep: read_slang -D REACH=2 --top aby_rfcpath_formal -f files.f
+reach_partial: read_slang -D REACH=3 --top aby_rfcpath_formal -f files.f
+reach_evict: read_slang -D REACH=4 --top aby_rfcpath_formal -f files.f
+reach_merge: read_slang -D REACH=5 --top aby_rfcpath_formal -f files.f
+reach_load: read_slang -D REACH=6 --top aby_rfcpath_formal -f files.f
+reach_held: read_slang -D REACH=7 --top aby_rfcpath_formal -f files.f
+reach_dead: read_slang -D REACH=8 --top aby_rfcpath_formal -f files.f
+reach_bypass: read_slang -D REACH=9 --top aby_rfcpath_formal -f files.f
+prep -top aby_rfcpath_formal
+flatten
+memory_map -formal
+opt -full
+techmap
+opt -fast
+setundef -undriven -anyseq
+setundef -anyseq
+
+[files]
+files.f

@@ -1,4 +1,4 @@
-// RFC half of register coherence: aby_rfc against the MRF half's guarantee
+// RFC part of register coherence: aby_rfc against the MRF part's guarantee
 module aby_rfcpath_formal
   import aby_pkg::*;
   import aby_rfc_pkg::*;
@@ -627,7 +627,7 @@ module aby_rfcpath_formal
     end
   end
 
-  // Guarantees to the MRF half and the reads' values
+  // Guarantees to the MRF part and the reads' values
   logic [SOURCES-1:0] read_live;
   logic [SOURCES-1:0] offer_src_en;
   reg_t [SOURCES-1:0] offer_src;
@@ -669,9 +669,15 @@ module aby_rfcpath_formal
   end
 `endif
 
-
   // Invariants for the induction. Those that do not name the tracked thread
-  // are asserted in aby_rfc_checker and aby_rfc_tags_checker too.
+  // are asserted in aby_rfc_checker, aby_rfc_rstage_checker and
+  // aby_rfc_tags_checker too. The bounded and reach tasks leave them out.
+`ifdef REACH
+`define ABY_RFC_INVARIANTS_OFF
+`endif
+`ifdef ABY_RFC_BOUNDED
+`define ABY_RFC_INVARIANTS_OFF
+`endif
   localparam int unsigned ENTRIES = RFC_ENTRIES;
 
   logic [RFC_SLOTS-1:0] own_valid;
@@ -863,7 +869,7 @@ module aby_rfcpath_formal
     end
   end
 
-`ifndef REACH
+`ifndef ABY_RFC_INVARIANTS_OFF
   always_comb begin
     if (rst_n) begin
       // Harness model against the RFC
@@ -1218,6 +1224,19 @@ module aby_rfcpath_formal
     reach[8] = (read_hit || read_miss) && killed;
     reach[9] = read_miss && bypass;
   end
+
+`ifdef GUIDE
+  // A narrower environment for finding a planted fault's trace quickly. One
+  // warp does everything, so every guided trace is also a trace of the full
+  // environment.
+  always_comb begin
+    if (rst_n) begin
+      assume (track_warp == '0 && track_reg == REG_SEL_W'(1) && track_thread == '0 && !bypass);
+      assume (issue_warp == '0 && assign_warp == '0 && flush_warp == '0 && load_warp == '0);
+      assume (wb_warp == '0 && !issue_dead && !issue_fma_acc && operand_ready && load_ready);
+    end
+  end
+`endif
 
 `ifdef REACH
   always_comb begin

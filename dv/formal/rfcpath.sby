@@ -1,6 +1,8 @@
 [tasks]
 prove
-bmc
+bmc check
+bmc_guided check
+fault check
 reach_walk reach
 reach_hit reach
 reach_deep reach
@@ -15,22 +17,24 @@ reach_bypass reach
 [options]
 prove: mode prove
 prove: depth 1
-bmc: mode bmc
-bmc: depth 20
+check: mode bmc
+check: depth 20
 reach: mode bmc
 reach: depth 30
 reach: expect fail
-bmc: aigsmt none
+check: aigsmt none
 reach: aigsmt none
 
 [engines]
 prove: smtbmc yices
-bmc: abc bmc3
+check: abc bmc3
 reach: abc bmc3
 
 [script]
 prove: read_slang --top aby_rfcpath_formal -f files.f
-bmc: read_slang --top aby_rfcpath_formal -f files.f
+bmc: read_slang -D ABY_RFC_BOUNDED --top aby_rfcpath_formal -f files.f
+bmc_guided: read_slang -D ABY_RFC_BOUNDED -D GUIDE --top aby_rfcpath_formal -f files.f
+fault: read_slang -D GUIDE --top aby_rfcpath_formal -f files.f
 reach_walk: read_slang -D REACH=0 --top aby_rfcpath_formal -f files.f
 reach_hit: read_slang -D REACH=1 --top aby_rfcpath_formal -f files.f
 reach_deep: read_slang -D REACH=2 --top aby_rfcpath_formal -f files.f

@@ -65,7 +65,8 @@ module aby_rfc_checker
     input logic            [RFC_WRITES-1:0]                      push_valid,
     input logic            [RFC_WRITES-1:0]                      push_from_entry,
     input rfc_slot_t       [RFC_WRITES-1:0]                      push_slot,
-    input rfc_entry_t      [RFC_WRITES-1:0]                      push_entry
+    input rfc_entry_t      [RFC_WRITES-1:0]                      push_entry,
+    input rfc_entry_t                                            flush_index
 );
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
@@ -104,6 +105,17 @@ module aby_rfc_checker
       assert property (@(posedge clk) disable iff (!rst_n)
         $onehot0(late_port[s][k]) && (hit_threads & late_landing) == '0)
       else $error("aby_rfc: two writes reached one thread of slot %0d entry %0d", s, k);
+
+      // Late data lands on the entry it was allocated for, in its first beat
+      assert property (@(posedge clk) disable iff (!rst_n)
+        late_port[s][k] != '0 |-> valid[s][k] && (late_landing >> LANES) == '0)
+      else $error("aby_rfc: late data landed on slot %0d entry %0d outside its first beat", s, k);
+
+      // A write-back walk leaves every entry behind it empty
+      assert property (@(posedge clk) disable iff (!rst_n)
+        flush_busy && !flush_drop_now && flush_slot == rfc_slot_t'(s) && rfc_entry_t'(k) < flush_index
+        |-> !valid[s][k] && late_port[s][k] == '0)
+      else $error("aby_rfc: slot %0d entry %0d valid behind its flush walk", s, k);
     end
   end
 
@@ -354,5 +366,6 @@ bind aby_rfc aby_rfc_checker u_checker (
     .push_valid      (push_valid),
     .push_from_entry (push_from_entry),
     .push_slot       (push_slot),
-    .push_entry      (push_entry)
+    .push_entry      (push_entry),
+    .flush_index     (flush_index)
 );

@@ -10,6 +10,7 @@ module aby_rfc_tags_checker
     input reg_t            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      tag,
     input mask_t           [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      dead,
     input mask_t           [RFC_SLOTS-1:0][RFC_ENTRIES-1:0]      filled,
+    input rfc_entry_mask_t [RFC_SLOTS-1:0]                       dirty,
     input logic            [RFC_SLOTS-1:0][RFC_ENTRIES-1:0][RFC_PORTS-1:0] entry_port
 );
 
@@ -33,6 +34,12 @@ module aby_rfc_tags_checker
     end
   end
 
+  // Every valid entry is dirty, because only a write allocates
+  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_dirty
+    assert property (@(posedge clk) disable iff (!rst_n) (valid[s] & ~dirty[s]) == '0)
+    else $error("aby_rfc: slot %0d holds a clean entry", s);
+  end
+
   // The slot data ORs the ports of an entry, so only one may write it a cycle
   for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_write
     for (genvar k = 0; k < RFC_ENTRIES; k++) begin : g_entry
@@ -51,5 +58,6 @@ bind aby_rfc_tags aby_rfc_tags_checker u_checker (
     .tag       (tag),
     .dead      (dead),
     .filled    (filled),
+    .dirty     (dirty),
     .entry_port(entry_port)
 );

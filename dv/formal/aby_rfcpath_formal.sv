@@ -561,8 +561,7 @@ module aby_rfcpath_formal
       if (assign_req) begin
         assume (!bypass && !held[assign_slot] && !has_slot[assign_warp] && !flush_req);
         assume (!(flushing && flushing_warp == assign_warp));
-        assume (!(assign_warp == track_warp && writer_busy && !writer_global));
-        assume (!(issue_valid && issue_warp == assign_warp) && in_r[assign_warp] == '0);
+        assume (!(issue_valid && issue_warp == assign_warp));
       end
       if (flush_req) begin
         assume (!flushing && has_slot[flush_warp]);
@@ -882,10 +881,10 @@ module aby_rfcpath_formal
       flush_no_r: assert (!flushing || in_r[flushing_warp] == '0);
       model_bypass: assert ((!bypass || own_valid == '0) && (!u_rfc.bypass || bypass));
 
-      r1_slot_current: assert (!r1_valid || (r1_inst.has_slot == has_slot[r1_inst.warp]
-                                             && r1_inst.slot == slot_of[r1_inst.warp]));
-      r2_slot_current: assert (!r2_valid || (r2_inst.has_slot == has_slot[r2_inst.warp]
-                                             && r2_inst.slot == slot_of[r2_inst.warp]));
+      r1_slot_current: assert (!(r1_valid && r1_inst.has_slot) || (has_slot[r1_inst.warp]
+                                                                  && r1_inst.slot == slot_of[r1_inst.warp]));
+      r2_slot_current: assert (!(r2_valid && r2_inst.has_slot) || (has_slot[r2_inst.warp]
+                                                                  && r2_inst.slot == slot_of[r2_inst.warp]));
       r1_well_formed: assert (!r1_valid || well_formed(r1_inst));
       r2_well_formed: assert (!r2_valid || well_formed(r2_inst));
 
@@ -911,6 +910,8 @@ module aby_rfcpath_formal
                                               && (!writer_fma || writer_unit == UNIT_FPU)
                                               && writer_mask != '0));
       writer_youngest: assert (!(r2_writer && r1_use));
+      slotless_use_no_copy: assert (!((r1_use && !r1_inst.has_slot) || (r2_use && !r2_inst.has_slot))
+                                    || entry_track == '0);
       writer_load_removed: assert (!(writer_busy && (writer_accepted || (r2_writer && r2_acted))
                                      && writer_global && writer_unit == UNIT_LSU
                                      && (writer_written == '0 || writer_by_load)) || entry_track == '0);

@@ -626,6 +626,20 @@ module aby_rfcpath_formal
     end
   end
 
+  // The control facts are proved on their own by the facts task and taken as
+  // assumptions by the prove task, which proves the value invariants and the
+  // properties. The fault task asserts everything.
+`ifdef ABY_RFC_FACTS
+`define ABY_RFC_FACT assert
+`define ABY_RFC_DATA_OFF 1'b1
+`elsif ABY_RFC_ALL
+`define ABY_RFC_FACT assert
+`define ABY_RFC_DATA_OFF 1'b0
+`else
+`define ABY_RFC_FACT assume
+`define ABY_RFC_DATA_OFF 1'b0
+`endif
+
   // Guarantees to the MRF part and the reads' values
   logic [SOURCES-1:0] read_live;
   logic [SOURCES-1:0] offer_src_en;
@@ -645,17 +659,17 @@ module aby_rfcpath_formal
   for (genvar j = 0; j < SOURCES; j++) begin : g_source
     always_comb begin
       if (rst_n) begin
-        hit_returns_latest: assert (!(read_live[j] && operand.hit[0][j])
-                                    || operand.data[0][j][track_thread][0] == shadow);
-        miss_returns_latest: assert (!(read_live[j] && !operand.hit[0][j]) || queued == shadow);
+        hit_returns_latest: assert (`ABY_RFC_DATA_OFF || (!(read_live[j] && operand.hit[0][j])
+                                    || operand.data[0][j][track_thread][0] == shadow));
+        miss_returns_latest: assert (`ABY_RFC_DATA_OFF || (!(read_live[j] && !operand.hit[0][j]) || queued == shadow));
       end
     end
     for (genvar i = 0; i < j; i++) begin : g_pair
       always_comb begin
         if (rst_n) begin
-          same_register_same_hit: assert (!(operand.valid[0] && offer_src_en[i] && offer_src_en[j]
+          same_register_same_hit: assert (`ABY_RFC_DATA_OFF || (!(operand.valid[0] && offer_src_en[i] && offer_src_en[j]
                                             && offer_src[i] == offer_src[j]
-                                            && operand.hit[0][i] != operand.hit[0][j]));
+                                            && operand.hit[0][i] != operand.hit[0][j])));
         end
       end
     end
@@ -663,7 +677,7 @@ module aby_rfcpath_formal
 
   always_comb begin
     if (rst_n) begin
-      queue_steady_for_miss: assert (misses == '0 || queued == queued_q);
+      queue_steady_for_miss: assert (`ABY_RFC_DATA_OFF || (misses == '0 || queued == queued_q));
     end
   end
 `endif
@@ -872,69 +886,69 @@ module aby_rfcpath_formal
   always_comb begin
     if (rst_n) begin
       // Harness model against the RFC
-      model_flush: assert (flushing == (u_rfc.flush_busy || slot.flush_done)
+      model_flush: `ABY_RFC_FACT (flushing == (u_rfc.flush_busy || slot.flush_done)
                            && !(u_rfc.flush_busy && slot.flush_done) && (!u_rfc.flush_busy
                            || (own_valid[u_rfc.flush_slot] && own_warp[u_rfc.flush_slot] == flushing_warp
                                && !u_rfc.flush_drop && u_rfc.flush_index < 2'(ENTRIES)))
                            && (!slot.flush_done || (held[slot.flush_done_slot] && !own_valid[slot.flush_done_slot]
                                && holder_warp[slot.flush_done_slot] == flushing_warp)));
-      flush_no_r: assert (!flushing || in_r[flushing_warp] == '0);
-      model_bypass: assert ((!bypass || own_valid == '0) && (!u_rfc.bypass || bypass));
+      flush_no_r: `ABY_RFC_FACT (!flushing || in_r[flushing_warp] == '0);
+      model_bypass: `ABY_RFC_FACT ((!bypass || own_valid == '0) && (!u_rfc.bypass || bypass));
 
-      r1_slot_current: assert (!(r1_valid && r1_inst.has_slot) || (has_slot[r1_inst.warp]
+      r1_slot_current: `ABY_RFC_FACT (!(r1_valid && r1_inst.has_slot) || (has_slot[r1_inst.warp]
                                                                   && r1_inst.slot == slot_of[r1_inst.warp]));
-      r2_slot_current: assert (!(r2_valid && r2_inst.has_slot) || (has_slot[r2_inst.warp]
+      r2_slot_current: `ABY_RFC_FACT (!(r2_valid && r2_inst.has_slot) || (has_slot[r2_inst.warp]
                                                                   && r2_inst.slot == slot_of[r2_inst.warp]));
-      r1_well_formed: assert (!r1_valid || well_formed(r1_inst));
-      r2_well_formed: assert (!r2_valid || well_formed(r2_inst));
+      r1_well_formed: `ABY_RFC_FACT (!r1_valid || well_formed(r1_inst));
+      r2_well_formed: `ABY_RFC_FACT (!r2_valid || well_formed(r2_inst));
 
       // Tracked writer
-      writer_in_r: assert ((r1_writer || r2_writer) == (writer_busy && !writer_accepted));
-      writer_unsent: assert (!(writer_busy && !writer_accepted)
+      writer_in_r: `ABY_RFC_FACT ((r1_writer || r2_writer) == (writer_busy && !writer_accepted));
+      writer_unsent: `ABY_RFC_FACT (!(writer_busy && !writer_accepted)
                              || (writer_written == '0 && !writer_by_load));
-      writer_behind_uses: assert (!(writer_busy && writer_accepted) || !(r1_use || r2_use));
-      writer_owes_value: assert (!writer_owes || (writer_busy && writer_mask[track_thread]
+      writer_behind_uses: `ABY_RFC_FACT (!(writer_busy && writer_accepted) || !(r1_use || r2_use));
+      writer_owes_value: `ABY_RFC_FACT (!writer_owes || (writer_busy && writer_mask[track_thread]
                                  && (writer_accepted || (r2_writer && r2_acted))
                                  && 32'(writer_written) <= 32'(track_beat)));
-      writer_r1_fields: assert (!r1_writer || (writer_unit == r1_inst.uop.unit && writer_mask == r1_inst.mask
+      writer_r1_fields: `ABY_RFC_FACT (!r1_writer || (writer_unit == r1_inst.uop.unit && writer_mask == r1_inst.mask
                                                && writer_fma == r1_inst.uop.fma_acc
                                                && writer_global == r1_inst.uop.is_global_wr));
-      writer_r2_fields: assert (!r2_writer || (writer_unit == r2_inst.uop.unit && writer_mask == r2_inst.mask
+      writer_r2_fields: `ABY_RFC_FACT (!r2_writer || (writer_unit == r2_inst.uop.unit && writer_mask == r2_inst.mask
                                                && writer_fma == r2_inst.uop.fma_acc
                                                && writer_global == r2_inst.uop.is_global_wr));
-      writer_load_named: assert (!(r2_writer && !r2_acted && r2_inst.uop.unit == UNIT_LSU)
+      writer_load_named: `ABY_RFC_FACT (!(r2_writer && !r2_acted && r2_inst.uop.unit == UNIT_LSU)
                                  || (entry_track[r2_slot] & ~u_rfc.r2_load_entry[0]) == '0);
-      writer_held_between: assert (!(writer_busy && writer_accepted && writer_global && writer_written == 2'd1
+      writer_held_between: `ABY_RFC_FACT (!(writer_busy && writer_accepted && writer_global && writer_written == 2'd1
                                      && !writer_by_load) || (entry_track & ~entry_pending) == '0);
-      writer_shape: assert (!writer_busy || ((!writer_global || writer_unit == UNIT_LSU)
+      writer_shape: `ABY_RFC_FACT (!writer_busy || ((!writer_global || writer_unit == UNIT_LSU)
                                               && (!writer_fma || writer_unit == UNIT_FPU)
                                               && writer_mask != '0));
-      writer_youngest: assert (!(r2_writer && r1_use));
-      slotless_use_no_copy: assert (!((r1_use && !r1_inst.has_slot) || (r2_use && !r2_inst.has_slot))
+      writer_youngest: `ABY_RFC_FACT (!(r2_writer && r1_use));
+      slotless_use_no_copy: `ABY_RFC_FACT (!((r1_use && !r1_inst.has_slot) || (r2_use && !r2_inst.has_slot))
                                     || entry_track == '0);
-      writer_load_removed: assert (!(writer_busy && (writer_accepted || (r2_writer && r2_acted))
+      writer_load_removed: `ABY_RFC_FACT (!(writer_busy && (writer_accepted || (r2_writer && r2_acted))
                                      && writer_global && writer_unit == UNIT_LSU
                                      && (writer_written == '0 || writer_by_load)) || entry_track == '0);
-      writer_beats: assert (32'(writer_written) <= BEATS && (!writer_by_load || writer_global));
+      writer_beats: `ABY_RFC_FACT (32'(writer_written) <= BEATS && (!writer_by_load || writer_global));
 
       // Queue view of the tracked thread
-      unwritten_is_zero: assert (row_written || (!queued_q && late_set == '0 && late_zero == '0
-                                                 && !load_set_q && !load_zero_q));
-      queue_or_cache: assert (queued == shadow || dead_applied || live_copy || writer_owes);
-      dead_not_live: assert (!dead_applied || (!shadow_live && !live_copy));
-      misses_see_queue: assert (misses == '0 || queued == shadow || dead_applied);
-      load_push_value: assert (!load_set_q || load_value_q == shadow);
+      unwritten_is_zero: assert (`ABY_RFC_DATA_OFF || (row_written || (!queued_q && late_set == '0 && late_zero == '0
+                                                 && !load_set_q && !load_zero_q)));
+      queue_or_cache: assert (`ABY_RFC_DATA_OFF || (queued == shadow || dead_applied || live_copy || writer_owes));
+      dead_not_live: `ABY_RFC_FACT (!dead_applied || (!shadow_live && !live_copy));
+      misses_see_queue: assert (`ABY_RFC_DATA_OFF || (misses == '0 || queued == shadow || dead_applied));
+      load_push_value: assert (`ABY_RFC_DATA_OFF || (`ABY_RFC_DATA_OFF || (!load_set_q || load_value_q == shadow)));
 
       // Tracked reads in the R stages
-      r1_live_read: assert (!(r1_use && r1_inst.uop.pc[0]) || !dead_applied);
-      r2_live_read: assert (!(r2_use && r2_inst.uop.pc[0] && !r2_inst.uop.dead) || !dead_applied);
-      r1_live_after_dead: assert (!(r1_use && r1_inst.uop.pc[0]) || !r2_dead_hint);
-      dead_hint_not_live: assert (!(r1_dead_hint || r2_dead_hint) || !shadow_live);
-      not_live_by_hint: assert (shadow_live || dead_applied || (r1_dead_hint && r1_inst.uop.pc[0])
+      r1_live_read: `ABY_RFC_FACT (!(r1_use && r1_inst.uop.pc[0]) || !dead_applied);
+      r2_live_read: `ABY_RFC_FACT (!(r2_use && r2_inst.uop.pc[0] && !r2_inst.uop.dead) || !dead_applied);
+      r1_live_after_dead: `ABY_RFC_FACT (!(r1_use && r1_inst.uop.pc[0]) || !r2_dead_hint);
+      dead_hint_not_live: `ABY_RFC_FACT (!(r1_dead_hint || r2_dead_hint) || !shadow_live);
+      not_live_by_hint: `ABY_RFC_FACT (shadow_live || dead_applied || (r1_dead_hint && r1_inst.uop.pc[0])
                                 || (r2_dead_hint && r2_inst.uop.pc[0]));
-      dead_read_not_live: assert (!((r1_use && !r1_inst.uop.pc[0]) || (r2_use && !r2_inst.uop.pc[0]))
+      dead_read_not_live: `ABY_RFC_FACT (!((r1_use && !r1_inst.uop.pc[0]) || (r2_use && !r2_inst.uop.pc[0]))
                                   || !shadow_live);
-      r2_dead_read: assert (!(r2_use && !r2_inst.uop.pc[0] && !writes_reg(r2_inst, track_rd))
+      r2_dead_read: `ABY_RFC_FACT (!(r2_use && !r2_inst.uop.pc[0] && !writes_reg(r2_inst, track_rd))
                             || dead_applied);
     end
   end
@@ -943,7 +957,7 @@ module aby_rfcpath_formal
   for (genvar w = 0; w < WARPS; w++) begin : g_inv_warp
     always_comb begin
       if (rst_n) begin
-        in_r_count: assert (32'(in_r[w]) == 32'(r1_valid && r1_inst.warp == warp_t'(w))
+        in_r_count: `ABY_RFC_FACT (32'(in_r[w]) == 32'(r1_valid && r1_inst.warp == warp_t'(w))
                                              + 32'(r2_valid && r2_inst.warp == warp_t'(w)));
       end
     end
@@ -952,42 +966,42 @@ module aby_rfcpath_formal
   for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_inv_slot
     always_comb begin
       if (rst_n) begin
-        model_held: assert (held[s] == (own_valid[s] || (slot.flush_done && slot.flush_done_slot == rfc_slot_t'(s)))
+        model_held: `ABY_RFC_FACT (held[s] == (own_valid[s] || (slot.flush_done && slot.flush_done_slot == rfc_slot_t'(s)))
                             && (!own_valid[s] || holder_warp[s] == own_warp[s]));
-        slot_empty: assert (own_valid[s] || (entry_valid[s] == '0 && entry_pending[s] == '0
+        slot_empty: `ABY_RFC_FACT (own_valid[s] || (entry_valid[s] == '0 && entry_pending[s] == '0
                                              && entry_late[s] == '0));
-        walked_entries: assert (!(u_rfc.flush_busy && u_rfc.flush_slot == rfc_slot_t'(s))
+        walked_entries: `ABY_RFC_FACT (!(u_rfc.flush_busy && u_rfc.flush_slot == rfc_slot_t'(s))
                                 || entry_pending[s] == '0);
       end
     end
     for (genvar t = s + 1; t < RFC_SLOTS; t++) begin : g_other
       always_comb begin
         if (rst_n) begin
-          owner_unique: assert (!(own_valid[s] && own_valid[t] && own_warp[s] == own_warp[t]));
+          owner_unique: `ABY_RFC_FACT (!(own_valid[s] && own_valid[t] && own_warp[s] == own_warp[t]));
         end
       end
     end
     for (genvar k = 0; k < ENTRIES; k++) begin : g_inv_entry
       always_comb begin
         if (rst_n) begin
-          valid_dirty: assert (!entry_valid[s][k] || entry_dirty[s][k]);
-          late_valid: assert (entry_late[s][k] == '0 || (entry_valid[s][k] && (entry_late[s][k] & (entry_late[s][k] - 1'b1)) == '0));
-          walked_entry: assert (!(u_rfc.flush_busy && u_rfc.flush_slot == rfc_slot_t'(s)
+          valid_dirty: `ABY_RFC_FACT (!entry_valid[s][k] || entry_dirty[s][k]);
+          late_valid: `ABY_RFC_FACT (entry_late[s][k] == '0 || (entry_valid[s][k] && (entry_late[s][k] & (entry_late[s][k] - 1'b1)) == '0));
+          walked_entry: `ABY_RFC_FACT (!(u_rfc.flush_busy && u_rfc.flush_slot == rfc_slot_t'(s)
                                   && rfc_entry_t'(k) < u_rfc.flush_index)
                                 || (!entry_valid[s][k] && entry_late[s][k] == '0));
-          copy_value: assert (!entry_copy[s][k] || entry_value[s][k] == shadow);
-          dead_copy: assert (!(entry_copy[s][k] && entry_dead[s][k][track_thread]) || dead_applied);
-          track_late: assert (!(entry_track[s][k] && entry_late[s][k] != '0)
+          copy_value: assert (`ABY_RFC_DATA_OFF || (!entry_copy[s][k] || entry_value[s][k] == shadow));
+          dead_copy: `ABY_RFC_FACT (!(entry_copy[s][k] && entry_dead[s][k][track_thread]) || dead_applied);
+          track_late: `ABY_RFC_FACT (!(entry_track[s][k] && entry_late[s][k] != '0)
                               || (writer_busy && writer_accepted && writer_written == 2'd1
                                   && !writer_by_load && entry_pending[s][k]));
-          track_pending: assert (!(entry_track[s][k] && entry_pending[s][k])
+          track_pending: `ABY_RFC_FACT (!(entry_track[s][k] && entry_pending[s][k])
                                  || (writer_busy && writer_accepted && writer_written == 2'd1));
         end
       end
       for (genvar m = k + 1; m < ENTRIES; m++) begin : g_other
         always_comb begin
           if (rst_n) begin
-            tag_unique: assert (!(entry_valid[s][k] && entry_valid[s][m]
+            tag_unique: `ABY_RFC_FACT (!(entry_valid[s][k] && entry_valid[s][m]
                                   && entry_tag[s][k] == entry_tag[s][m]));
           end
         end
@@ -999,21 +1013,21 @@ module aby_rfcpath_formal
     for (genvar k = 0; k < ENTRIES; k++) begin : g_inv_entry
       always_comb begin
         if (rst_n) begin
-          r2_hit_value: assert (!(r2_valid && !r2_acted && reads_track(r2_inst, j)
+          r2_hit_value: assert (`ABY_RFC_DATA_OFF || (!(r2_valid && !r2_acted && reads_track(r2_inst, j)
                                   && u_rfc.r2_hit_entry[0][j][k])
                                 || (entry_data[r2_inst.slot][k] == shadow
                                     && entry_late[r2_inst.slot][k] == '0
                                     && (!entry_valid[r2_inst.slot][k]
-                                        || entry_tag[r2_inst.slot][k] == track_rd)));
+                                        || entry_tag[r2_inst.slot][k] == track_rd))));
         end
       end
     end
     always_comb begin
       if (rst_n) begin
-        r2_held_value: assert (!(r2_valid && r2_acted && reads_track(r2_inst, j)
+        r2_held_value: assert (`ABY_RFC_DATA_OFF || (!(r2_valid && r2_acted && reads_track(r2_inst, j)
                                  && u_rfc.r2_hit[0][j])
-                               || u_rfc.u_rstage.r2_data[0][j][track_thread][0] == shadow);
-        r2_miss_owed: assert (!(r2_valid && reads_track(r2_inst, j) && u_rfc.r2_hit_entry[0][j] == '0)
+                               || u_rfc.u_rstage.r2_data[0][j][track_thread][0] == shadow));
+        r2_miss_owed: `ABY_RFC_FACT (!(r2_valid && reads_track(r2_inst, j) && u_rfc.r2_hit_entry[0][j] == '0)
                               || !writer_owes);
       end
     end
@@ -1021,7 +1035,7 @@ module aby_rfcpath_formal
       for (genvar k = 0; k < ENTRIES; k++) begin : g_copy_entry
         always_comb begin
           if (rst_n) begin
-            r2_miss_copy: assert (!(r2_valid && r2_inst.warp == track_warp && offer_src_en[j]
+            r2_miss_copy: `ABY_RFC_FACT (!(r2_valid && r2_inst.warp == track_warp && offer_src_en[j]
                                     && offer_src[j] == track_rd
                                     && u_rfc.r2_hit_entry[0][j] == '0 && entry_track[s][k])
                                   || (!r2_acted && rfc_slot_t'(s) == r2_slot
@@ -1033,7 +1047,7 @@ module aby_rfcpath_formal
     end
     always_comb begin
       if (rst_n) begin
-        r2_dead_names_copy: assert (!(r2_waits && r2_inst.warp == track_warp && r2_inst.uop.dead
+        r2_dead_names_copy: `ABY_RFC_FACT (!(r2_waits && r2_inst.warp == track_warp && r2_inst.uop.dead
                                       && r2_inst.uop.dead_en[j] && offer_src[j] == track_rd)
                                     || (entry_track[r2_slot] & ~u_rfc.r2_dead_entry[0][j]) == '0);
       end
@@ -1041,7 +1055,7 @@ module aby_rfcpath_formal
     for (genvar i = 0; i < j; i++) begin : g_pair
       always_comb begin
         if (rst_n) begin
-          r2_same_register: assert (!(r2_valid && offer_src_en[i] && offer_src_en[j]
+          r2_same_register: `ABY_RFC_FACT (!(r2_valid && offer_src_en[i] && offer_src_en[j]
                                       && offer_src[i] == offer_src[j])
                                     || u_rfc.r2_hit_entry[0][i] == u_rfc.r2_hit_entry[0][j]);
         end
@@ -1064,7 +1078,7 @@ module aby_rfcpath_formal
 
     always_comb begin
       if (rst_n) begin
-        late_first_beat: assert (!landing || (u_rfc.late_threads[p] >> LANES) == '0);
+        late_first_beat: `ABY_RFC_FACT (!landing || (u_rfc.late_threads[p] >> LANES) == '0);
       end
     end
   end
@@ -1073,26 +1087,26 @@ module aby_rfcpath_formal
   // the registers the instruction names
   always_comb begin
     if (rst_n) begin
-      r2_entries_owned: assert (!r2_waits || r2_named == '0 || r2_owned);
-      r2_acted_pushed: assert (!(r2_valid && r2_acted) || (u_rfc.r2_merge_entry[0] == '0
+      r2_entries_owned: `ABY_RFC_FACT (!r2_waits || r2_named == '0 || r2_owned);
+      r2_acted_pushed: `ABY_RFC_FACT (!(r2_valid && r2_acted) || (u_rfc.r2_merge_entry[0] == '0
                                                           && !u_rfc.r2_load_spill[0]));
-      r2_spill_named: assert (!u_rfc.r2_load_spill[0] || u_rfc.r2_load_entry[0] != '0);
+      r2_spill_named: `ABY_RFC_FACT (!u_rfc.r2_load_spill[0] || u_rfc.r2_load_entry[0] != '0);
     end
   end
 
   for (genvar k = 0; k < ENTRIES; k++) begin : g_inv_r2_entry
     always_comb begin
       if (rst_n) begin
-        r2_load_tag: assert (!(r2_waits && u_rfc.r2_load_entry[0][k])
+        r2_load_tag: `ABY_RFC_FACT (!(r2_waits && u_rfc.r2_load_entry[0][k])
                              || ((!entry_valid[r2_slot][k] || entry_tag[r2_slot][k] == r2_inst.uop.rd)
                                  && (!u_rfc.r2_load_spill[0] || entry_valid[r2_slot][k])
                                  && r2_inst.uop.unit == UNIT_LSU && r2_inst.uop.rd_en));
-        r2_load_keeps_live: assert (!(r2_waits && u_rfc.r2_load_entry[0][k] && entry_track[r2_slot][k]
+        r2_load_keeps_live: `ABY_RFC_FACT (!(r2_waits && u_rfc.r2_load_entry[0][k] && entry_track[r2_slot][k]
                                       && entry_filled[r2_slot][k][track_thread]
                                       && !entry_dead[r2_slot][k][track_thread]
                                       && !r2_inst.mask[track_thread])
                                     || u_rfc.r2_load_spill[0]);
-        r2_merge_tag: assert (!(r2_waits && u_rfc.r2_merge_entry[0][k])
+        r2_merge_tag: `ABY_RFC_FACT (!(r2_waits && u_rfc.r2_merge_entry[0][k])
                               || ((entry_valid[r2_slot][k] || u_rfc.r2_load_entry[0][k]) && (
                                   (offer_src_en[0] && entry_tag[r2_slot][k] == offer_src[0])
                                   || (offer_src_en[1] && entry_tag[r2_slot][k] == offer_src[1])
@@ -1102,13 +1116,13 @@ module aby_rfcpath_formal
     for (genvar j = 0; j < SOURCES; j++) begin : g_source
       always_comb begin
         if (rst_n) begin
-          r2_hit_tag: assert (!(r2_waits && u_rfc.r2_hit_entry[0][j][k])
+          r2_hit_tag: `ABY_RFC_FACT (!(r2_waits && u_rfc.r2_hit_entry[0][j][k])
                               || (entry_valid[r2_slot][k] && offer_src_en[j]
                                   && entry_tag[r2_slot][k] == offer_src[j]
                                   && (r2_inst.mask & ~entry_filled[r2_slot][k]) == '0
                                   && !u_rfc.r2_merge_entry[0][k]
                                   && !(u_rfc.r2_load_spill[0] && u_rfc.r2_load_entry[0][k])));
-          r2_dead_tag: assert (!(r2_waits && u_rfc.r2_dead_entry[0][j][k])
+          r2_dead_tag: `ABY_RFC_FACT (!(r2_waits && u_rfc.r2_dead_entry[0][j][k])
                                || (entry_valid[r2_slot][k] && r2_inst.uop.dead
                                    && r2_inst.uop.dead_en[j] && entry_tag[r2_slot][k] == offer_src[j]));
         end
@@ -1119,9 +1133,9 @@ module aby_rfcpath_formal
   for (genvar q = 0; q < QUEUE_PORTS; q++) begin : g_inv_push
     always_comb begin
       if (rst_n) begin
-        push_value: assert (!late_set[q] || (u_rfc.push_from_entry[q]
+        push_value: assert (`ABY_RFC_DATA_OFF || (!late_set[q] || (u_rfc.push_from_entry[q]
             ? entry_data[u_rfc.push_slot[q]][u_rfc.push_entry[q]] == shadow
-            : u_rfc.push_result[q][track_lane][0] == shadow));
+            : u_rfc.push_result[q][track_lane][0] == shadow)));
       end
     end
   end

@@ -1,4 +1,5 @@
 [tasks]
+facts
 prove
 bmc check
 bmc_guided check
@@ -15,6 +16,8 @@ reach_dead reach
 reach_bypass reach
 
 [options]
+facts: mode prove
+facts: depth 1
 prove: mode prove
 prove: depth 1
 check: mode bmc
@@ -26,15 +29,17 @@ check: aigsmt none
 reach: aigsmt none
 
 [engines]
+facts: smtbmc yices
 prove: smtbmc yices
 check: abc bmc3
 reach: abc bmc3
 
 [script]
+facts: read_slang -D ABY_RFC_FACTS --top aby_rfcpath_formal -f files.f
 prove: read_slang --top aby_rfcpath_formal -f files.f
 bmc: read_slang -D ABY_RFC_BOUNDED --top aby_rfcpath_formal -f files.f
 bmc_guided: read_slang -D ABY_RFC_BOUNDED -D GUIDE --top aby_rfcpath_formal -f files.f
-fault: read_slang -D GUIDE --top aby_rfcpath_formal -f files.f
+fault: read_slang -D ABY_RFC_ALL -D GUIDE --top aby_rfcpath_formal -f files.f
 reach_walk: read_slang -D REACH=0 --top aby_rfcpath_formal -f files.f
 reach_hit: read_slang -D REACH=1 --top aby_rfcpath_formal -f files.f
 reach_deep: read_slang -D REACH=2 --top aby_rfcpath_formal -f files.f

@@ -277,7 +277,7 @@ and its test.
      - The coherence proof's holder value property fails in the capture cycle, and no lemma covers an entry invalidated between the select and the read.
      - major
      - The coherence harness now compares every dispatched operand at the unit ports with a shadow of the tracked thread's latest write, so it has no holder value property and needs no lemma for the capture cycle.
-     - ``make formal`` tasks ``mrfpath:prove`` and ``rfcpath:prove``, which prove ``read_returns_latest`` without a bound in two parts that meet at the MRF's ports, ``regpath:bmc`` for the whole path to 7 cycles, and ``aby_mrf_coherence_checker`` in every top-level test
+     - ``make formal`` tasks ``mrfpath:facts``, ``mrfpath:prove``, ``rfcpath:facts`` and ``rfcpath:prove``, which prove ``read_returns_latest`` without a bound in two parts that meet at the MRF's ports, ``regpath:bmc`` for the whole path to 7 cycles, and ``aby_mrf_coherence_checker`` in every top-level test
    * - L26
      - A port that had no victim is held for one cycle, but in that cycle it can still be refused for want of a write-queue place, so the shortage returns.
      - minor

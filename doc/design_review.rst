@@ -157,7 +157,7 @@ and its test.
      - With the queue under half full, a collector waits on a queued write to bank 2 while other collectors keep bank 2 busy with reads, so the write never leaves and the warp stalls.
      - major
      - Writes go first while any read waits on the queue, as well as when the queue is over half full.
-     - ``dv/unit/regpath`` streams where half the results read a queued register; ``aby_mrf_checker`` asserts the priority rule
+     - ``dv/unit/regpath`` streams where half the results read a queued register; ``aby_mrf_arbiter_checker`` asserts the priority rule
    * - L2
      - Two results of one warp reach W in one cycle, and the allocation of one picks the entry that the other hits as its victim, so the hit lands in an entry being re-tagged.
      - critical
@@ -461,6 +461,28 @@ the RFC a cycle late. The review of that plan found rows W1 to W4.
      - The specification's text for ``aby_mrfwr_if`` states that the data of the RFC ports comes exactly one cycle after the handshake.
      - Document only
 
+Boundary registers
+------------------
+
+Every output of a unit toward another unit now leaves from a flop, and the
+RFC takes each write-back port into a small buffer. The review of that plan
+found row H1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - H1
+     - Warp 3's ``ADDI x7`` allocates at W and evicts a dirty x1 that has never been written to the MRF. The write-back sits in the RFC's new write-queue register for a cycle. A read of x1 that R1 matched in the W cycle loses its hit to the entry change and reaches the collectors in the next cycle, finds the written bit clear and takes x1 as zero. With an older value in the bank it would wait only because the collector searches the queue a cycle later.
+     - critical
+     - The RFC's write-queue ports push on credits, so a push in its register always lands. In the cycle it arrives ``aby_mrf_wq`` shows it to every search as a queued entry at the place it takes, and sets its written bit in the view that the collectors read, so a read waits for it exactly as for a queued write. The busy bits of warp exit include it too.
+     - ``dv/unit/regpath`` directed case ``directed_evict_read`` (x1 to x6 written after a relaunch, x7 evicts x1, then one read of x1 after a gap swept from 0 to 15 instructions until it reaches R1 in x7's W cycle; the case requires such a read), both builds. The whole test fails in the small build on a copy of ``aby_mrf_wq.sv`` that leaves the arriving pushes out of the written bits, outside the repository, where a first-write eviction is already read back as zero in an earlier directed case
+
 Issue behind an address check
 -----------------------------
 
@@ -507,7 +529,7 @@ register, was reviewed in its plan. Rows E5 and E6 are the faults shown.
    * - E5
      - Every collector is held and R2 offers an FMA that misses the RFC. If the collector that dispatches in that cycle could take the FMA at once, the free-collector count would wait for ``aby_fpu``'s ``ready``, which comes back from ``aby_mrf``'s FP offer, and the chain of row L18 would return through ``operand.ready``, R2's accept and the R1 move.
      - major
-     - A collector is free to R2 only from the cycle after its release, so the free count comes from the hold flops, and no other path hands a releasing collector to R2. ``aby_mrf_checker`` asserts that no lane takes a collector in its release cycle. The dispatch registers are unchanged and still take an all-hit instruction in the cycle their occupant leaves.
+     - A collector is free to R2 only from the cycle after its release, so the free count comes from the hold flops, and no other path hands a releasing collector to R2. ``aby_mrf_collect_checker`` asserts that no lane takes a collector in its release cycle. The dispatch registers are likewise free to R2 only from the cycle after their instruction leaves, and each issue lane has two of them, so that an all-hit stream is still taken every cycle.
      - ``dv/unit/regpath`` directed case ``directed_last_collector`` (four FP instructions hold the collectors, an ALU instruction waits in R2, and the collector freed by the first FP dispatch must be taken in the next cycle and not in its release cycle), both builds; the checker rule in every test
    * - E6
      - An FMA's three sources sit in three banks and are read in one cycle. The plan forwarded one returning bank read, so in the dispatch cycle the other two operands came from the collector register, which is written only at the end of that cycle and still held zeros.

@@ -32,7 +32,7 @@ Pipeline
      - RFC data read by the registered entry, R-stage write-queue pushes, DEAD hints, removal of a global load's destination entry, hand-over to the collectors
    * - C
      - ``aby_mrf``
-     - collectors, bank arbitration, MRF reads, in-order dispatch per warp
+     - collectors, bank arbitration, MRF reads, in-order dispatch per warp into a dispatch flop per unit
    * - X
      - ``aby_alu``, ``aby_fpu``, ``aby_div``, ``aby_lsu``
      - execution, one beat per cycle; control outcomes leave the integer lanes' first stage
@@ -68,11 +68,17 @@ Context (``aby_ctx_if``)
   limit, RFC bypass) and the halt request. ``kernel_start`` pulses once before
   the first CTA of a kernel, after the previous kernel is done; the caches
   invalidate on it. ``kill_valid`` pulses with a CTA slot when a fault kills
-  that CTA, and ``warp_killed`` stays high for its warps until their slots
-  are freed. Results of killed warps are discarded where they arrive.
-  ``l1_writes_pending`` is high while any global write is not yet
-  acknowledged on B, and ``icache_idle`` while the instruction cache has no
-  fill outstanding. A kernel starts only when both allow it.
+  that CTA, and ``warp_killed`` rises for its warps in the same cycle and
+  stays high until their slots are freed. Results of killed warps are
+  discarded where they arrive. Every output of this interface, of
+  ``aby_launch_if`` and of the hidden-register write leaves the control unit
+  from a flop. ``warp_killed`` and the hidden write's valid and data are
+  registered from the values of the next cycle, so their timing is that of
+  the logic they replace.
+  ``l1_writes_pending`` is high from the cycle after the L1 accepts a store
+  or an atomic until the write queue and every atomic slot are empty, and
+  ``icache_idle`` while the instruction cache has no fill outstanding. A
+  kernel starts only when both allow it.
 
 Launch (``aby_launch_if``)
   ``valid`` pulses once per warp with its slot, CTA slot, start PC and
@@ -86,9 +92,15 @@ Launch (``aby_launch_if``)
 
 Instruction buffer (``aby_ibuf_if``)
   ``head[w]`` is the oldest buffered instruction of warp w, valid when
-  ``head_valid[w]``. A pop removes it in that cycle, and the next buffered
-  instruction may be presented in the next cycle. ``active`` marks the warps
-  of the active pool, the only warps that fetch works for. Fetch follows the
+  ``head_valid[w]``. Both come from registers. The scheduler's pop leaves
+  from a flop in the cycle after the pick and removes the head in the cycle
+  it arrives, and the next buffered instruction may be presented in the
+  cycle after that. A picked head therefore stays in view for one cycle after
+  its pick, and the scheduler does not pick that warp again in that cycle.
+  ``active`` marks the warps
+  of the active pool, the only warps that fetch works for. Fetch picks from
+  last cycle's ``active`` and ``warp_valid`` and drops a pick whose warp has
+  left either since. Fetch follows the
   sequential path up to a control instruction (``is_ctrl``). Behind it, fetch
   brings exactly one instruction, the static guess, into the warp's second
   entry and stops. The guess is the target of a JAL or of a backward
@@ -128,11 +140,12 @@ Issue (``aby_issue_if``)
 
 Operands (``aby_operand_if``)
   The instruction after the R stage, with a hit bit per source and the
-  RFC data of each hit (32 threads).
+  RFC data of each hit (32 threads). ``ready`` comes from the MRF's flops and
+  depends neither on ``valid`` nor on the offered instruction.
 
 Execute (``aby_exec_if``)
-  One beat of an instruction with its three operands for the beat's lanes.
-  A unit accepts the beats of one instruction in order, beat 0 first.
+  One beat of an instruction with its three operands for the beat's lanes,
+  driven from the MRF's dispatch flops. A unit accepts the beats of one instruction in order, beat 0 first.
   Instructions of one warp reach the units in issue order. Operands are
   used as follows: a branch compares ``a`` with ``b``, JALR adds ``imm`` to
   ``a``, loads, stores and FLW/FSW add ``imm`` to ``a``, AMOs use ``a`` as the
@@ -140,9 +153,13 @@ Execute (``aby_exec_if``)
   instruction names the CSR in ``imm[11:0]`` and, in its immediate form
   (``use_imm``), carries the 5-bit value in ``imm[16:12]``. GETID takes its
   selector from ``imm[3:0]``. FP lane instructions take exactly four cycles
-  from acceptance to write-back. The divider holds one instruction at a time
-  and reads the per-thread rounding mode of the accepted warp in the cycle it
-  accepts a beat. The FP port takes SFU beats back to back while the
+  from acceptance to write-back. The divider holds one instruction at a time.
+  It sends the warp of its instruction on ``fcsr.frm_warp`` from a register
+  and reads that warp's per-thread rounding modes from the FP unit's register
+  two cycles after beat 0 is accepted, so an FDIV or FSQRT spends one more
+  cycle before its first pass. Its results leave from an output register
+  loaded a cycle after the last pass, and the FP flags of each beat reach the
+  FP unit's fcsr a cycle after the beat is written back. The FP port takes SFU beats back to back while the
   special-function unit has room for them (four beats), but refuses a lane
   beat until every SFU beat before it has been written back, so FP results
   leave in the order their beats came in. Its ``ready`` therefore depends on
@@ -166,14 +183,22 @@ Write-back (``aby_wb_if``)
   writes of such data the cause ``MRFWR_LOAD``.
   Write-back ports are 0 integer, 1 FP, 2 divider and 3 load-store, and
   ``done`` uses the same numbering. A unit holds its result while ``ready``
-  is low. A divergent JALR writes its link value only for the lanes that
+  is low. The integer and FP lanes keep one more beat in a skid register
+  behind a held result, so their ``exec.ready`` comes from flops and does not
+  follow ``wb.ready`` in the same cycle. The RFC takes each port into a
+  three-place buffer whose ``ready`` is its own fill state, so a result
+  reaches W one cycle after its handshake at the earliest. A load-store
+  completion that the address check reported long carries ``long_done``, and
+  the RFC hands it back as ``retire_long`` with its warp (``retire_warp``) in
+  the cycle ``done`` reports it, which is when the load-store unit raises
+  ``done_long`` toward the scheduler. A divergent JALR writes its link value only for the lanes that
   jump (``mask`` narrowed to them), and its result never allocates an RFC
   entry on a miss (``fma_acc`` set), because the group is known only after
   the last beat.
 
 Completion (``aby_done_if``)
-  One entry per write-back port, valid in the cycle that the final beat of an
-  instruction is written. The scheduler clears the scoreboard bit of ``rd``
+  One entry per write-back port, valid from a register in the cycle after
+  the final beat of an instruction is taken at W. The scheduler clears the scoreboard bit of ``rd``
   when ``rd_en`` is set and counts the instruction as finished.
 
 MRF write queue (``aby_mrfwr_if``)
@@ -181,12 +206,18 @@ MRF write queue (``aby_mrfwr_if``)
   warp register reach the banks in the order they were accepted, across all
   ports in the order rfc0, rfc1, lsu, ctrl within a cycle. Writes of
   different registers may pass each other. Reads of a register with a
-  queued write wait for it. Port k is ready when at least k + 1 entries are
-  free, so ``ready`` does not depend on ``valid``. A producer enqueues every
-  beat of a register write, beat 0 included, and writes from the control
-  unit always fill the whole row. On the two RFC ports ``data`` comes one
-  cycle after the handshake that carries the rest of the write, and the queue
-  does not retire the entry before its data is in.
+  queued write wait for it. The two RFC ports push on credits. Their
+  ``ready`` is a register of the queue, and a ``ready`` in one cycle lets the
+  RFC raise ``valid`` in the next, which the queue then always takes (port 1
+  has a credit only when port 0 has one). The queue gives a credit only when
+  the entries left after the cycle, less the credits already given, cover
+  it. The load-store port is ready when an entry is free beyond the credits
+  given and the RFC pushes of the cycle, and the control port when two are,
+  so these readies do not depend on their own ``valid``. A producer enqueues
+  every beat of a register write, beat 0 included, and writes from the
+  control unit always fill the whole row. On the two RFC ports ``data`` comes
+  one cycle after ``valid``, and the queue retires such an entry at the
+  earliest in the cycle its data arrives, taking the data from the port.
 
 Slots (``aby_slot_if``)
   The scheduler gives RFC slot s to warp w with ``assign_valid``. A flush of
@@ -205,10 +236,11 @@ SIMT control (``aby_simt_if``, ``aby_branch_if``, ``aby_redirect_if``)
   to fetch, and pulses ``resolve`` to the scheduler, which issues nothing
   more from a warp between a control instruction's issue and its resolve.
   The integer lanes resolve each beat of a control instruction in their first
-  stage and send it on ``branch`` in the next cycle, as the beat moves to the
-  second stage and a cycle before its write-back, with ``taken`` limited to the active
-  lanes (always set for JAL, ``rs1`` non-zero for PRED) and ``target`` holding
-  each lane's JALR target or pc + imm for the others. The link register of a
+  stage and send it on ``branch`` from the stage 1 registers in the cycle
+  after the beat is accepted, at least a cycle before its write-back, with
+  ``taken`` limited to the active lanes (always set for JAL, ``rs1`` non-zero
+  for PRED) and ``target`` holding each active lane's JALR target or pc + imm
+  for the others. The link register of a
   JAL or JALR is still written back by the integer lanes at W, and the
   scoreboard keeps a reader of it waiting until then. SIMT control gathers
   the beats in one cycle and resolves the outcome in the next, so
@@ -239,44 +271,58 @@ Load-store to scheduler (``aby_lsu_sched_if``)
   touch the warp's RFC slot again, with one exception. A held global load
   writes its data through the load-store port at W, where it is matched
   against the slot owners and the flush state of its own cycle like any
-  result, so no flush or slot assignment waits for it. ``done_long`` is high with exactly the
-  load-store completions of those instructions, in the cycle ``done`` reports
-  them. ``mark_valid`` marks a destination register long-latency, because the
-  L1 reported a miss for part of its load or atomic.
+  result, so no flush or slot assignment waits for it. ``done_long`` pulses
+  with ``done_long_warp`` once for each load-store completion of those
+  instructions, in the cycle after the completion's last write-back
+  handshake. Write-back reports the completion on ``done`` in the handshake
+  cycle or later, so ``done_long`` is at most one cycle behind ``done`` and
+  may be ahead of it. ``mark_valid`` marks a destination register
+  long-latency, because the L1 reported a miss for part of its load or
+  atomic. It comes one cycle after the L1's miss report. Every signal of
+  this interface leaves the load-store unit from a flop.
 
 Data memory (``aby_dmem_if``)
   One request per 128-byte line: kind, operation, warp, a tag of the
   load-store unit's choice, the line, the lanes in it with their byte offsets
   and their store data (``req_data2`` is the swap value of AMOCAS). Load and
   atomic data returns with the tag, the lanes and the data aligned to each
-  lane's word. ``miss_valid`` reports a tag whose request missed. A store
-  request completes on acceptance, a fence request returns a response with
-  no lanes when it is done.
+  lane's word. ``miss_valid`` reports a tag whose request missed, in the cycle
+  after the L1 takes the request from its intake. A store request completes
+  on acceptance, a fence request returns a response with no lanes when it is
+  done.
 
 Instruction fill (``aby_ifill_if``)
   One line request at a time, answered by the line's four 256-bit beats in
   order (``resp_beat`` 0 to 3, ``resp_last`` with beat 3). There is no
-  ``ready`` on the response.
+  ``ready`` on the response. The request leaves fetch a cycle after its fill
+  entry is made, and each beat reaches fetch a cycle after the L1 takes it
+  from R.
 
 Faults (``aby_fault_if``)
   A pulse with cause, PC, lowest faulting lane and warp. The control unit
-  records the first fault, counts the rest and kills the CTA.
+  records the first fault, counts the rest and kills the CTA. The L1 sends
+  its bus faults a cycle after the B response or the fill beat that carries
+  the error.
 
 Counters (``aby_count_if``)
   Event counts, summed into 64-bit counters. Most units report the events of
-  the current cycle. The MRF registers its read, write and bank-conflict
-  events and reports them one cycle after the arbitration that made them, so
-  that the adders stay off the arbitration path, and the RFC reports its hits,
-  misses and elided writes one cycle after they happen. The last write of a
-  kernel still reaches its counter at least a cycle before the kernel's done
-  status can be read. The scheduler reports FMA-family instructions accepted at
-  its issue port, and the load-store unit reports each shared-memory pass that
+  the current cycle, and the L1 reports its hits and misses a cycle later.
+  The MRF registers its read, write and bank-conflict events and then their
+  sums, and reports them two cycles after the arbitration that made them, so
+  that the adders stay off the arbitration path and the port leaves a flop,
+  and the RFC reports its hits, misses and elided writes one cycle after
+  they happen. The scheduler also reports its issue, idle, demotion and FMA
+  events one cycle late. The last write of a kernel still reaches its
+  counter at least a cycle before the kernel's done status can be read. The
+  scheduler reports FMA-family instructions accepted at its issue port, and
+  the load-store unit reports each shared-memory pass that
   leaves threads for a later pass.
 
 Debug (``aby_debug_if``)
   ``halted`` is high once a requested halt has drained. The control unit
   selects a warp, register and lane, and reads the PC, masks and register
-  value. ``rd_req`` is a one-cycle pulse answered by one ``rd_valid``
+  value. Fetch and SIMT control register the PC and masks of the selected
+  warp, so they follow a new selection by one cycle. ``rd_req`` is a one-cycle pulse answered by one ``rd_valid``
   pulse.
 
 Warp scheduler
@@ -327,6 +373,41 @@ The pickers take the other slot's output register as it stands, which keeps
 ``issue.ready`` out of their request vectors. Only the greedy check and the
 final enable of each slot see ``issue.ready``.
 
+Every output of the scheduler toward another unit leaves from a flop. The
+buffer pop is the pick registered, so a warp that issues in cycle c cannot
+issue again in c + 1, when fetch still shows the instruction it just
+issued. Another ready warp takes the slot in c + 1, so a slot still issues
+every cycle when two warps are ready. That stand-in pick does not replace
+the greedy warp, which goes on in c + 2 if it is still ready. ``ibuf.active`` and
+``dbg.halted`` are registered from the next pool and halt states and keep
+their timing. The table below gives the latencies at the scheduler's
+boundaries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - pick
+     - ``issue.valid`` and ``ibuf.pop_valid``
+     - 1
+   * - pick
+     - next pick of the same warp
+     - 2 or more
+   * - load-store write-back handshake
+     - ``done_long``
+     - 1
+   * - L1 ``miss_valid``
+     - ``mark_valid``
+     - 1
+   * - scheduler event
+     - its counter input (``aby_count_if``)
+     - 1
+   * - last accepted beat
+     - ``check_valid`` (``LSU_CHECK_LATENCY``)
+     - 2, unchanged
+
 Issue behind an address check
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -364,7 +445,7 @@ as the check cycle, the worst case runs as follows.
      - younger integer instruction Y of the same warp
    * - c - 2
      - last beat taken by the load-store unit
-     - waits in its holder, because the MRF dispatches a warp in issue order
+     - loaded into the integer lanes' dispatch flops at the earliest, because the MRF dispatches a warp in issue order
    * - c - 1
      - K stage
      - first beat taken by the integer lanes at the earliest
@@ -518,16 +599,24 @@ Short-latency work
 ~~~~~~~~~~~~~~~~~~
 
 The scheduler keeps two counts per warp: ``inflight`` counts every issued
-instruction until its completion, and ``long_inflight`` counts memory
-instructions from a check with ``check_long`` to a completion with
-``done_long``. The difference is exactly the work that can still read or
-write the warp's RFC slot. It covers every instruction before it reaches the
-load-store unit's address check (its operands may not be read yet) and every
-result that is written through write-back. A flush starts only when the
-difference is zero. For example, a warp with a global load in flight and a
-shared load behind it can flush as soon as the shared load has written back,
-without waiting for the global load. Its data goes to the MRF write queue,
-or through W to the slot the warp holds when the data arrives.
+instruction until its completion on ``done``, and ``long_inflight`` counts
+memory instructions from a check with ``check_long`` to their ``done_long``.
+The difference is the work that can still read or write the warp's RFC
+slot. It covers every instruction before it reaches the load-store unit's
+address check (its operands may not be read yet) and every result that is
+written through write-back. A flush starts only when the difference is
+zero. For example, a warp with a global load in flight and a shared load
+behind it can flush as soon as the shared load has written back, without
+waiting for the global load. Its data goes to the MRF write queue, or
+through W to the slot the warp holds when the data arrives.
+
+Because ``done_long`` can come a cycle after ``done``, the scheduler adds a
+load-store completion of the previous cycle back into the difference
+(``lsu_done_q``), so the difference never falls below the real count. When
+``done`` comes later than ``done_long``, the difference is one too high for
+a cycle, which only delays a flush. ``aby_sched_track_checker`` asserts that
+``long_inflight`` never exceeds ``inflight`` plus that correction, so a
+``done_long`` that trails ``done`` by more than a cycle fails.
 
 Forced demotion
 ~~~~~~~~~~~~~~~
@@ -883,15 +972,22 @@ L1 data cache
 The L1 (``aby_l1d``) takes one line request a cycle from the load-store unit
 in order. A request that must wait for a same-line rule, a free MSHR, a free
 way or a free atomic slot holds the head, so younger requests never pass it.
-The top module makes that accept decision, builds the line image of a store
-and arbitrates the one port of the data array. The rest of the work sits in
-five modules below it.
+The top module joins the modules below and builds the line image of a store
+(``aby_l1d_store_line``).
 
 .. list-table::
    :header-rows: 1
 
    * - module
      - contents
+   * - ``aby_l1d_intake``
+     - the head and spare request registers in front of the accept decision, and the running flag
+   * - ``aby_l1d_accept``
+     - the accept decision for the head request, and the segment count of a store hit
+   * - ``aby_l1d_array``
+     - the one port of the data array and its arbitration among direct beats, store hits, installs and reads
+   * - ``aby_l1d_report``
+     - registered miss reports, hit and miss counts, instruction fill beats toward fetch, bus faults and the pending-write flag
    * - ``aby_l1d_mshr``
      - tags and valid and reserved bits in flops, the MSHR file, hit and merge lookup, victim choice, AR issue, same-line searches for the write queue and the atomic slots
    * - ``aby_l1d_fill``
@@ -903,16 +999,19 @@ five modules below it.
    * - ``aby_l1d_atomic``
      - global atomic slots, the apply engine, exclusive writes
 
-Each module has a checker bound to it (``aby_l1d_*_checker``), and
-``aby_l1d_checker`` watches the AXI4 master as a whole.
+The MSHR, fill, reader, write-queue, atomic, intake and report modules each
+have a checker bound to them (``aby_l1d_*_checker``), and ``aby_l1d_checker``
+watches the AXI4 master as a whole.
 
 Accepting requests
 ~~~~~~~~~~~~~~~~~~
 
-The accept decision uses the request's own fields and state held in flops,
-and ``req_ready`` is high only while ``req_valid`` is. Every kind of request
-can be taken in consecutive cycles. The table gives what each kind needs in
-the cycle it is presented.
+A request first enters the intake, a head register and a spare register
+behind it. ``req_ready`` is high while the spare is empty, so it comes from
+flops, and a request sent in one cycle is at the head in the next. The accept
+decision takes the head, using its fields and state held in flops. Every
+kind of request can be taken in consecutive cycles. The table gives what each
+kind needs in the cycle it is at the head.
 
 .. list-table::
    :header-rows: 1
@@ -924,11 +1023,11 @@ the cycle it is presented.
    * - load that merges
      - always, since merging needs an open MSHR of the line with fewer than four targets
    * - load that misses
-     - a free MSHR, an unreserved way in its set, no hit of its set in the hit queue, and no same-line rule holding it
+     - a free MSHR that no instruction fill takes in the same cycle, an unreserved way in its set, no hit of its set in the hit queue, and no same-line rule holding it
    * - store
      - the write queue has a data entry and a B entry free, no load MSHR of the line is completing, and for a hit no hit of its set is queued. A word store that hits also needs the array port, which a direct beat can take from it
    * - atomic
-     - a free slot, a free MSHR other than MSHR 0, and no write of the line pending
+     - a free slot, a free MSHR other than MSHR 0 that no instruction fill takes in the same cycle, and no write of the line pending
    * - fence
      - no write or atomic in flight and no fence response waiting
 
@@ -1081,8 +1180,8 @@ R the RFC matches the sources of an issued instruction against its warp's
 slot and hands the instruction to the MRF with the data of every hit. An
 instruction that still has to read the MRF takes one of the four
 collectors, and so does every memory instruction. Any other instruction whose
-sources are all hits, disabled or unwritten goes to the dispatch register of
-its issue slot. At W the RFC matches each result
+sources are all hits, disabled or unwritten goes to one of the two dispatch
+registers of its issue slot. At W the RFC matches each result
 against the current tags and either updates an entry or sends the write to
 the MRF write queue, together with evictions and demotion flushes.
 
@@ -1155,9 +1254,9 @@ merging entry), after the flush walker and before the write-back ports.
 RFC modules
 ~~~~~~~~~~~
 
-``aby_rfc`` arbitrates the two write-queue ports and drives the entry
-updates. The rest of the unit sits in five modules below it, each with its
-own bound checker where it carries invariants.
+``aby_rfc`` connects the parts below, registers the pins of the victim
+choice and the completions, and counts the events. Each part has its own
+bound checker where it carries invariants.
 
 .. list-table::
    :header-rows: 1
@@ -1167,13 +1266,19 @@ own bound checker where it carries invariants.
    * - ``aby_rfc_tags``
      - tags, valid, dirty, pending, filled and dead masks and FIFO pointers of every slot, victim candidates ranked per slot
    * - ``aby_rfc_rstage``
-     - R1 and R2 of each issue lane, the hold register, ``issue.ready``
+     - R1 and R2 of each issue lane, R2's registered offer, hits and data, ``issue.ready``
+   * - ``aby_rfc_wb_buffer``
+     - three-place input buffer of one write-back port, one per port
    * - ``aby_rfc_wstage``
-     - write-back port gather, the W-stage match and each port's victim
+     - the W-stage match of each buffered result and each port's victim
+   * - ``aby_rfc_queue``
+     - write-queue arbitration, the push stage and the registered write-queue ports
+   * - ``aby_rfc_update``
+     - entry updates of a cycle and the registered data write of each port
    * - ``aby_rfc_flush``
      - slot ownership and the flush walker
    * - ``aby_rfc_data``
-     - slot data (``aby_rfc_slot_data``, one per slot) with its read selects and the push stage's read of the entries it sends
+     - slot data (``aby_rfc_slot_data``, one per slot) with its clock gates, its read selects and the push stage's read of the entries it sends
 
 Two-stage read
 ~~~~~~~~~~~~~~
@@ -1182,12 +1287,16 @@ The R stage is two cycles, R1 and R2, in each issue lane. R1 compares the
 sources of the instruction against its warp's slot and registers what it
 found: for each source a hit entry (one-hot) or a miss, the entries to merge,
 the load's destination entry and whether it must be written back, and the
-entries its DEAD hint names. R2 works only from those registers. It reads
-the data of each hit by its registered entry, makes the R-stage write-queue
-pushes, applies the DEAD hint and the load's removal, and offers the
-instruction to the collectors as before, with the hit bits and the data on
-``aby_operand_if``. The tag compares and cover checks therefore never share a
-path with the data select, the write-queue grant or the collector decision.
+entries its DEAD hint names. In the cycle the instruction moves to R2, the
+data of each hit is read by the entry R1 keeps and registered with it. R2
+works only from those registers. It makes the R-stage write-queue pushes,
+applies the DEAD hint and the load's removal, and offers the instruction to
+the collectors with the hit bits and the data on ``aby_operand_if``, all
+straight from flops. The offer itself is a flop, set a cycle ahead from
+R2's next state and the flush walker's next state, and
+``aby_rfc_rstage_checker`` asserts that it equals R2 with its pushes made
+and no flush on its slot. The tag compares and cover checks therefore never
+share a path with the write-queue grant or the collector decision.
 
 R1 matches only when the slot's owner is the instruction's own warp and no
 flush is running on the slot, so an instruction of a killed warp whose slot
@@ -1197,17 +1306,18 @@ allocation, a flush step, a slot drop or an R2 removal can change an entry in
 that same cycle, so every registered entry is cleared if its entry is
 allocated or cleared in that cycle. A source whose entry was taken this way
 becomes a miss and reads the MRF, where the victim's write-back or the
-flushed value is already queued, since a victim's write is queued in the
-cycle it is taken (its data follows a cycle later, see Push stage). A W-stage write that hits a matched entry cannot occur, because the
+flushed value is already visible to the read. The write reaches the queue a
+cycle after it is taken, and in that cycle the queue shows it to reads as if
+it were queued (see Push stage). A W-stage write that hits a matched entry cannot occur, because the
 scoreboard holds every source and destination of an issued instruction free
 of results in flight.
 
 Every R2 action on an entry happens in R2's first offered cycle, the cycle
-in which the instruction is first offered to the collectors. In that cycle the data is
-read, the DEAD hint sets dead bits and frees entries, and a load's
-destination entry is dropped. If no collector or dispatch register takes the
-instruction, the read data is captured in a hold register of the lane, and
-the instruction is offered from it in the following cycles. The
+in which the instruction is first offered to the collectors. In that cycle
+the DEAD hint sets dead bits and frees entries, and a load's destination
+entry is dropped. The hit data was read a cycle or more earlier and cannot
+have changed since, because its entries are pinned and the scoreboard keeps
+every write of a source away. The
 R-stage write-backs (merges and a load's spill) come before that cycle,
 because they need write-queue places. R2 makes them first, one entry a cycle
 as the single-cycle R stage did, and its first offered cycle follows the last
@@ -1258,64 +1368,107 @@ R2 is empty or its instruction is accepted in that cycle, and ``issue.ready``
 is high when R1 is empty or moves. A stream of instructions therefore still
 takes one instruction a cycle per issue lane, and the MRF's collectors and
 dispatch registers see the same handshake as before, with the data arriving
-with ``valid``. Each instruction takes one more cycle from I to X. The
-scoreboard still releases a register when its result completes at W, and a
-dependent instruction issues after that as before, so the release time and
-the scheduler's issue and promotion bounds are unchanged. The added cycle
-lengthens a warp's short-latency work in flight by one cycle and so adds one
-cycle to D_short.
+with ``valid``. Each instruction takes one more cycle from I to X. The added
+cycle lengthens a warp's short-latency work in flight by one cycle and so
+adds one cycle to D_short.
 
 Push stage
 ~~~~~~~~~~
 
-The W stage grants write-queue places in its own cycle, but the data of a
-push follows a cycle later from a registered push stage. In the grant cycle
-the queue takes the warp, register, beat, lane mask, sequence number and
-cause of each push, so its search, its written bits, its age order and the
-warps' busy bits are exactly what they were before. The push stage holds,
-for each of the two RFC ports, whether the push comes from an entry, the
-slot, entry and beat it reads, and the result itself for a direct write. In
-the next cycle it reads the entry through the port's read select and drives
-``data``. The queue writes that data into the entry it allocated and keeps
-the entry off its bank's head for that one cycle. When a bank's oldest entry
-is still waiting for its data, the bank writes nothing that cycle, because
-taking the next oldest could reorder two writes of one register.
+The W stage grants write-queue places in its own cycle against the queue's
+credits, and every push then leaves the RFC from registers. In the cycle
+after the grant the push stage drives the warp, register, beat, lane mask,
+sequence number and cause of each push onto its port, and reads the entry a
+sent register comes from through the port's read select. The data goes into
+a register and reaches the port one cycle after ``valid``. The queue writes
+that data into the entry it allocated, and a bank whose oldest entry is that
+push writes the data straight from the port in the same cycle. An entry is
+never skipped for a younger one, because that could reorder two writes of
+one register.
 
-An entry must still hold the old value when the push stage reads it. We get
-that by writing an allocation's data one cycle late as well. The tags,
-valid, dirty, filled and dead bits of an allocation change at the end of the
-W cycle as before, and the data lands at the end of the next cycle from a
-late-write register of the port. A hit writes its data in its own cycle. A
-hit and a late write reach one entry together only when the second beat of a
-small-build register follows its first beat at once, and then they write
-different threads. The late write is safe for the reads of the R
-stage, because nothing reads an entry in the cycle after its allocation. An
-R1 match in the allocation cycle is cleared by the entry change rule, an R2
-instruction that still has to read holds its entries pinned so they are
-never victims, and an R1 match one cycle later reads at R2 after the data
-has landed.
+A push spends the cycle after its grant in the RFC's port register. The
+queue shows it in that cycle to the read search, to the written bits that
+the collectors read and to the warps' busy bits, at the entry it is about to
+take, so every read, debug read and warp exit treats it exactly as a queued
+write (design review row H1). The credit makes sure the entry is free.
+
+An entry must still hold the old value when the push stage reads it. Every
+data write of the W stage, a hit as well as an allocation, is therefore
+registered with its port's threads and lane data and lands at the end of the
+next cycle. The tags, valid, dirty, filled and dead bits change at the end
+of the W cycle as before. A hit and an allocation of one entry never land
+together, because a hit on an entry allocated in the cycle before can only
+be the next beat of the same register, which reaches W a cycle later. The
+late write is safe for the reads of the R stage, because nothing reads an
+entry in the cycle after it is written. An R1 match in an allocation cycle is
+cleared by the entry change rule, an R2 instruction that still has to read
+holds its entries pinned so they are never victims, the scoreboard keeps
+reads of a register away until a cycle after its result's W, and an R1 match
+one cycle later reads at R2 after the data has landed.
 
 For example, warp 3 finishes ``FADD.S f5`` on the FP port in cycle t and
 misses in its slot. The FIFO victim is entry 0 with a dirty f9. In cycle t
-the entry's tag becomes f5 and the queue takes the write of f9 with its mask.
-In t+1 the push stage reads entry 0, which still holds f9, and sends it on
-port 1, and at the end of t+1 the value of f5 lands in entry 0. A read of f9
-issued at t+1 misses in the RFC and waits on the queued write, and a read of
-f5 matched at t+1 reads entry 0 at R2 in t+2.
+the entry's tag becomes f5 and port 1 is granted for f9. In t+1 the port
+register offers the write of f9 with its mask, the push stage reads entry 0,
+which still holds f9, and at the end of t+1 the value of f5 lands in entry
+0. In t+2 the data of f9 reaches the queue. A read of f9 matched at R1 in t
+misses, is offered to the collectors in t+1 and finds the write of f9 in the
+queue's view, and a read of f5 matched at t+1 reads entry 0 at R2 in t+2.
 
 The same holds for the other entries the push stage reads. A flushed entry
 or one pushed at R2 is freed in the grant cycle. An allocation that takes it
 in the next cycle lands one cycle after that, when the push stage has read
-it. An entry allocated in cycle t-1 can be a victim again in t, and its
-value from t-1 has landed by the time the push stage reads it in t+1.
+it. An entry written in cycle t-1 can be a victim in t, and its value from
+t-1 has landed by the time the push stage reads it in t+1.
 
-Victim candidates are ranked per slot from flops (FIFO pointer, valid and
-pending bits and the pins of R2), so the ranking runs alongside the W-stage
-match. Every entry gets a rank. The W stage then skips candidates that a
+Victim candidates are ranked per slot from flops, so the ranking runs
+alongside the W-stage match. The ranking excludes the pending entries and a
+registered pin mask, which is worked out a cycle ahead from the entries R1
+would bring into R2 and the entries R2 pins now. Leaving out R1's removals
+and R2's own act and pushes keeps the collector handshake and the grants off
+that path, at the cost of keeping an entry out of the choice for one cycle
+too many. ``aby_rfc_checker`` asserts that the registered mask covers every
+pin of R2. Every entry gets a rank. The W stage then skips candidates that a
 write of its own cycle hits and takes the usable candidate whose place among
 the usable ones equals the number of allocating ports of its slot below it.
 Skipping keeps the order of the remaining candidates, so the choice is the
 one the earlier ranking after the hits would have made.
+
+RFC boundary timing
+~~~~~~~~~~~~~~~~~~~
+
+Every output of the RFC toward another unit comes from a flop, and every
+result enters through the port's buffer, so three latencies are a cycle
+longer than the same-cycle design had them. The scoreboard therefore
+releases a register two cycles after its last beat's handshake at the
+earliest. Nothing in the scheduler waits for a fixed count of these cycles,
+and the load-store unit's ``done_long`` follows ``done`` through
+``retire_long``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from
+     - to
+     - cycles
+   * - a result's handshake on ``aby_wb_if``
+     - its W cycle
+     - 1 or more (the buffer holds three results, and ``ready`` is low only while all three places are full)
+   * - W cycle of a result's last beat
+     - ``done`` and ``retire_long``
+     - 1
+   * - write-queue grant at W, R2 or the flush walker
+     - ``valid`` on ``mrfwr0`` or ``mrfwr1``
+     - 1
+   * - ``valid`` on an RFC write-queue port
+     - ``data`` of that push
+     - 1
+   * - ``ready`` (a credit) on an RFC write-queue port
+     - the push it allows
+     - 1
+   * - W cycle of a hit or an allocation
+     - its data in the slot
+     - 1
 
 The cause of each write-queue push does not change. A dirty victim is
 ``MRFWR_EVICT``, the flush walker ``MRFWR_FLUSH``, an R2 push of a load's
@@ -1331,8 +1484,8 @@ Every MRF write waits in the write queue (``aby_mrf_wq``) until its logical
 bank takes it. The queue is a pool of eight entries rather than a FIFO. A
 write takes the lowest free entry, up to four a cycle (one per port), and an
 age matrix records which of any two held entries came first. Each logical
-bank offers its own oldest entry to the bank arbiter (unless that entry is
-still waiting for its data, which lasts exactly one cycle), so up to ``MRF_BANKS``
+bank offers its own oldest entry to the bank arbiter (an RFC push whose data
+arrives in this cycle with that data taken from the port), so up to ``MRF_BANKS``
 writes retire in one cycle (four in the large build, two in the small build).
 A warp register lives in exactly one logical bank, so two writes of the same
 register always retire in the order they arrived, and that is the only order
@@ -1348,22 +1501,38 @@ with a queued write is not requested until that write has retired, so an
 evicted value is never read stale and late load data never lands under an
 older write-back. The queue also keeps the written bit of every register row.
 The first write of a row is stored with all lanes enabled and zeros in the
-lanes its mask leaves off. Port k is ready when at least k + 1 entries are
-free, whatever the other ports do.
+lanes its mask leaves off.
+
+The RFC ports push from the RFC's registers a cycle after their grant, so
+their readies are credits that the queue registers. A credit is given only
+when the entries left after the cycle, less the credits given in that cycle,
+cover it, and a push on a credit always finds a free entry. In the cycle a
+credit push arrives the queue shows it to the read search, to the written
+bits and to the warps' busy bits at the entry it takes, so a read sees it as
+queued from the cycle after its grant, as it did when the push came in the
+grant cycle. The ``count`` output includes these pushes. The load-store and
+control ports are ready when one and two entries are free beyond the credits
+and the credit pushes of the cycle. For example, with five entries held, two
+credits given and one credit push arriving, the load-store port is not
+ready (5 + 2 + 1 + 1 > 8), and the queue gives no credit for the next cycle
+unless an entry retires.
 
 The checker ``aby_mrf_wq_checker`` stamps every write as it arrives, apart
 from the age matrix, and asserts that two writes of one register retire in
 stamp order, that every pair of held entries is ordered one way only, that a
 bank with a held write always offers one, that a write retires only
-through its own bank, and that no entry retires before its data is in. ``aby_mrf_checker`` asserts that no read or debug read
-is granted while a write of its register is queued.
+through its own bank, that no entry retires before its data is in, that an
+RFC port pushes only on a credit and that the credits never promise more
+entries than are free. ``aby_mrf_checker`` asserts that no read is granted
+while a write of its register is queued, and ``aby_mrf_debug_checker``
+asserts the same of a debug read.
 
 Collectors
 ~~~~~~~~~~
 
 A collector holds an instruction that reads the MRF from the cycle R2 hands
-it over until its unit takes its last beat. With one MRF source and no
-conflict the large build goes through these cycles.
+it over until its last beat is loaded into its unit's dispatch flops. With one
+MRF source and no conflict the large build goes through these cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1375,15 +1544,15 @@ conflict the large build goes through these cycles.
    * - A + 1
      - the read wins its bank and the SRAM is read
    * - A + 2
-     - the data returns and the instruction is offered to its unit with that data taken straight from the bank, and released if the unit takes it
+     - the data returns, the instruction is picked for its unit and loaded into the unit's dispatch flops with that data taken straight from the bank, and the collector is released
    * - A + 3
-     - the collector is free to R2 again
+     - the unit sees the instruction on its ``exec`` port, and the collector is free to R2 again
 
 A collector therefore turns over every three cycles, and the four of them can
 take 1.33 instructions a cycle. Each lost arbitration or wait on a queued
 write adds a cycle. In the small build every source is read as two rows of
 one bank, so the second row returns a cycle after the first. Beat 0 is then
-offered from the register in the cycle beat 1's rows return, and only an
+picked from the register in the cycle beat 1's rows return, and only an
 instruction with no thread in beat 1 takes its operands straight from the
 banks.
 
@@ -1392,30 +1561,100 @@ In ``msgemm4x4`` (``make measure``, large build) a collector stays held for
 Read grants take 1.4 of those cycles, because sources of one instruction that
 share a bank are read one after another.
 
-For every source whose read of the offered beat returns in that cycle, the
-unit gets the output of that source's bank, and every other operand comes from
-the collector register. Sources in different banks return together, so the
-match of holder, source and beat is made for every bank (with three sources in
-three banks all three operands come from the banks). The register is written
-in the same cycle, so a unit that refuses the offer sees the same value from
-the register in the next cycle. ``aby_mrf_checker`` keeps its own arrival bit
-per holder, source and beat and asserts that every operand of an offered beat
-has arrived or arrives in that cycle, and that a refused offer keeps its
-operands.
+For every source whose read of the picked beat returns in that cycle, the
+dispatch flops take the output of that source's bank, and every other operand
+comes from the collector register. Sources in different banks return
+together, so the match of holder, source and beat is made for every bank
+(with three sources in three banks all three operands come from the banks).
+``aby_mrf_checker`` keeps its own arrival bit per holder, source and beat and
+asserts that every operand of a picked beat has arrived or arrives in that
+cycle.
 
 A memory instruction takes a collector even when it reads nothing from the
-MRF. The load-store unit can refuse it for hundreds of cycles, and in the
-dispatch register it would hold up every all-hit instruction of its issue
+MRF. The load-store unit can refuse it for hundreds of cycles, and in a
+dispatch register it would hold up the all-hit instructions of its issue
 lane, which in the small build is every warp. The instructions behind it in
 its warp find an older collector and take collectors too, and the scheduler's
-memory-bound limit keeps all of them within three collectors.
+memory-bound limit keeps all of them within three collectors. Once its last
+beat is in the load-store unit's dispatch flops the memory instruction has
+left its collector, so an instruction of the same warp also takes a
+collector while those flops hold a beat of its warp.
 
 A collector is free to R2 only from the cycle after its release, so the free
-count comes from flops, and ``aby_mrf_checker`` asserts that no lane takes a
-collector in its release cycle. Counting a releasing collector as free would
-save another cycle, but it would put the units' ``ready`` on the path through
-R2's accept and the R1 move to the scheduler's issue enable (design review row
-L18), which crosses four separately synthesized units.
+count comes from flops, and ``aby_mrf_collect_checker`` asserts that no lane
+takes a collector in its release cycle.
+
+Acceptance from R2
+~~~~~~~~~~~~~~~~~~
+
+``operand.ready`` comes from the MRF's own flops, so no path runs from R2's
+instruction or from a unit's ``ready`` through the MRF back into R2's accept
+and the R1 move. Whether an instruction needs a collector depends on the
+instruction (its misses, the written bits and the collectors of its warp), so
+the ready cannot know it in the first cycle of an offer. We handle that as
+follows.
+
+* In the first cycle of an offer the lane is ready when both a collector and
+  one of its dispatch registers are free, so either kind of instruction can
+  be taken.
+* An offer that is refused has its need registered, and from the next cycle
+  the lane is ready when a holder of the needed kind is free. The need of a
+  waiting offer can only fall (an older collector of its warp can leave, but
+  none can arrive), so an instruction taken on a registered need that has
+  since gone simply holds a collector it does not read from.
+  ``aby_mrf_collect_checker`` asserts that no offer has a need that its
+  registered need lacks.
+* With two issue lanes and one free collector, a lane known to wait for a
+  collector gets it ahead of a lane whose need is unknown, and two waiting
+  lanes take turns.
+
+Each issue lane has two dispatch registers. A dispatch register is free to R2
+only from the cycle after its instruction leaves, so with one register a
+stream of all-hit instructions would be taken every other cycle. With two the
+stream is taken every cycle, as before.
+
+In the first cycle of an offer its payload is written into both of its
+candidates, the collector and the dispatch register, and only the one taken is
+marked valid. The wide write enables then wait only for the ready and
+``valid``, and not for the need, which comes late through the 3,072 written
+bits. The holder that was not taken was free and stays free.
+
+Dispatch flops
+~~~~~~~~~~~~~~
+
+Every ``exec`` output (``valid``, ``inst``, ``beat`` and the three operands)
+comes from a dispatch flop of the unit. Each cycle each unit picks its oldest
+holder whose reads are done and that has no older holder of its warp, and
+loads the picked beat into its flops when they are empty or their beat is
+taken in that cycle. A holder leaves when its last beat is loaded. Between
+the beats of one instruction the unit stays with that holder, so the beats of
+an instruction reach the unit in order and back to back.
+
+The flops add one cycle from C to X for every instruction. A collector still
+turns over in three cycles, and the scoreboard still releases a register when
+its result completes at W, so issue is unchanged apart from the longer
+latency of each result.
+
+A beat may wait in one unit's flops while a younger instruction of its warp
+is picked for another unit. To keep the warp in issue order at the units, the
+younger beat is then loaded but left invalid, and its holder kept, unless the
+older beat is taken in the same cycle. A unit's ``ready`` therefore reaches
+only the valid flops, the holder state and the enables of the dispatch flops,
+and never the pick or the operand select. Once the older beat has been refused
+for a cycle, the younger holder drops out of the pick until that beat is
+taken, because otherwise a unit that refuses for hundreds of cycles (the
+load-store unit behind a full global queue) would keep the other unit picking
+a holder that cannot go, and the collectors behind it would fill. ``aby_mrf_dispatch_checker`` asserts
+that two units never hold beats of one warp, that a refused beat stays
+unchanged, and that the beats of an instruction are loaded back to back.
+
+For example, warp 2 has an ``FLW`` in the load-store unit's flops and an
+``ADDI`` in a collector behind it. If the unit takes the ``FLW`` in its first
+offered cycle, the ``ADDI`` is loaded into the integer lanes' flops in that
+same cycle and offered in the next. If the unit refuses the ``FLW``, the
+``ADDI`` is picked once and held back, then leaves the pick while the
+integer lanes serve other warps, and comes back in the cycle after the
+``FLW`` is taken.
 
 Bank arbiter
 ~~~~~~~~~~~~
@@ -1508,19 +1747,19 @@ the same testbench and seed.
    * - results without sources, destinations over 15 registers
      - large
      - 1.00
-     - 1.89
+     - 1.88
      - 1,085
-     - 0
+     - 1
    * - half of the results read one register
      - large
      - 1.00
-     - 1.30
+     - 1.47
      - 1,061
      - 0
    * - results without sources
      - small
      - 1.00
-     - 1.00
+     - 1.17
      - 0
      - 0
    * - half of the results read one register
@@ -1528,12 +1767,13 @@ the same testbench and seed.
      - 0.99
      - 1.13
      - 1,141
-     - 11
+     - 20
 
-In the small build an instruction without MRF reads holds the single
-dispatch register for both of its beats, so the first stream offers only one
-result beat a cycle there. Two results a cycle come only from instructions
-in two collectors, as in the second stream. The third stream runs two warps
+In the small build an instruction without MRF reads holds its dispatch
+register for both of its beats, so the first stream offers little more than
+one result beat a cycle there, and only while the two dispatch registers
+hold instructions for different units. Two results a cycle come mostly from
+instructions in two collectors, as in the second stream. The third stream runs two warps
 with the same bank mapping whose instructions read three registers of the
 bank they write, so that writes wait behind reads and a register is queued
 twice. It is there for the ordering checks, not for throughput.
@@ -1541,10 +1781,154 @@ twice. It is there for the ordering checks, not for throughput.
 Timing at 2.5 ns
 ~~~~~~~~~~~~~~~~
 
-The figures below are gate levels counted from the RTL, not results of
-synthesis. At the ASAP7 slow corner a 32-bit add (about 12 levels) takes
-about 1.1 ns, so we take a path of more than about 22 levels, or one that
-ends in a fan-out of thousands of loads, as failing at 2.5 ns.
+Every signal that one unit sends to another leaves a flop of the sending
+unit with no logic after it. Unit synthesis gives such an output 200 ps after
+the clock and gives the receiving unit 1,800 ps from its input port to its
+first flop. A ready of a valid/ready handshake is the one kind of signal that
+may be computed in the cycle it is used. It gets 900 ps in the sending unit
+and 1,100 ps in the receiving one. A registered input arrives 700 ps into the
+cycle, so a ready that waits on one has only 200 ps, and every ready should
+come from the sending unit's own flops. Every boundary keeps 500 ps of the
+2,500 ps period for wires, so the two budgets of a boundary sum to at most
+2,000 ps. Any other same-cycle signal needs its own row below, with its two
+budgets, and an entry in ``same_cycle_ports`` of ``syn/constraints.sdc``.
+There is none at present.
+
+``syn/constraints.sdc`` applies the budgets by port name. A unit synthesized
+on its own keeps its interfaces as ports such as ``exec.valid``, and a port
+whose name holds a dot and ``ready`` is taken to be a ready. The SM's own
+ports toward the L2 and the host get 500 ps on either side. The whole small
+build is timed flat, and ``syn/sta.tcl`` reports the worst path of every
+boundary listed in ``syn/crossings.txt``, 49 of them, each a direction
+between two units. A boundary with no timed path fails the run. The
+load-store unit's line request no longer runs through the L1's accept and
+back in one cycle, because the L1's ``req_ready`` comes from its intake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 28 18 18
+
+   * - boundary
+     - from, to
+     - registered signals
+     - same-cycle signals (send / receive ps)
+     - cycles added by a boundary flop
+   * - context (``aby_ctx_if``)
+     - control to every unit, L1 and fetch to control
+     - every signal
+     - none
+     - ``l1_writes_pending`` is raised from the cycle after a store or atomic is accepted and falls a cycle after the L1 drains. ``icache_idle`` is exact.
+   * - launch (``aby_launch_if``)
+     - control to fetch, scheduler, SIMT control, MRF and FP lanes, scheduler to control
+     - every signal
+     - none
+     - none
+   * - instruction buffer (``aby_ibuf_if``)
+     - fetch to scheduler, scheduler to fetch
+     - every signal
+     - none
+     - none for ``head`` and ``head_valid``, which are written with the next cycle's values. Fetch picks among the warps that were valid and active in the cycle before and drops a grant whose warp has left since, so a warp that joins the active pool starts fetching a cycle later
+   * - issue (``aby_issue_if``)
+     - scheduler to RFC
+     - ``valid``, ``inst``
+     - ``ready`` (900 / 1,100)
+     - none
+   * - operands (``aby_operand_if``)
+     - RFC to MRF
+     - ``valid``, ``inst``, ``hit``, ``data``
+     - ``ready`` (900 / 1,100)
+     - none
+   * - execute (``aby_exec_if``), four ports
+     - MRF to integer lanes, FP lanes, divider and load-store unit
+     - ``valid``, ``inst``, ``beat``, ``a``, ``b``, ``c``
+     - ``ready`` (900 / 1,100)
+     - none
+   * - write-back (``aby_wb_if``), four ports
+     - integer lanes, FP lanes, divider and load-store unit to RFC
+     - every signal but ``ready``
+     - ``ready`` (900 / 1,100)
+     - divider one cycle, from its output register
+   * - completion (``aby_done_if``)
+     - RFC to scheduler
+     - every signal
+     - none
+     - none
+   * - slots (``aby_slot_if``)
+     - scheduler to RFC, RFC to scheduler
+     - every signal but ``flush_ready``
+     - ``flush_ready`` (900 / 1,100)
+     - none
+   * - MRF writes (``aby_mrfwr_if``), four ports
+     - RFC (two ports), load-store unit and control to MRF
+     - every signal but ``ready``
+     - ``ready`` (900 / 1,100)
+     - none
+   * - write-queue busy (``aby_wq_if``)
+     - MRF to scheduler
+     - ``busy``
+     - none
+     - none
+   * - load-store checks (``aby_lsu_sched_if``)
+     - load-store unit to scheduler
+     - every signal
+     - none
+     - none
+   * - SIMT state (``aby_simt_if``)
+     - SIMT control to scheduler
+     - every signal
+     - none
+     - none
+   * - control outcome (``aby_branch_if``)
+     - integer lanes to SIMT control
+     - every signal
+     - none
+     - none (the outcome leaves in the cycle after acceptance, even while stage 2 is held)
+   * - redirect (``aby_redirect_if``)
+     - SIMT control to fetch
+     - every signal
+     - none
+     - none
+   * - data memory (``aby_dmem_if``)
+     - load-store unit to L1, L1 to load-store unit
+     - every request and response signal, ``miss_valid``, ``miss_tag``
+     - ``req_ready``, ``resp_ready`` (900 / 1,100)
+     - request one cycle in the L1's intake, miss report one cycle after the request is taken from it
+   * - instruction fill (``aby_ifill_if``)
+     - fetch to L1, L1 to fetch
+     - ``req_valid``, ``req_line`` and every response signal
+     - ``req_ready`` (900 / 1,100)
+     - request one cycle, each response beat one cycle
+   * - fcsr (``aby_fcsr_if``)
+     - FP lanes to divider, divider to FP lanes
+     - every signal
+     - none
+     - rounding modes two cycles after the divider's beat 0 (one more cycle for FDIV and FSQRT), flags one cycle after write-back
+   * - faults (``aby_fault_if``), four ports
+     - scheduler, SIMT control, load-store unit and L1 to control
+     - every signal
+     - none
+     - L1 bus faults one cycle
+   * - counters (``aby_count_if``)
+     - MRF, RFC, scheduler, L1 and load-store unit to control
+     - every signal
+     - none
+     - L1 hits and misses one cycle
+   * - debug (``aby_debug_if``)
+     - control to MRF, fetch and SIMT control, and back
+     - every signal
+     - none
+     - PC and masks one cycle after the selection
+
+None of the added cycles is on a path that the scheduler times by a fixed
+latency. A later miss report only marks its register long-latency a cycle
+later, and its data still returns a full L2 round trip after it. The
+divider's output register and its rounding-mode wait lengthen each division
+by one and two cycles, and its write-back releases the scoreboard as before.
+
+We count the rest of this section in gate levels from the RTL, not from
+synthesis results. At the ASAP7 slow corner a 32-bit add (about 12 levels)
+takes about 1.1 ns, so we take a path of more than about 22 levels, or one
+that ends in a fan-out of thousands of loads, as failing at 2.5 ns.
 
 .. list-table::
    :header-rows: 1
@@ -1555,25 +1939,29 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - levels
      - plan
    * - RFC source read into a collector
-     - R1: slot select of the tags and filled masks, 6-bit compares beside the filled-mask cover check, hit one-hot into a flop. R2: registered one-hot, 6-way select inside the slot, 8-way OR of the slots, hold-register mux, collector data mux
-     - R1 about 14, R2 about 8, with the registered selects driving about 6,000 mux inputs
-     - Built as the two-stage read (R1 and R2 above). Adds one cycle from I to X for every instruction.
-   * - RFC hit to ``issue.ready``
-     - registered hits of R2, written-bit lookup (3,072 bits by warp and register), collector need, free-collector check, ``operand.ready``, R2 accept, R1 move, then the scheduler's issue logic
-     - about 14 in the register path
-     - The source match is off this path, because R2 offers from flops.
+     - R1: slot select of the tags and filled masks, 6-bit compares beside the filled-mask cover check, entry change mask, then the 6-way select inside the slot and the OR of the slots into R2's data register. R2: its offer, hit and data registers straight onto ``aby_operand_if``
+     - R1 about 22, with the kept entries driving about 6,000 mux inputs. R2 none
+     - Built as the two-stage read with the data read as R1 moves. Adds one cycle from I to X for every instruction, and R2's outputs meet the 200 ps sending budget of a registered port.
+   * - MRF ready to ``issue.ready``
+     - ``operand.ready`` from the MRF's flops (free collectors, free dispatch registers, registered need of a waiting offer), R2 accept, R1 move, then ``issue.ready``
+     - about 4 in the register path, about 6 in ``aby_mrf``
+     - Built. A ready chain through the RFC, with 1,100 ps receiving and 900 ps sending budgets on its two ends. The collector need is off it because the MRF registers the need of a waiting offer (see Acceptance from R2).
+   * - operand offer into the holders
+     - ``operand.inst``, written-bit lookup (3,072 bits by warp and register), need for a collector, holder kind, then the valid, pending and age-order flops of the holder taken
+     - about 18
+     - Built. In an offer's first cycle the payload goes into both candidate holders, so the wide payload enables wait only for ``valid`` and the registered ready, not for the need.
    * - R-stage write-back into a write-queue port
-     - registered merge and spill entries of R2, lowest entry, grant count over the flush walker, R2 lanes and W-stage ports, port entry select, slot read of 1,024 bits
-     - about 20
-     - The single-cycle R stage ran the source match into this path (105 cells in ``make synth``). R2's registered masks take it out, and the victim choice no longer takes R-stage hold-backs. Each push takes one cycle in R2 before the first offered cycle.
+     - registered merge and spill entries of R2, lowest entry, grant count over the flush walker, R2 lanes and W-stage ports (picked by the credits at the end), port field select, into the port registers
+     - about 16
+     - The port registers carry the push a cycle after its grant, and the push stage reads the entry then.
    * - W-stage result into a write-queue port
-     - port warp against the slot owners and destination against the slot's tags, hit and kind, count of lower allocating ports, skip of candidates hit in the cycle (candidates ranked from flops alongside), victim and its live threads and register by the one-hot entry, grant count over the flush walker, R2 lanes and W-stage ports, port select of register, mask and cause, and ``wb.ready``
-     - about 40, ports on both ends
-     - The push stage takes the victim's data read and the queue's data entry write out of the path. The rest still fails by the review's estimate (row W1), and the split of the W stage into a registered match and a grant stage is not built.
+     - buffered result's warp against the slot owners and destination against the slot's tags, hit and kind, count of lower allocating ports, skip of candidates hit in the cycle (ranked from flops and the registered pins alongside), victim and its live threads and register by the one-hot entry, grant count, port field select, into the port registers and the buffer's read pointer
+     - about 35, flops on both ends
+     - Starts at the input buffers and ends at the port registers, so no port of another unit is on it. The credits (the write queue's readies) enter only at the final pick between the grants for one place and for two.
    * - Push stage into a write-queue port's data
-     - registered slot, entry and beat, 6-way select inside the slot, OR of the slots, beat select, port data
+     - registered slot, entry and beat, 6-way select inside the slot, OR of the slots, beat select, into the data register
      - about 9
-     - Built. Every push's data comes one cycle after its grant, and allocations land their data in the RFC one cycle late.
+     - Built. The data reaches the port one cycle after ``valid``, and every data write of W lands in the RFC one cycle late.
    * - MRF write row
      - oldest entry of the bank, 8-entry select, warp times rows per warp, row add, bank row mux, address pins of 32 macros
      - about 23, plus macro setup
@@ -1584,9 +1972,13 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - Done without a new stage. The bank winner's holder and source are an OR of the one-hot grants, and the counter events are registered and summed by an adder tree in the next cycle. ``make synth`` (large build) then gives ``aby_mrf`` a worst setup slack of +591 ps, on the path from ``operand.inst`` to ``operand.ready``, where it was -1,402 ps with the same-cycle counter sum.
 
    * - MRF read data to a unit operand
-     - macro read data, match of the four bank returns against the offered holder, source and beat, 4-way OR, 2:1 select against the collector register, then the unit's first stage
-     - about 5 in ``aby_mrf``, with the match from flops and the dispatch pick in parallel with the macro read
-     - Done without a new stage, so a collector dispatches in the cycle its last read returns. Unit-by-unit synthesis times the ``aby_mrf`` side up to the port.
+     - macro read data, match of the four bank returns against the picked holder, source and beat, 4-way OR, 2:1 select against the holder register, into the unit's dispatch flops
+     - about 5, with the match from flops and the pick in parallel with the macro read
+     - Built as a dispatch flop per unit, loaded in the cycle the last read returns. Every ``exec`` output leaves a flop and the unit has 1,800 ps before its first flop. Adds one cycle from C to X for every instruction.
+   * - unit ``ready`` into the MRF
+     - ``exec.ready``, load of the dispatch flops, order hold against a beat of the same warp in another unit's flops, then the valid flop, holder release and advance, the lock and the enables of the unit's dispatch flops (about 3,200 flops in the large build)
+     - about 8, plus the enable fan-out
+     - A ready on the MRF's receiving side (1,100 ps). The pick and the operand select start from flops only, so the ready reaches no select.
    * - redirect against the held guess
      - 48-way select of the head PC by ``redirect.warp``, 32-bit compare, held and occupancy check, then the warp's flush into the F1 and F2 kill selects and the fetch PC
      - about 18
@@ -1601,46 +1993,52 @@ ends in a fan-out of thousands of loads, as failing at 2.5 ns.
      - Done without a new stage. The outcome leaves from the stage 1 flops, and the compare that used to follow stage 2 now follows stage 1.
 
 Synthesis of the two-stage read (``make synth SYN_SMALL= SYN_LARGE=aby_rfc``,
-large build) gives -1,959.2 ps. The R-side paths are gone, and the worst
-paths now start at a write-back port's warp and run through the W stage's
-slot and tag match, victim choice and write-queue grant into the data of
-write-queue port 0, 87 cells deep. They need the W stage's write-queue
-pushes registered in the way R2's are.
+large build) gave -1,959.2 ps, and with the push stage the unit missed by
+724.3 ps (1,230,899 cells), with R2's registered hit entries reaching the
+write-queue ports' valid and register fields through the victim ranks.
 
-With the push stage the unit misses by 724.3 ps (1,230,899 cells). The ten
-worst paths start at one of R2's registered hit entries and end at the
-valid, beat, register, mask and sequence outputs of the two write-queue
-ports, 62 cells deep. In the RTL those entries pin victims, so the path
-likely runs through the victim ranks, the W stage's victim choice and the
-write-queue grant. Ranking the victims from a registered exclusion mask,
-computed a cycle ahead, is the next step.
+Under the boundary budgets every output of the RFC must come from a flop and
+every input has 1,800 ps. The write-queue ports now leave from the push
+registers on credits, each write-back port enters through its buffer, the
+victim ranks take pins registered a cycle ahead, and ``done`` is a flop. An
+intermediate build with those changes and with R2 still offering
+combinationally gave -819.3 ps (794,833 cells, 77,111 flops). All ten worst
+paths ran from the flush walker's slot register through R2's flush wait and
+the hit-data read into ``operand.data``, 24 cells arriving at 1,019 ps
+against the 200 ps that a registered port has. None of them started at a
+write-back port or ended at a write-queue port. R2 now registers its offer,
+hits and data, so that path ends at R2's data register.
 
 One change was cheap and safe enough to make before measured figures. The
 beat of a small-build read is ORed into the collector's row rather than
 added, because rows per warp are a multiple of ``BEATS`` and a beat-0 row has
-its low bits clear (``aby_mrf_checker`` asserts the multiple). This keeps an
+its low bits clear (``aby_mrf_arbiter_checker`` asserts the multiple). This keeps an
 8-bit adder off the read arbitration path. The write queue's
 own head selection (age matrix and 8-entry select, about 11 levels) is not
 expected to fail.
 
 The RFC data of each slot (six registers of 1,024 bits) sits in its own
-module, ``aby_rfc_slot_data``, which holds the flops, the per-thread writes
-of the four write-back ports and an entry select for each read port. The
-large build has seven read ports (five sources and the two write-queue ports)
-and the small build five (three sources and the two write-queue ports). A read port of a slot
-that is not selected returns zero, so ``aby_rfc`` combines the eight slots
+module, ``aby_rfc_slot_data``, which holds the flops, one write path per
+write-back port and an entry select for each read port. The large build has
+seven read ports (five sources and the two write-queue ports) and the small
+build five (three sources and the two write-queue ports). A read port of a
+slot that is not selected returns zero, so ``aby_rfc`` combines the slots
 with an OR. Synthesis keeps the module, so it maps one slot once, and a
-source read is a 6-way select inside the slot followed by an 8-way OR.
+source read is a 6-way select inside the slot followed by an OR of the slots.
+
+Every data write lands a cycle after W from a register of its port, which
+holds the entry, the threads and the lane data. A hit and an allocation of
+one port share that register, because a port takes one result a cycle, so
+an entry has four writers. At most one port writes an entry in a cycle
+(``aby_rfc_tags_checker`` asserts it), and the entry's input is an AND-OR of
+the four ports with the lane data repeated over the beats. Each thread of an
+entry (32 flops) sits behind its own clock gate (``aby_clock_gate``), whose
+enable is that thread's write, so the flops need no hold path.
 
 The flush walker, the write-backs at R and the victims of the four write-back
 ports never need more than the two write-queue ports in one cycle, so each
 write-queue port reads the entry it sends, from the push stage's registers,
-instead of every source having a read port of its own. Only one hit writes an
-entry in a cycle (a register has one result in flight), and
-``aby_rfc_tags_checker`` asserts it. A late allocation write can land on the
-same entry as a hit, but never on the same threads, so each thread still
-takes one AND-OR of the writers, and ``aby_rfc_checker`` asserts one writer
-per thread. The RFC takes
+instead of every source having a read port of its own. The RFC takes
 the bypass bit from the control unit a cycle late, which is safe because the
 bit changes only while no CTA is resident, and the checker asserts that the
 RFC is empty whenever the two differ.
@@ -1667,25 +2065,26 @@ combined with OR trees. Written as a loop of conditional assignments, each of
 these became a chain of one select per lane or per MSHR, 128 long for the
 store image, and synthesis maps such a chain as it stands. The store line
 image sits in a module of its own (``aby_l1d_store_line``), so that it is
-mapped apart from the accept logic in the top of ``aby_l1d``.
+mapped apart from the accept logic (``aby_l1d_accept``).
 
 A shared-memory pass that reads for a later modify step (byte and halfword
 stores, atomics) registers each bank's operand and byte strobes along with its
 row. The modify step then has only the atomic operation or the byte merge
 between the bank's read data and its write data.
 
-Each unit is timed on its own with 500 ps of the neighbouring unit's logic on
-every port. The data-memory request is the boundary where that assumption is
-least safe. The L1's accept decision (tag and MSHR search, write-queue check,
-free MSHR) starts from ``req_line`` and ends at ``req_ready``, and the
-load-store unit drives ``req_line`` and ``req_mask`` through its lead-lane
-select and 32 line compares. The whole path from the coalescer's pending mask
-through the L1 and back into the coalescer is therefore timed only by a
-synthesis of the whole SM. On its own, the L1 with eight fill buffers gives
-+185.4 ps in ``make synth SYN_SMALL= SYN_LARGE=aby_l1d`` (685,793 cells,
-46,108 flops, 39 macros). Its worst path is that accept decision, from
-``req_line`` through the MSHR line compares and the allocating miss into
-``ifill.req_ready``, 38 cells deep and ending at a port with 500 ps set aside.
+The data-memory request is the boundary where a ready would otherwise wait on
+the L1's own logic. A ready is due 900 ps into the cycle, and a registered
+request arrives at 700 ps, which leaves 200 ps for anything between them. The
+accept decision (tag and MSHR search, write-queue check, free MSHR) is far
+longer, so it works on the intake's head register, and ``req_ready`` depends
+on the spare alone. For the same reason an instruction fill takes a free MSHR
+ahead of a load miss, so that ``ifill.req_ready`` depends only on
+``ifill.req_valid`` and flops. Before the port budgets, when every port had
+500 ps set aside for the neighbouring unit and the decision drove
+``req_ready`` directly, the L1 with eight fill buffers gave +185.4 ps in
+``make synth SYN_SMALL= SYN_LARGE=aby_l1d`` (685,793 cells, 46,108 flops, 39
+macros). Its worst path was that decision, from ``req_line`` through the MSHR
+line compares and the allocating miss into ``ifill.req_ready``, 38 cells deep.
 
 The fetch pick in F1 is written for depth. The synthesis flow maps without
 restructuring, so a priority loop over 48 warps stays a ripple of about 20

@@ -37,6 +37,11 @@ rtl/sched/aby_sched_age.sv
 rtl/sched/aby_sched_board.sv
 rtl/sched/aby_sched_issue.sv
 rtl/sched/aby_sched_oldest.sv
+rtl/sched/aby_sched_demote.sv
+rtl/sched/aby_sched_fault.sv
+rtl/sched/aby_sched_membound.sv
+rtl/sched/aby_sched_slots.sv
+rtl/sched/aby_sched_track.sv
 rtl/sched/aby_sched.sv
 rtl/simt/aby_simt_barrier.sv
 rtl/simt/aby_simt_gather.sv
@@ -47,10 +52,18 @@ rtl/rfc/aby_rfc_tags.sv
 rtl/rfc/aby_rfc_flush.sv
 rtl/rfc/aby_rfc_rstage.sv
 rtl/rfc/aby_rfc_wstage.sv
+rtl/rfc/aby_rfc_wb_buffer.sv
+rtl/rfc/aby_rfc_queue.sv
+rtl/rfc/aby_rfc_update.sv
 rtl/rfc/aby_rfc_data.sv
 rtl/rfc/aby_rfc.sv
+rtl/mrf/aby_mrf_pkg.sv
 rtl/mrf/aby_mrf_bank.sv
 rtl/mrf/aby_mrf_wq.sv
+rtl/mrf/aby_mrf_collect.sv
+rtl/mrf/aby_mrf_arbiter.sv
+rtl/mrf/aby_mrf_debug.sv
+rtl/mrf/aby_mrf_dispatch.sv
 rtl/mrf/aby_mrf.sv
 rtl/alu/aby_alu_lane.sv
 rtl/alu/aby_alu.sv
@@ -76,8 +89,12 @@ rtl/lsu/aby_lsu_return.sv
 rtl/lsu/aby_lsu.sv
 rtl/l1d/aby_l1d_atomic.sv
 rtl/l1d/aby_l1d_data.sv
+rtl/l1d/aby_l1d_array.sv
 rtl/l1d/aby_l1d_fill.sv
+rtl/l1d/aby_l1d_intake.sv
+rtl/l1d/aby_l1d_accept.sv
 rtl/l1d/aby_l1d_mshr.sv
+rtl/l1d/aby_l1d_report.sv
 rtl/l1d/aby_l1d_reader.sv
 rtl/l1d/aby_l1d_store_line.sv
 rtl/l1d/aby_l1d_wq.sv

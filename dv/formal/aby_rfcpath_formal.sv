@@ -199,6 +199,59 @@ module aby_rfcpath_formal
   logic load_fire;
   logic accept;
 
+  // Results as the W stage takes them from the input buffers. A result is
+  // written when W takes it, and the scheduler hears of it a cycle later.
+  logic [UNITS-1:0] w_take;
+  rfc_result_t [UNITS-1:0] w_result;
+  logic [UNITS-1:0] w_writer;
+  logic [UNITS-1:0] w_track_write;
+
+  assign w_take = u_rfc.w_accept;
+  assign w_result = u_rfc.in_result;
+
+  localparam int unsigned PLACES = 3;
+
+  logic [UNITS-1:0][PLACES-1:0] buffer_valid;
+  rfc_result_t [UNITS-1:0][PLACES-1:0] buffer_result;
+  logic [UNITS-1:0][1:0] buffer_read;
+  logic [UNITS-1:0][1:0] buffer_write;
+
+  assign buffer_valid = {u_rfc.u_buffer_lsu.held_valid, u_rfc.u_buffer_div.held_valid,
+                         u_rfc.u_buffer_fpu.held_valid, u_rfc.u_buffer_alu.held_valid};
+  assign buffer_result = {u_rfc.u_buffer_lsu.held, u_rfc.u_buffer_div.held,
+                          u_rfc.u_buffer_fpu.held, u_rfc.u_buffer_alu.held};
+  assign buffer_read = {u_rfc.u_buffer_lsu.read_place, u_rfc.u_buffer_div.read_place,
+                        u_rfc.u_buffer_fpu.read_place, u_rfc.u_buffer_alu.read_place};
+  assign buffer_write = {u_rfc.u_buffer_lsu.write_place, u_rfc.u_buffer_div.write_place,
+                         u_rfc.u_buffer_fpu.write_place, u_rfc.u_buffer_alu.write_place};
+
+  // Short-latency results of each warp that the scheduler still counts in
+  // flight: held in a buffer or taken at W in the cycle before
+  logic [WARPS-1:0] short_in_flight;
+
+  always_comb begin
+    short_in_flight = '0;
+    for (int p = 0; p < UNITS; p++) begin
+      for (int i = 0; i < PLACES; i++) begin
+        if (buffer_valid[p][i] && !(p == 3 && buffer_result[p][i].global_load)) begin
+          short_in_flight[buffer_result[p][i].warp] = 1'b1;
+        end
+      end
+      if (done.valid[p]) begin
+        short_in_flight[done.warp[p]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < UNITS; p++) begin
+      w_writer[p] = w_take[p] && w_result[p].warp == track_warp && w_result[p].rd == track_rd
+                  && (w_result[p].wr_en || w_result[p].rd_en);
+      w_track_write[p] = w_writer[p] && w_result[p].wr_en && w_result[p].beat == track_beat
+                       && w_result[p].mask[track_thread];
+    end
+  end
+
   always_comb begin
     wb_fire = wb_valid & {wb_lsu.ready, wb_div.ready, wb_fpu.ready, wb_alu.ready};
     load_fire = rst_n && load_valid && load_ready;
@@ -326,6 +379,7 @@ module aby_rfcpath_formal
   logic writer_fma;
   logic writer_global;
   logic [1:0] writer_written;
+  logic [1:0] writer_taken;
   logic writer_by_load;
 
   wire issue_track = issue_inst.warp == track_warp;
@@ -342,7 +396,7 @@ module aby_rfcpath_formal
     for (int u = 0; u < UNITS; u++) begin
       wb_writer[u] = wb_valid[u] && wb_warp[u] == track_warp && wb_rd[u] == track_reg
                    && (wb_wr_en[u] || wb_rd_en[u]);
-      if (wb_writer[u] && wb_fire[u] && wb_last[u]) begin
+      if (done.valid[u] && done.rd_en[u] && done.warp[u] == track_warp && done.rd[u] == track_rd) begin
         writer_done = 1'b1;
       end
     end
@@ -358,6 +412,7 @@ module aby_rfcpath_formal
       writer_fma <= 1'b0;
       writer_global <= 1'b0;
       writer_written <= '0;
+      writer_taken <= '0;
       writer_by_load <= 1'b0;
     end else begin
       if (issue_fire && issue_writer) begin
@@ -368,6 +423,7 @@ module aby_rfcpath_formal
         writer_fma <= issue_inst.uop.fma_acc;
         writer_global <= issue_inst.uop.is_global_wr;
         writer_written <= '0;
+        writer_taken <= '0;
         writer_by_load <= 1'b0;
       end else begin
         if (accept_writer) begin
@@ -375,6 +431,10 @@ module aby_rfcpath_formal
         end
         if ((|(wb_writer & wb_fire & wb_wr_en)) || (load_fire && load_writer)) begin
           writer_written <= writer_written + 1'b1;
+        end
+        if ((|(w_writer & {w_result[3].wr_en, w_result[2].wr_en, w_result[1].wr_en,
+                           w_result[0].wr_en})) || (load_fire && load_writer)) begin
+          writer_taken <= writer_taken + 1'b1;
         end
         if (load_fire && load_writer) begin
           writer_by_load <= 1'b1;
@@ -400,9 +460,8 @@ module aby_rfcpath_formal
         shadow_live <= 1'b0;
       end
       for (int p = 0; p < UNITS; p++) begin
-        if (wb_writer[p] && wb_fire[p] && wb_wr_en[p] && wb_beat[p] == track_beat
-            && wb_mask[p][track_thread]) begin
-          shadow <= wb_value[p];
+        if (w_track_write[p]) begin
+          shadow <= w_result[p].data[track_lane][0];
           shadow_live <= 1'b1;
         end
       end
@@ -411,6 +470,13 @@ module aby_rfcpath_formal
         shadow_live <= 1'b1;
       end
     end
+  end
+
+  // Credits of the write queue, given a cycle ahead of the push they allow
+  logic [QUEUE_PORTS-1:0] credit_q;
+
+  always_ff @(posedge clk) begin
+    credit_q <= rst_n ? queue_ready : '0;
   end
 
   // Queued value of the tracked thread, as the MRF half defines it: pushes in
@@ -432,8 +498,8 @@ module aby_rfcpath_formal
   logic queued;
 
   always_comb begin
-    queue_fire[0] = rst_n && mrfwr_rfc0.valid && mrfwr_rfc0.ready;
-    queue_fire[1] = rst_n && mrfwr_rfc1.valid && mrfwr_rfc1.ready;
+    queue_fire[0] = rst_n && mrfwr_rfc0.valid;
+    queue_fire[1] = rst_n && mrfwr_rfc1.valid;
     queue_track[0] = mrfwr_rfc0.warp == track_warp && mrfwr_rfc0.rd == track_rd
                    && mrfwr_rfc0.beat == track_beat;
     queue_track[1] = mrfwr_rfc1.warp == track_warp && mrfwr_rfc1.rd == track_rd
@@ -564,7 +630,7 @@ module aby_rfcpath_formal
         assume (!(issue_valid && issue_warp == assign_warp));
       end
       if (flush_req) begin
-        assume (!flushing && has_slot[flush_warp]);
+        assume (!flushing && has_slot[flush_warp] && !short_in_flight[flush_warp]);
         assume (!(flush_warp == track_warp && writer_busy && !writer_global));
         assume (!(issue_valid && issue_warp == flush_warp) && in_r[flush_warp] == '0);
       end
@@ -598,7 +664,7 @@ module aby_rfcpath_formal
       // the MRF dispatches a warp's instructions in issue order
       for (int p = 0; p < UNITS; p++) begin
         if (wb_writer[p]) begin
-          assume (writer_busy && writer_accepted && misses == '0);
+          assume (writer_busy && writer_accepted && misses == '0 && wb_rd_en[p]);
           assume (int'(writer_unit) == p && wb_beat[p] == beat_t'(writer_written));
           assume (wb_fma_acc[p] == writer_fma && wb_mask[p] == writer_mask);
           if (writer_by_load) begin
@@ -677,6 +743,8 @@ module aby_rfcpath_formal
 
   always_comb begin
     if (rst_n) begin
+      push_on_credit: assert (`ABY_RFC_DATA_OFF || ((!mrfwr_rfc0.valid || credit_q[0])
+                                                   && (!mrfwr_rfc1.valid || credit_q[1])));
       queue_steady_for_miss: assert (`ABY_RFC_DATA_OFF || (misses == '0 || queued == queued_q));
     end
   end
@@ -751,7 +819,7 @@ module aby_rfcpath_formal
              && !(u_rfc.flush_busy && u_rfc.flush_slot == r2_slot);
     r2_named = u_rfc.r2_merge_entry[0] | u_rfc.r2_load_entry[0];
     for (int j = 0; j < SOURCES; j++) begin
-      r2_named = r2_named | u_rfc.r2_hit_entry[0][j] | u_rfc.r2_dead_entry[0][j];
+      r2_named = r2_named | u_rfc.u_rstage.r2_hit_entry[0][j] | u_rfc.r2_dead_entry[0][j];
     end
   end
 
@@ -763,7 +831,7 @@ module aby_rfcpath_formal
         entry_value[s][k] = entry_data[s][k];
         for (int p = 0; p < UNITS; p++) begin
           if (entry_late[s][k][p] && u_rfc.late_threads[p][track_thread]) begin
-            entry_value[s][k] = 32'(track_thread) < LANES && u_rfc.late_data[p][track_lane][0];
+            entry_value[s][k] = u_rfc.late_data[p][track_lane][0];
           end
         end
         entry_track[s][k] = own_valid[s] && own_warp[s] == track_warp && entry_valid[s][k]
@@ -784,11 +852,8 @@ module aby_rfcpath_formal
           && r2_inst.mask[track_thread]) begin
         dead_applied <= 1'b1;
       end
-      for (int p = 0; p < UNITS; p++) begin
-        if (wb_writer[p] && wb_fire[p] && wb_wr_en[p] && wb_beat[p] == track_beat
-            && wb_mask[p][track_thread]) begin
-          dead_applied <= 1'b0;
-        end
+      if (|w_track_write) begin
+        dead_applied <= 1'b0;
       end
       if (load_fire && load_writer && load_beat == track_beat && load_mask[track_lane]) begin
         dead_applied <= 1'b0;
@@ -870,11 +935,8 @@ module aby_rfcpath_formal
       if (drop_now) begin
         writer_owes <= 1'b1;
       end
-      for (int p = 0; p < UNITS; p++) begin
-        if (wb_writer[p] && wb_fire[p] && wb_wr_en[p] && wb_beat[p] == track_beat
-            && wb_mask[p][track_thread]) begin
-          writer_owes <= 1'b0;
-        end
+      if (|w_track_write) begin
+        writer_owes <= 1'b0;
       end
       if (load_fire && load_writer && load_beat == track_beat && load_mask[track_lane]) begin
         writer_owes <= 1'b0;
@@ -893,6 +955,9 @@ module aby_rfcpath_formal
                            && (!slot.flush_done || (held[slot.flush_done_slot] && !own_valid[slot.flush_done_slot]
                                && holder_warp[slot.flush_done_slot] == flushing_warp)));
       flush_no_r: `ABY_RFC_FACT (!flushing || in_r[flushing_warp] == '0);
+      offer_registered: `ABY_RFC_FACT (operand.valid[0] == (r2_valid && !r2_flush_wait
+                                                         && !u_rfc.r2_load_spill[0]
+                                                         && u_rfc.r2_merge_entry[0] == '0));
       model_bypass: `ABY_RFC_FACT ((!bypass || own_valid == '0) && (!u_rfc.bypass || bypass));
 
       r1_slot_current: `ABY_RFC_FACT (!(r1_valid && r1_inst.has_slot) || (has_slot[r1_inst.warp]
@@ -909,7 +974,7 @@ module aby_rfcpath_formal
       writer_behind_uses: `ABY_RFC_FACT (!(writer_busy && writer_accepted) || !(r1_use || r2_use));
       writer_owes_value: `ABY_RFC_FACT (!writer_owes || (writer_busy && writer_mask[track_thread]
                                  && (writer_accepted || (r2_writer && r2_acted))
-                                 && 32'(writer_written) <= 32'(track_beat)));
+                                 && 32'(writer_taken) <= 32'(track_beat)));
       writer_r1_fields: `ABY_RFC_FACT (!r1_writer || (writer_unit == r1_inst.uop.unit && writer_mask == r1_inst.mask
                                                && writer_fma == r1_inst.uop.fma_acc
                                                && writer_global == r1_inst.uop.is_global_wr));
@@ -918,7 +983,7 @@ module aby_rfcpath_formal
                                                && writer_global == r2_inst.uop.is_global_wr));
       writer_load_named: `ABY_RFC_FACT (!(r2_writer && !r2_acted && r2_inst.uop.unit == UNIT_LSU)
                                  || (entry_track[r2_slot] & ~u_rfc.r2_load_entry[0]) == '0);
-      writer_held_between: `ABY_RFC_FACT (!(writer_busy && writer_accepted && writer_global && writer_written == 2'd1
+      writer_held_between: `ABY_RFC_FACT (!(writer_busy && writer_accepted && writer_global && writer_taken == 2'd1
                                      && !writer_by_load) || (entry_track & ~entry_pending) == '0);
       writer_shape: `ABY_RFC_FACT (!writer_busy || ((!writer_global || writer_unit == UNIT_LSU)
                                               && (!writer_fma || writer_unit == UNIT_FPU)
@@ -927,9 +992,10 @@ module aby_rfcpath_formal
       slotless_use_no_copy: `ABY_RFC_FACT (!((r1_use && !r1_inst.has_slot) || (r2_use && !r2_inst.has_slot))
                                     || entry_track == '0);
       writer_load_removed: `ABY_RFC_FACT (!(writer_busy && (writer_accepted || (r2_writer && r2_acted))
-                                     && writer_global && writer_unit == UNIT_LSU
-                                     && (writer_written == '0 || writer_by_load)) || entry_track == '0);
-      writer_beats: `ABY_RFC_FACT (32'(writer_written) <= BEATS && (!writer_by_load || writer_global));
+                                     && writer_unit == UNIT_LSU
+                                     && (writer_taken == '0 || writer_by_load)) || entry_track == '0);
+      writer_beats: `ABY_RFC_FACT (32'(writer_written) <= BEATS && (!writer_by_load || writer_global)
+                                   && writer_taken <= writer_written);
 
       // Queue view of the tracked thread
       unwritten_is_zero: assert (`ABY_RFC_DATA_OFF || (row_written || (!queued_q && late_set == '0 && late_zero == '0
@@ -950,6 +1016,90 @@ module aby_rfcpath_formal
                                   || !shadow_live);
       r2_dead_read: `ABY_RFC_FACT (!(r2_use && !r2_inst.uop.pc[0] && !writes_reg(r2_inst, track_rd))
                             || dead_applied);
+    end
+  end
+
+  // Input buffers: a ring of held results from the read place on, and the
+  // tracked writer's beats in order behind those W has taken
+  for (genvar p = 0; p < UNITS; p++) begin : g_inv_buffer
+    logic [1:0] held_count;
+    logic [1:0] tracked_count;
+
+    always_comb begin
+      held_count = '0;
+      tracked_count = '0;
+      for (int i = 0; i < PLACES; i++) begin
+        held_count = held_count + 2'(buffer_valid[p][i]);
+        tracked_count = tracked_count + 2'(buffer_valid[p][i] && buffer_result[p][i].wr_en
+                                           && buffer_result[p][i].warp == track_warp
+                                           && buffer_result[p][i].rd == track_rd);
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        buffer_places: `ABY_RFC_FACT (buffer_read[p] < 2'(PLACES) && buffer_write[p] < 2'(PLACES)
+                                      && 32'(buffer_write[p]) == (32'(buffer_read[p]) + 32'(held_count)) % PLACES);
+        buffer_tracked_count: `ABY_RFC_FACT (32'(tracked_count) == ((writer_busy && int'(writer_unit) == p)
+                                              ? 32'(writer_written) - 32'(writer_taken) : 0));
+      end
+    end
+
+    for (genvar i = 0; i < PLACES; i++) begin : g_place
+      logic [1:0] offset;
+      logic [1:0] ahead;
+      logic tracked;
+      rfc_result_t held;
+
+      assign offset = 2'((i + PLACES - int'(buffer_read[p])) % PLACES);
+      assign held = buffer_result[p][i];
+      assign tracked = buffer_valid[p][i] && held.warp == track_warp && held.rd == track_rd
+                     && (held.wr_en || held.rd_en);
+
+      // Tracked beats ahead of this place
+      always_comb begin
+        ahead = '0;
+        for (int m = 0; m < PLACES; m++) begin
+          if (32'((m + PLACES - int'(buffer_read[p])) % PLACES) < 32'(offset) && buffer_valid[p][m]
+              && buffer_result[p][m].wr_en && buffer_result[p][m].warp == track_warp
+              && buffer_result[p][m].rd == track_rd) begin
+            ahead = ahead + 1'b1;
+          end
+        end
+      end
+
+      always_comb begin
+        if (rst_n) begin
+          buffer_ring: `ABY_RFC_FACT (buffer_valid[p][i] == (32'(offset) < 32'(held_count)) || held_count == 2'(PLACES));
+          buffer_writer: `ABY_RFC_FACT (!tracked || (writer_busy && writer_accepted && int'(writer_unit) == p
+                                        && held.mask == writer_mask && held.fma_acc == writer_fma && held.rd_en
+                                        && held.global_load == (p == 3 && writer_global && held.wr_en)
+                                        && (writer_by_load ? (!held.wr_en && held.last)
+                                            : (held.wr_en && 32'(held.beat) == 32'(writer_taken) + 32'(ahead)
+                                               && held.last == (32'(held.beat) == BEATS - 1)))));
+        end
+      end
+    end
+  end
+
+  // The writer's completion reaches the scheduler a cycle after W takes its
+  // last beat
+  logic writer_finished;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      writer_finished <= 1'b0;
+    end else begin
+      writer_finished <= |(w_writer & {w_result[3].last, w_result[2].last, w_result[1].last,
+                                       w_result[0].last});
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      writer_completion: `ABY_RFC_FACT (writer_finished == writer_done && (!writer_finished
+                                        || (writer_busy && writer_accepted && writer_taken == writer_written
+                                            && 32'(writer_written) == BEATS)));
     end
   end
 
@@ -992,10 +1142,10 @@ module aby_rfcpath_formal
           copy_value: assert (`ABY_RFC_DATA_OFF || (!entry_copy[s][k] || entry_value[s][k] == shadow));
           dead_copy: `ABY_RFC_FACT (!(entry_copy[s][k] && entry_dead[s][k][track_thread]) || dead_applied);
           track_late: `ABY_RFC_FACT (!(entry_track[s][k] && entry_late[s][k] != '0)
-                              || (writer_busy && writer_accepted && writer_written == 2'd1
+                              || (writer_busy && writer_accepted && writer_taken == 2'd1
                                   && !writer_by_load && entry_pending[s][k]));
           track_pending: `ABY_RFC_FACT (!(entry_track[s][k] && entry_pending[s][k])
-                                 || (writer_busy && writer_accepted && writer_written == 2'd1));
+                                 || (writer_busy && writer_accepted && writer_taken == 2'd1));
         end
       end
       for (genvar m = k + 1; m < ENTRIES; m++) begin : g_other
@@ -1010,24 +1160,12 @@ module aby_rfcpath_formal
   end
 
   for (genvar j = 0; j < SOURCES; j++) begin : g_inv_source
-    for (genvar k = 0; k < ENTRIES; k++) begin : g_inv_entry
-      always_comb begin
-        if (rst_n) begin
-          r2_hit_value: assert (`ABY_RFC_DATA_OFF || (!(r2_valid && !r2_acted && reads_track(r2_inst, j)
-                                  && u_rfc.r2_hit_entry[0][j][k])
-                                || (entry_data[r2_inst.slot][k] == shadow
-                                    && entry_late[r2_inst.slot][k] == '0
-                                    && (!entry_valid[r2_inst.slot][k]
-                                        || entry_tag[r2_inst.slot][k] == track_rd))));
-        end
-      end
-    end
     always_comb begin
       if (rst_n) begin
-        r2_held_value: assert (`ABY_RFC_DATA_OFF || (!(r2_valid && r2_acted && reads_track(r2_inst, j)
+        r2_held_value: assert (`ABY_RFC_DATA_OFF || (!(r2_valid && reads_track(r2_inst, j)
                                  && u_rfc.r2_hit[0][j])
                                || u_rfc.u_rstage.r2_data[0][j][track_thread][0] == shadow));
-        r2_miss_owed: `ABY_RFC_FACT (!(r2_valid && reads_track(r2_inst, j) && u_rfc.r2_hit_entry[0][j] == '0)
+        r2_miss_owed: `ABY_RFC_FACT (!(r2_valid && reads_track(r2_inst, j) && u_rfc.u_rstage.r2_hit_entry[0][j] == '0)
                               || !writer_owes);
       end
     end
@@ -1037,7 +1175,7 @@ module aby_rfcpath_formal
           if (rst_n) begin
             r2_miss_copy: `ABY_RFC_FACT (!(r2_valid && r2_inst.warp == track_warp && offer_src_en[j]
                                     && offer_src[j] == track_rd
-                                    && u_rfc.r2_hit_entry[0][j] == '0 && entry_track[s][k])
+                                    && u_rfc.u_rstage.r2_hit_entry[0][j] == '0 && entry_track[s][k])
                                   || (!r2_acted && rfc_slot_t'(s) == r2_slot
                                       && (u_rfc.r2_merge_entry[0][k]
                                           || (u_rfc.r2_load_spill[0] && u_rfc.r2_load_entry[0][k]))));
@@ -1057,28 +1195,8 @@ module aby_rfcpath_formal
         if (rst_n) begin
           r2_same_register: `ABY_RFC_FACT (!(r2_valid && offer_src_en[i] && offer_src_en[j]
                                       && offer_src[i] == offer_src[j])
-                                    || u_rfc.r2_hit_entry[0][i] == u_rfc.r2_hit_entry[0][j]);
+                                    || u_rfc.u_rstage.r2_hit_entry[0][i] == u_rfc.u_rstage.r2_hit_entry[0][j]);
         end
-      end
-    end
-  end
-
-  // Only a first beat allocates
-  for (genvar p = 0; p < UNITS; p++) begin : g_inv_late
-    logic landing;
-
-    always_comb begin
-      landing = 1'b0;
-      for (int s = 0; s < RFC_SLOTS; s++) begin
-        for (int k = 0; k < ENTRIES; k++) begin
-          landing = landing | entry_late[s][k][p];
-        end
-      end
-    end
-
-    always_comb begin
-      if (rst_n) begin
-        late_first_beat: `ABY_RFC_FACT (!landing || (u_rfc.late_threads[p] >> LANES) == '0);
       end
     end
   end
@@ -1116,7 +1234,7 @@ module aby_rfcpath_formal
     for (genvar j = 0; j < SOURCES; j++) begin : g_source
       always_comb begin
         if (rst_n) begin
-          r2_hit_tag: `ABY_RFC_FACT (!(r2_waits && u_rfc.r2_hit_entry[0][j][k])
+          r2_hit_tag: `ABY_RFC_FACT (!(r2_waits && u_rfc.u_rstage.r2_hit_entry[0][j][k])
                               || (entry_valid[r2_slot][k] && offer_src_en[j]
                                   && entry_tag[r2_slot][k] == offer_src[j]
                                   && (r2_inst.mask & ~entry_filled[r2_slot][k]) == '0
@@ -1130,12 +1248,24 @@ module aby_rfcpath_formal
     end
   end
 
+  // Pushes of the tracked thread's value at the push stage and on the ports
+  logic [QUEUE_PORTS-1:0] push_lane;
+  logic [QUEUE_PORTS-1:0] sent_value;
+
+  always_comb begin
+    push_lane[0] = queue_fire[0] && queue_track[0] && mrfwr_rfc0.mask[track_lane];
+    push_lane[1] = queue_fire[1] && queue_track[1] && mrfwr_rfc1.mask[track_lane];
+    sent_value[0] = mrfwr_rfc0.data[track_lane][0];
+    sent_value[1] = mrfwr_rfc1.data[track_lane][0];
+  end
+
   for (genvar q = 0; q < QUEUE_PORTS; q++) begin : g_inv_push
     always_comb begin
       if (rst_n) begin
-        push_value: assert (`ABY_RFC_DATA_OFF || (!late_set[q] || (u_rfc.push_from_entry[q]
+        push_value: assert (`ABY_RFC_DATA_OFF || (!push_lane[q] || (u_rfc.push_from_entry[q]
             ? entry_data[u_rfc.push_slot[q]][u_rfc.push_entry[q]] == shadow
-            : u_rfc.push_result[q][track_lane][0] == shadow)));
+            : u_rfc.u_queue.push_result[q][track_lane][0] == shadow)));
+        sent_value_latest: assert (`ABY_RFC_DATA_OFF || (!late_set[q] || sent_value[q] == shadow));
       end
     end
   end

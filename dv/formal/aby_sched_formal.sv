@@ -95,6 +95,7 @@ module aby_sched_formal
   assign lsu.check_fault = check_fault;
   assign lsu.check_long = check_long;
   assign lsu.done_long = done_long;
+  assign lsu.done_long_warp = done_warp[3];
   assign lsu.mark_valid = mark_valid;
   assign lsu.mark_warp = mark_warp;
   assign lsu.mark_rd = mark_rd;

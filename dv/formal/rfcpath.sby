@@ -52,6 +52,7 @@ reach_dead: read_slang -D REACH=8 --top aby_rfcpath_formal -f files.f
 reach_bypass: read_slang -D REACH=9 --top aby_rfcpath_formal -f files.f
 prep -top aby_rfcpath_formal
 flatten
+tcl ungate_clocks.tcl
 memory_map -formal
 opt -full
 techmap
@@ -61,3 +62,4 @@ setundef -anyseq
 
 [files]
 files.f
+ungate_clocks.tcl

@@ -16,10 +16,10 @@ module aby_alu_checker
     input logic       [HEADER_W-1:0] wb_header,
     input lane_data_t                wb_data,
     input logic                      branch_valid,
-    input logic                      stage2_load
+    input logic                      skid_valid
 );
 
-  localparam int unsigned DEPTH = 2;
+  localparam int unsigned DEPTH = 3;
   localparam int unsigned COUNT_W = 3;
 
   logic                exec_fire;
@@ -82,13 +82,24 @@ module aby_alu_checker
   assert property (@(posedge clk) disable iff (!rst_n) beats_in_flight <= COUNT_W'(DEPTH))
   else $error("more beats in flight than stages");
 
+  // The skid holds a beat only behind a held write-back
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> wb_valid)
+  else $error("skid holds a beat while write-back is empty");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      skid_valid
+  ) && skid_valid |-> $past(
+      wb_valid && !wb_ready
+  ))
+  else $error("skid filled while write-back was free");
+
   // Dispatch side
   assert property (@(posedge clk) disable iff (!rst_n) exec_fire |-> exec_beat == exec_expected)
   else $error("exec beat out of order");
 
-  // Control outcome goes out as its beat enters stage 2
-  assert property (@(posedge clk) disable iff (!rst_n) branch_valid |-> stage2_load)
-  else $error("branch outcome without a beat moving to stage 2");
+  // Control outcome goes out in the cycle after its beat is accepted
+  assert property (@(posedge clk) disable iff (!rst_n) branch_valid |-> $past(exec_fire))
+  else $error("branch outcome without a beat accepted in the cycle before");
 
 endmodule
 
@@ -105,5 +116,5 @@ bind aby_alu aby_alu_checker u_checker (
     .wb_header({wb.warp, wb.seq, wb.pc, wb.mask, wb.rd, wb.rd_en, wb.rd_fp, wb.wr_en, wb.fma_acc}),
     .wb_data(wb.data),
     .branch_valid(branch.valid),
-    .stage2_load(stage2_load)
+    .skid_valid(skid_valid)
 );

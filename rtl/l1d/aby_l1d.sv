@@ -1,8 +1,9 @@
 // L1 data cache and AXI4 master: write-through, no write allocation, MSHRs with merging.
-// Requests are taken in order, one line a cycle, and a request that must wait
-// for a same-line rule, a free MSHR or a free way holds the head. This level
-// makes the accept decision, builds store line images and owns the data array
-// port, and the tags, fill buffers, reader, write queue and atomics sit below.
+// Requests enter an intake register and are taken from it in order, one line
+// a cycle, and a request that must wait for a same-line rule, a free MSHR or a
+// free way holds the head. This level makes the accept decision and builds
+// store line images, and the intake, tags, array port, fill buffers, reader,
+// write queue, atomics and reports sit below.
 module aby_l1d
   import aby_pkg::*;
 (
@@ -57,10 +58,7 @@ module aby_l1d
   localparam int unsigned COLUMNS = L1_READ_BYTES / 4;
   localparam int unsigned SEGMENTS = LINE_WORDS / COLUMNS;
   localparam int unsigned SEG_W = (SEGMENTS > 1) ? $clog2(SEGMENTS) : 1;
-  localparam int unsigned ROWS = SETS * L1_WAYS * SEGMENTS;
-  localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned WORD_W = $clog2(LINE_WORDS);
-  localparam int unsigned BEAT_WORDS = AXI_DATA_W / 32;
   localparam int unsigned MSHR_W = $clog2(L1_MSHRS);
   localparam int unsigned TARGETS = 4;
   localparam int unsigned TARGET_W = $clog2(TARGETS);
@@ -75,18 +73,6 @@ module aby_l1d
   localparam logic [3:0] AXI_CACHE_MODIFIABLE = 4'b0011;
 
   logic running;
-
-  // Ports take nothing while reset is asserted or in the cycle it is released
-  logic running_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-  assign running = running_q && rst_n;
 
   // MSHR state
   logic [L1_MSHRS-1:0] mshr_valid;
@@ -105,6 +91,46 @@ module aby_l1d
   logic [L1_MSHRS-1:0][TARGET_W:0] mshr_count;
   logic [L1_MSHRS-1:0] mshr_free_now;
 
+  // Request intake
+  logic req_valid;
+  dmem_kind_e req_kind;
+  lsu_op_e req_op;
+  logic [DMEM_TAG_W-1:0] req_tag;
+  logic [LINE_ADDR_W-1:0] req_line;
+  mask_t req_mask;
+  logic [THREADS-1:0][LINE_OFF_W-1:0] req_offset;
+  warp_data_t req_data;
+  warp_data_t req_data2;
+  logic intake_writes;
+  logic accept;
+
+  aby_l1d_intake u_intake (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .running    (running),
+      .in_valid   (dmem.req_valid),
+      .in_ready   (dmem.req_ready),
+      .in_kind    (dmem.req_kind),
+      .in_op      (dmem.req_op),
+      .in_tag     (dmem.req_tag),
+      .in_line    (dmem.req_line),
+      .in_mask    (dmem.req_mask),
+      .in_offset  (dmem.req_offset),
+      .in_data    (dmem.req_data),
+      .in_data2   (dmem.req_data2),
+      .req_valid  (req_valid),
+      .req_taken  (accept),
+      .req_kind   (req_kind),
+      .req_op     (req_op),
+      .req_tag    (req_tag),
+      .req_line   (req_line),
+      .req_mask   (req_mask),
+      .req_offset (req_offset),
+      .req_data   (req_data),
+      .req_data2  (req_data2),
+      .holds_write(intake_writes)
+  );
+
   // Request decode
   logic [SET_W-1:0] req_set;
   logic req_hit;
@@ -121,12 +147,12 @@ module aby_l1d
   logic [THREADS-1:0][WORD_W-1:0] req_word;
   logic req_word_store;
 
-  assign req_set = dmem.req_line[SET_W-1:0];
-  assign req_word_store = (dmem.req_op == LSU_SW);
+  assign req_set = req_line[SET_W-1:0];
+  assign req_word_store = (req_op == LSU_SW);
 
   always_comb begin
     for (int l = 0; l < THREADS; l++) begin
-      req_word[l] = dmem.req_offset[l][LINE_OFF_W-1:2];
+      req_word[l] = req_offset[l][LINE_OFF_W-1:2];
     end
   end
 
@@ -136,10 +162,10 @@ module aby_l1d
   logic [LINE_WORDS-1:0] store_words;
 
   aby_l1d_store_line u_store_line (
-      .op         (dmem.req_op),
-      .mask       (dmem.req_mask),
-      .offset     (dmem.req_offset),
-      .data       (dmem.req_data),
+      .op         (req_op),
+      .mask       (req_mask),
+      .offset     (req_offset),
+      .data       (req_data),
       .line_data  (store_data),
       .line_strobe(store_strobe),
       .line_words (store_words)
@@ -151,16 +177,13 @@ module aby_l1d
   logic wq_pending;
   logic atomic_slot_free;
   logic atomic_busy;
-  logic atomic_write_pending;
   logic hit_full;
   logic hit_set_pending;
   logic fence_resp_pending;
   logic array_store_free;
   logic store_hit_write_now;
   logic [SEG_W-1:0] store_seg;
-  logic store_last_seg;
 
-  logic accept;
   logic accept_load_hit;
   logic accept_merge;
   logic accept_alloc;
@@ -168,71 +191,50 @@ module aby_l1d
   logic accept_atomic;
   logic accept_fence;
   logic store_hit_write;
-  logic req_can_go;
+  logic ifill_accept;
 
   assign req_write_pending = wq_query_hit || req_atomic_line;
-  assign store_last_seg = (SEGMENTS == 1) || (store_seg == SEG_W'(SEGMENTS - 1));
 
-  always_comb begin
-    req_can_go = 1'b0;
-    store_hit_write = 1'b0;
-    if (running && dmem.req_valid) begin
-      unique case (dmem.req_kind)
-        DMEM_LOAD: begin
-          if (req_hit) begin
-            req_can_go = !hit_full;
-          end else if (req_merge) begin
-            req_can_go = 1'b1;
-          end else begin
-            req_can_go = !req_completing && !req_line_owned && !req_write_pending && free_found && victim_found
-                && !hit_set_pending;
-          end
-        end
-        DMEM_STORE: begin
-          store_hit_write = req_hit && req_word_store;
-          req_can_go = !wq_full && !req_completing && !(req_hit && hit_set_pending)
-              && (!store_hit_write || (store_last_seg && array_store_free));
-        end
-        DMEM_ATOMIC: begin
-          req_can_go = atomic_slot_free && free_found && !req_write_pending;
-        end
-        default: begin
-          req_can_go = !wq_pending && !atomic_busy && !fence_resp_pending;
-        end
-      endcase
-    end
-  end
-
-  assign accept = req_can_go;
-  assign dmem.req_ready = accept;
-  assign accept_load_hit = accept && (dmem.req_kind == DMEM_LOAD) && req_hit;
-  assign accept_merge = accept && (dmem.req_kind == DMEM_LOAD) && !req_hit && req_merge;
-  assign accept_alloc = accept && (dmem.req_kind == DMEM_LOAD) && !req_hit && !req_merge;
-  assign accept_store = accept && (dmem.req_kind == DMEM_STORE);
-  assign accept_atomic = accept && (dmem.req_kind == DMEM_ATOMIC);
-  assign accept_fence = accept && (dmem.req_kind == DMEM_FENCE);
-
-  // Multi-segment store hits hold the request one cycle per segment
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      store_seg <= '0;
-    end else if (store_hit_write_now && !store_last_seg) begin
-      store_seg <= store_seg + 1'b1;
-    end else if (accept) begin
-      store_seg <= '0;
-    end
-  end
-
-  // Miss and hit reports
-  assign dmem.miss_valid = accept_merge || accept_alloc || accept_atomic;
-  assign dmem.miss_tag = dmem.req_tag;
-  assign count.l1_hits = 3'(accept && req_hit && (dmem.req_kind == DMEM_LOAD || dmem.req_kind == DMEM_STORE));
-  assign count.l1_misses = 3'(accept && (dmem.req_kind == DMEM_ATOMIC
-      || (!req_hit && (dmem.req_kind == DMEM_LOAD || dmem.req_kind == DMEM_STORE))));
+  aby_l1d_accept #(
+      .SEGMENTS(SEGMENTS)
+  ) u_accept (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .running            (running),
+      .req_valid          (req_valid),
+      .req_kind           (req_kind),
+      .req_hit            (req_hit),
+      .req_merge          (req_merge),
+      .req_completing     (req_completing),
+      .req_line_owned     (req_line_owned),
+      .req_write_pending  (req_write_pending),
+      .req_word_store     (req_word_store),
+      .free_found         (free_found),
+      .victim_found       (victim_found),
+      .hit_full           (hit_full),
+      .hit_set_pending    (hit_set_pending),
+      .wq_full            (wq_full),
+      .wq_pending         (wq_pending),
+      .atomic_slot_free   (atomic_slot_free),
+      .atomic_busy        (atomic_busy),
+      .fence_resp_pending (fence_resp_pending),
+      .array_store_free   (array_store_free),
+      .store_hit_write_now(store_hit_write_now),
+      .ifill_req_valid    (ifill.req_valid),
+      .accept             (accept),
+      .accept_load_hit    (accept_load_hit),
+      .accept_merge       (accept_merge),
+      .accept_alloc       (accept_alloc),
+      .accept_store       (accept_store),
+      .accept_atomic      (accept_atomic),
+      .accept_fence       (accept_fence),
+      .store_hit_write    (store_hit_write),
+      .store_seg          (store_seg),
+      .ifill_accept       (ifill_accept)
+  );
 
   // Tags and MSHR file
   logic invalidate_all;
-  logic ifill_accept;
   logic r_beat;
   logic [MSHR_W-1:0] r_mshr;
   logic [1:0] r_index;
@@ -268,8 +270,7 @@ module aby_l1d
   logic [LINE_ADDR_W-1:0] wq_head_line;
   logic wq_head_blocked;
 
-  assign invalidate_all = accept_fence || ctx.kernel_start;
-  assign ifill_accept = running && ifill.req_valid && free_found && !accept_alloc && !accept_atomic;
+  assign invalidate_all  = accept_fence || ctx.kernel_start;
   assign ifill.req_ready = ifill_accept;
 
   aby_l1d_mshr #(
@@ -277,8 +278,8 @@ module aby_l1d
   ) u_mshr (
       .clk              (clk),
       .rst_n            (rst_n),
-      .req_kind         (dmem.req_kind),
-      .req_line         (dmem.req_line),
+      .req_kind         (req_kind),
+      .req_line         (req_line),
       .req_word_store   (req_word_store),
       .req_hit          (req_hit),
       .req_hit_way      (req_hit_way),
@@ -403,12 +404,10 @@ module aby_l1d
   assign r_last_beat = m_axi_rlast;
   assign r_error = m_axi_rresp[1];
 
-  // Instruction fills pass through, fetch takes every beat
-  assign ifill.resp_valid = r_beat && mshr_ifill[r_mshr];
-  assign ifill.resp_beat = r_index;
-  assign ifill.resp_data = m_axi_rdata;
-  assign ifill.resp_last = r_last_beat;
-  assign ifill.resp_err = r_error;
+  // Instruction fill beats go to fetch a cycle later, and fetch takes every beat
+  logic ifill_beat;
+
+  assign ifill_beat = r_beat && mshr_ifill[r_mshr];
 
   // Data reader and responses
   logic issue_read;
@@ -426,8 +425,8 @@ module aby_l1d
   aby_l1d_reader u_reader (
       .clk                (clk),
       .rst_n              (rst_n),
-      .req_tag            (dmem.req_tag),
-      .req_mask           (dmem.req_mask),
+      .req_tag            (req_tag),
+      .req_mask           (req_mask),
       .req_word           (req_word),
       .req_set            (req_set),
       .req_hit_way        (req_hit_way),
@@ -475,73 +474,40 @@ module aby_l1d
       .resp_err           (dmem.resp_err)
   );
 
-  // Data array port: queued direct beats first, then store hits, installs and reads
-  logic [COLUMNS-1:0] array_en;
-  logic array_we;
-  logic [ROW_W-1:0] array_row;
-  logic [COLUMNS-1:0][31:0] array_wdata;
-
-  function automatic logic [ROW_W-1:0] row_of(logic [SET_W-1:0] set, logic [WAY_W-1:0] way,
-                                              logic [SEG_W-1:0] seg);
-    if (SEGMENTS > 1) begin
-      return ROW_W'({set, way, seg});
-    end else begin
-      return ROW_W'({set, way});
-    end
-  endfunction
-
+  // Data array port
   assign array_store_free = !direct_write;
-  assign store_hit_write_now = running && dmem.req_valid && (dmem.req_kind == DMEM_STORE) && store_hit_write
+  assign store_hit_write_now = running && req_valid && (req_kind == DMEM_STORE) && store_hit_write
       && array_store_free && !wq_full && !req_completing && !hit_set_pending;
 
-  always_comb begin
-    array_en = '0;
-    array_we = 1'b0;
-    array_row = '0;
-    array_wdata = '0;
-    if (direct_write) begin
-      array_we = 1'b1;
-      array_row = row_of(
-        mshr_line[direct_mshr][SET_W-1:0],
-        mshr_way[direct_mshr],
-        SEG_W'((int'(direct_index) * BEAT_WORDS) / COLUMNS)
-      );
-      for (int c = 0; c < COLUMNS; c++) begin
-        if (c / BEAT_WORDS == (int'(direct_index) * BEAT_WORDS % COLUMNS) / BEAT_WORDS) begin
-          array_en[c] = 1'b1;
-          array_wdata[c] = direct_data[(c%BEAT_WORDS)*32+:32];
-        end
-      end
-    end else if (store_hit_write_now) begin
-      array_we  = 1'b1;
-      array_row = row_of(req_set, req_hit_way, store_seg);
-      for (int c = 0; c < COLUMNS; c++) begin
-        array_en[c] = store_words[int'(store_seg)*COLUMNS+c];
-        array_wdata[c] = store_data[int'(store_seg)*COLUMNS+c];
-      end
-    end else if (install_write) begin
-      array_we  = 1'b1;
-      array_row = row_of(mshr_line[install_mshr][SET_W-1:0], mshr_way[install_mshr], install_seg);
-      array_en  = '1;
-      for (int c = 0; c < COLUMNS; c++) begin
-        array_wdata[c] = fb_data[install_fb][int'(install_seg)*COLUMNS+c];
-      end
-    end else if (issue_read) begin
-      array_row = row_of(issue_set, issue_way, issue_seg);
-      array_en  = '1;
-    end
-  end
-
-  aby_l1d_data #(
-      .COLUMNS(COLUMNS),
-      .ROWS   (ROWS)
-  ) u_data (
-      .clk  (clk),
-      .en   (array_en),
-      .we   (array_we),
-      .row  (array_row),
-      .wdata(array_wdata),
-      .rdata(array_rdata)
+  aby_l1d_array #(
+      .SETS        (SETS),
+      .COLUMNS     (COLUMNS),
+      .SEGMENTS    (SEGMENTS),
+      .FILL_BUFFERS(FILL_BUFFERS)
+  ) u_array (
+      .clk          (clk),
+      .direct_write (direct_write),
+      .direct_mshr  (direct_mshr),
+      .direct_index (direct_index),
+      .direct_data  (direct_data),
+      .store_write  (store_hit_write_now),
+      .store_set    (req_set),
+      .store_way    (req_hit_way),
+      .store_seg    (store_seg),
+      .store_words  (store_words),
+      .store_data   (store_data),
+      .install_write(install_write),
+      .install_mshr (install_mshr),
+      .install_fb   (install_fb),
+      .install_seg  (install_seg),
+      .issue_read   (issue_read),
+      .issue_set    (issue_set),
+      .issue_way    (issue_way),
+      .issue_seg    (issue_seg),
+      .mshr_line    (mshr_line),
+      .mshr_way     (mshr_way),
+      .fb_data      (fb_data),
+      .rdata        (array_rdata)
   );
 
   // Write path and atomics
@@ -559,11 +525,11 @@ module aby_l1d
       .clk           (clk),
       .rst_n         (rst_n),
       .push_valid    (accept_store),
-      .push_line     (dmem.req_line),
+      .push_line     (req_line),
       .push_data     (store_data),
       .push_strobe   (store_strobe),
       .full          (wq_full),
-      .query_line    (dmem.req_line),
+      .query_line    (req_line),
       .query_hit     (wq_query_hit),
       .pending       (wq_pending),
       .head_valid    (wq_head_valid),
@@ -606,13 +572,13 @@ module aby_l1d
       .clk                (clk),
       .rst_n              (rst_n),
       .start_valid        (accept_atomic),
-      .start_op           (dmem.req_op),
-      .start_tag          (dmem.req_tag),
-      .start_line         (dmem.req_line),
-      .start_mask         (dmem.req_mask),
+      .start_op           (req_op),
+      .start_tag          (req_tag),
+      .start_line         (req_line),
+      .start_mask         (req_mask),
       .start_word         (req_word),
-      .start_data         (dmem.req_data),
-      .start_data2        (dmem.req_data2),
+      .start_data         (req_data),
+      .start_data2        (req_data2),
       .start_mshr         (free_mshr),
       .slot_free          (atomic_slot_free),
       .busy               (atomic_busy),
@@ -631,7 +597,6 @@ module aby_l1d
       .write_data         (atomic_write_data),
       .write_strobe       (atomic_write_strobe),
       .write_sent         (atomic_write_sent),
-      .write_pending      (atomic_write_pending),
       .b_valid            (atomic_b_valid),
       .b_id               (m_axi_bid),
       .b_resp             (atomic_b_resp),
@@ -645,32 +610,38 @@ module aby_l1d
       .done_mshr          (atomic_done_mshr)
   );
 
-  // Status and faults
-  assign ctx.l1_writes_pending = wq_pending || atomic_write_pending;
+  // Reports to the load-store unit, fetch and control
+  aby_l1d_report u_report (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .accept        (accept),
+      .req_kind      (req_kind),
+      .req_hit       (req_hit),
+      .req_tag       (req_tag),
+      .accept_store  (accept_store),
+      .accept_atomic (accept_atomic),
+      .fill_beat     (ifill_beat),
+      .fill_index    (r_index),
+      .fill_data     (m_axi_rdata),
+      .fill_last     (r_last_beat),
+      .fill_error    (r_error),
+      .store_error   (store_error),
+      .wq_pending    (wq_pending),
+      .atomic_busy   (atomic_busy),
+      .intake_writes (intake_writes),
+      .miss_valid    (dmem.miss_valid),
+      .miss_tag      (dmem.miss_tag),
+      .l1_hits       (count.l1_hits),
+      .l1_misses     (count.l1_misses),
+      .ifill_valid   (ifill.resp_valid),
+      .ifill_beat    (ifill.resp_beat),
+      .ifill_data    (ifill.resp_data),
+      .ifill_last    (ifill.resp_last),
+      .ifill_err     (ifill.resp_err),
+      .fault_valid   (fault.valid),
+      .writes_pending(ctx.l1_writes_pending)
+  );
 
-  // Instruction fill errors. The icache has one fill in flight, so one flag
-  // collects the error over its beats. A fill error that ends in the cycle of a
-  // store error waits one cycle, so that each is recorded and counted.
-  logic ifill_error_seen;
-  logic ifill_fault_due;
-  logic ifill_fault_pending;
-
-  assign ifill_fault_due = (ifill.resp_valid && ifill.resp_last && (r_error || ifill_error_seen))
-                        || ifill_fault_pending;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ifill_error_seen <= 1'b0;
-      ifill_fault_pending <= 1'b0;
-    end else begin
-      if (ifill.resp_valid) begin
-        ifill_error_seen <= !ifill.resp_last && (ifill_error_seen || r_error);
-      end
-      ifill_fault_pending <= ifill_fault_due && store_error;
-    end
-  end
-
-  assign fault.valid = store_error || ifill_fault_due;
   assign fault.cause = FAULT_BUS;
   assign fault.pc = '0;
   assign fault.lane = '0;

@@ -33,6 +33,7 @@ module aby_lsu
   mask_t q_shared;
   mask_t q_global;
   logic q_fault;
+  logic q_long;
   logic [4:0] q_fault_lane;
   fault_e q_fault_cause;
   logic q_killed;
@@ -54,6 +55,7 @@ module aby_lsu
       .q_shared     (q_shared),
       .q_global     (q_global),
       .q_fault      (q_fault),
+      .q_long       (q_long),
       .q_fault_lane (q_fault_lane),
       .q_fault_cause(q_fault_cause),
       .q_killed     (q_killed),
@@ -70,7 +72,6 @@ module aby_lsu
   logic q_load;
   logic q_has_shared;
   logic q_has_global;
-  logic q_long;
   logic to_global;
   logic to_shared;
 
@@ -80,7 +81,6 @@ module aby_lsu
   assign q_load = is_load_op(q_op);
   assign q_has_shared = |q_shared;
   assign q_has_global = |q_global;
-  assign q_long = q_fault || q_fence || q_store || q_has_global || !q_has_shared;
   assign to_global = q_clean && (q_fence || q_has_global);
   assign to_shared = !(q_clean && !q_fence && q_has_global && !q_has_shared);
 
@@ -287,6 +287,9 @@ module aby_lsu
   logic bus_error;
   warp_t bus_error_warp;
   logic [31:0] bus_error_pc;
+  logic miss_mark_valid;
+  warp_t miss_mark_warp;
+  reg_t miss_mark_rd;
 
   // Shared threads arrive already extracted, and offset zero leaves them unchanged
   always_comb begin
@@ -335,9 +338,9 @@ module aby_lsu
       .miss_tag      (LSU_TAG_W'(dmem.miss_tag)),
       .warp_killed   (ctx.warp_killed),
       .mrfwr         (mrfwr),
-      .mark_valid    (sched.mark_valid),
-      .mark_warp     (sched.mark_warp),
-      .mark_rd       (sched.mark_rd),
+      .mark_valid    (miss_mark_valid),
+      .mark_warp     (miss_mark_warp),
+      .mark_rd       (miss_mark_rd),
       .done_valid    (done_valid),
       .done_head     (done_head),
       .done_held     (done_held),
@@ -370,7 +373,10 @@ module aby_lsu
   assign global_take = wb_take && pick_global;
   assign done_ready = wb.ready && pick_global && wb.last;
   assign out_pop = (shared_take && wb.last) || handoff_taken;
-  assign sched.done_long = (done_ready && done_valid) || (shared_take && wb.last && out_long);
+  // Write-back reports a completion a few cycles after its last beat, and
+  // hands a long-latency one back in the cycle it reaches the scheduler
+  assign sched.done_long = wb.retire_long;
+  assign sched.done_long_warp = wb.retire_warp;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -397,6 +403,7 @@ module aby_lsu
   always_comb begin
     wb.valid   = pick_global || shared_offer;
     wb.fma_acc = 1'b0;
+    wb.long_done = pick_global || out_long;
     if (pick_global) begin
       wb.warp  = done_head.warp;
       wb.seq   = done_head.seq;
@@ -423,6 +430,22 @@ module aby_lsu
       wb.beat  = out_has_data ? out_beat : beat_t'(BEATS - 1);
       wb.last  = !out_has_data || (out_beat == beat_t'(BEATS - 1));
       wb.data  = out_data[int'(wb.beat)*LANES+:LANES];
+    end
+  end
+
+  // Miss marks toward the scheduler, from flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sched.mark_valid <= 1'b0;
+    end else begin
+      sched.mark_valid <= miss_mark_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (miss_mark_valid) begin
+      sched.mark_warp <= miss_mark_warp;
+      sched.mark_rd   <= miss_mark_rd;
     end
   end
 

@@ -599,13 +599,18 @@ module aby_regpath_formal
 `endif
 
   // Reachability of the cases the proof is for, run in the reach tasks. The
-  // deepest write-queue state is a full queue (port 0 of the RFC refuses only
-  // then), and the deepest flush is a walk that writes back every entry of the
-  // slot and meets a full queue on the way.
+  // deepest write-queue state is a full queue, one whose held entries and
+  // credits leave no place to offer (no credit on RFC port 0 and the
+  // load-store port refused). The deepest flush is a walk that writes back
+  // every entry of the slot and meets a full queue on the way. Its last
+  // pushes leave the RFC's registers after the walk ends.
   localparam int unsigned WALK_PUSHES = RFC_ENTRIES * BEATS;
   localparam int unsigned FLUSH_COUNT_W = $clog2(WALK_PUSHES + 1);
 
   logic queue_full;
+  logic [1:0] settle;
+  logic walk_ended;
+  logic walk_deep;
   logic [1:0] flush_pushes;
   logic [FLUSH_COUNT_W-1:0] walk_writes;
   logic walk_met_full;
@@ -617,15 +622,26 @@ module aby_regpath_formal
   logic killed;
 
   always_comb begin
-    queue_full = !mrfwr_rfc0.ready;
-    flush_pushes[0] = mrfwr_rfc0.valid && mrfwr_rfc0.ready && mrfwr_rfc0.cause == MRFWR_FLUSH;
-    flush_pushes[1] = mrfwr_rfc1.valid && mrfwr_rfc1.ready && mrfwr_rfc1.cause == MRFWR_FLUSH;
+    queue_full = settle == 2'd2 && !mrfwr_rfc0.ready && !mrfwr_lsu.ready;
+    flush_pushes[0] = mrfwr_rfc0.valid && mrfwr_rfc0.cause == MRFWR_FLUSH && mrfwr_rfc0.warp == track_warp;
+    flush_pushes[1] = mrfwr_rfc1.valid && mrfwr_rfc1.cause == MRFWR_FLUSH && mrfwr_rfc1.warp == track_warp;
+    walk_deep = walk_ended && 32'(walk_writes) == WALK_PUSHES && walk_met_full;
+  end
+
+  // The first credits are given a cycle after reset
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle <= '0;
+    end else if (settle != 2'd2) begin
+      settle <= settle + 1'b1;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_writes <= '0;
       walk_met_full <= 1'b0;
+      walk_ended <= 1'b0;
       wrote_partial <= 1'b0;
       wrote_load <= 1'b0;
       flushed <= 1'b0;
@@ -637,17 +653,25 @@ module aby_regpath_formal
       if (flush_fire) begin
         walk_writes <= '0;
         walk_met_full <= 1'b0;
-      end else if (flushing && flushing_warp == track_warp) begin
-        walk_writes <= walk_writes + FLUSH_COUNT_W'(flush_pushes[0]) + FLUSH_COUNT_W'(flush_pushes[1]);
-        walk_met_full <= walk_met_full || queue_full;
+        walk_ended <= 1'b0;
+      end else begin
+        if (32'(walk_writes) < WALK_PUSHES) begin
+          walk_writes <= walk_writes + FLUSH_COUNT_W'(flush_pushes[0]) + FLUSH_COUNT_W'(flush_pushes[1]);
+        end
+        if (flushing && flushing_warp == track_warp) begin
+          walk_met_full <= walk_met_full || queue_full;
+        end
+        if (slot.flush_done && flushing_warp == track_warp) begin
+          walk_ended <= 1'b1;
+        end
       end
 
       // Since the latest write
       if (slot.flush_done && flushing_warp == track_warp) begin
         flushed <= 1'b1;
-        if (32'(walk_writes) == WALK_PUSHES && walk_met_full) begin
-          flushed_deep <= 1'b1;
-        end
+      end
+      if (walk_deep) begin
+        flushed_deep <= 1'b1;
       end
       if (queue_full && wq.busy[track_warp]) begin
         queued_at_full <= 1'b1;
@@ -683,8 +707,7 @@ module aby_regpath_formal
   always_comb begin
     any_read = |read_track;
     reach[0] = queue_full;
-    reach[1] = slot.flush_done && flushing_warp == track_warp
-             && 32'(walk_writes) == WALK_PUSHES && walk_met_full;
+    reach[1] = walk_deep;
     reach[2] = any_read && shadow != '0 && !wrote_load;
     reach[3] = any_read && shadow != '0 && wrote_partial;
     reach[4] = any_read && shadow != '0 && flushed;

@@ -225,6 +225,20 @@ module aby_rfcpath_formal
   assign buffer_write = {u_rfc.u_buffer_lsu.write_place, u_rfc.u_buffer_div.write_place,
                          u_rfc.u_buffer_fpu.write_place, u_rfc.u_buffer_alu.write_place};
 
+  // Registers with a result held in each port's buffer
+  logic [UNITS-1:0][WARPS-1:0][(1 << REG_SEL_W)-1:0] other_port_holds;
+
+  always_comb begin
+    other_port_holds = '0;
+    for (int p = 0; p < UNITS; p++) begin
+      for (int i = 0; i < PLACES; i++) begin
+        if (buffer_valid[p][i] && 32'(buffer_result[p][i].rd) < (1 << REG_SEL_W)) begin
+          other_port_holds[p][buffer_result[p][i].warp][REG_SEL_W'(buffer_result[p][i].rd)] = 1'b1;
+        end
+      end
+    end
+  end
+
   // Short-latency results of each warp that the scheduler still counts in
   // flight: held in a buffer or taken at W in the cycle before
   logic [WARPS-1:0] short_in_flight;
@@ -644,11 +658,17 @@ module aby_rfcpath_formal
         end
       end
 
-      // The scoreboard allows one writer of a register in flight
+      // The scoreboard allows one writer of a register in flight, up to its
+      // completion, so no other port holds a result of the register
       for (int p = 0; p < UNITS; p++) begin
-        for (int q = 0; q < p; q++) begin
-          assume (!(wb_valid[p] && wb_valid[q] && wb_warp[p] == wb_warp[q]
-                    && wb_rd[p] == wb_rd[q]));
+        for (int q = 0; q < UNITS; q++) begin
+          if (q < p) begin
+            assume (!(wb_valid[p] && wb_valid[q] && wb_warp[p] == wb_warp[q]
+                      && wb_rd[p] == wb_rd[q]));
+          end
+          if (q != p) begin
+            assume (!(wb_valid[p] && other_port_holds[q][wb_warp[p]][wb_rd[p]]));
+          end
         end
       end
 
@@ -883,6 +903,53 @@ module aby_rfcpath_formal
     return inst.warp == track_warp && inst.mask[track_thread] && en[j] && src[j] == track_rd;
   endfunction
 
+  // Scoreboard for every register: a result arrives only for a register that
+  // no instruction between issue and acceptance names, and an instruction
+  // issues only with no result of its registers held in a buffer
+  function automatic logic names_reg(issue_t inst, warp_t warp, reg_t register);
+    return inst.warp == warp && (reads_reg(inst, register) || kills_reg(inst, register)
+                                 || writes_reg(inst, register));
+  endfunction
+
+  logic [WARPS-1:0][(1 << REG_SEL_W)-1:0] held_any;
+  logic issue_names_held;
+  logic r1_names_held;
+  logic r2_names_held;
+
+  always_comb begin
+    held_any = '0;
+    for (int p = 0; p < UNITS; p++) begin
+      held_any = held_any | other_port_holds[p];
+    end
+    issue_names_held = 1'b0;
+    r1_names_held = 1'b0;
+    r2_names_held = 1'b0;
+    for (int r = 0; r < (1 << REG_SEL_W); r++) begin
+      if (names_reg(issue_inst, issue_inst.warp, reg_t'(r)) && held_any[issue_inst.warp][r]) begin
+        issue_names_held = 1'b1;
+      end
+      if (r1_valid && names_reg(r1_inst, r1_inst.warp, reg_t'(r)) && held_any[r1_inst.warp][r]) begin
+        r1_names_held = 1'b1;
+      end
+      if (r2_valid && names_reg(r2_inst, r2_inst.warp, reg_t'(r)) && held_any[r2_inst.warp][r]) begin
+        r2_names_held = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int p = 0; p < UNITS; p++) begin
+        if (wb_valid[p]) begin
+          assume (!(r1_valid && names_reg(r1_inst, wb_warp[p], reg_t'(wb_rd[p])))
+                  && !(r2_valid && names_reg(r2_inst, wb_warp[p], reg_t'(wb_rd[p])))
+                  && !(issue_valid && names_reg(issue_inst, wb_warp[p], reg_t'(wb_rd[p]))));
+        end
+      end
+      assume (!(issue_valid && issue_names_held));
+    end
+  end
+
   logic r1_dead_hint;
   logic r2_dead_hint;
   logic r1_use;
@@ -955,6 +1022,7 @@ module aby_rfcpath_formal
                            && (!slot.flush_done || (held[slot.flush_done_slot] && !own_valid[slot.flush_done_slot]
                                && holder_warp[slot.flush_done_slot] == flushing_warp)));
       flush_no_r: `ABY_RFC_FACT (!flushing || in_r[flushing_warp] == '0);
+      r_names_nothing_held: `ABY_RFC_FACT (!r1_names_held && !r2_names_held);
       offer_registered: `ABY_RFC_FACT (operand.valid[0] == (r2_valid && !r2_flush_wait
                                                          && !u_rfc.r2_load_spill[0]
                                                          && u_rfc.r2_merge_entry[0] == '0));
@@ -1077,6 +1145,16 @@ module aby_rfcpath_formal
                                         && (writer_by_load ? (!held.wr_en && held.last)
                                             : (held.wr_en && 32'(held.beat) == 32'(writer_taken) + 32'(ahead)
                                                && held.last == (32'(held.beat) == BEATS - 1)))));
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < UNITS; p++) begin : g_inv_port_pair
+    for (genvar q = p + 1; q < UNITS; q++) begin : g_other
+      always_comb begin
+        if (rst_n) begin
+          buffers_one_writer: `ABY_RFC_FACT ((other_port_holds[p] & other_port_holds[q]) == '0);
         end
       end
     end
@@ -1287,14 +1365,21 @@ module aby_rfcpath_formal
   logic killed;
 
   always_comb begin
-    flush_pushes[0] = queue_fire[0] && mrfwr_rfc0.cause == MRFWR_FLUSH;
-    flush_pushes[1] = queue_fire[1] && mrfwr_rfc1.cause == MRFWR_FLUSH;
+    flush_pushes[0] = queue_fire[0] && mrfwr_rfc0.cause == MRFWR_FLUSH && mrfwr_rfc0.warp == track_warp;
+    flush_pushes[1] = queue_fire[1] && mrfwr_rfc1.cause == MRFWR_FLUSH && mrfwr_rfc1.warp == track_warp;
   end
+
+  // The last pushes of a walk leave their registers after the walk ends
+  logic walk_ended;
+  logic walk_deep;
+
+  assign walk_deep = walk_ended && 32'(walk_writes) == WALK_PUSHES && walk_met_full;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       walk_writes <= '0;
       walk_met_full <= 1'b0;
+      walk_ended <= 1'b0;
       wrote_partial <= 1'b0;
       wrote_load <= 1'b0;
       wrote_held <= 1'b0;
@@ -1306,12 +1391,19 @@ module aby_rfcpath_formal
       if (flush_fire && slot.flush_ready) begin
         walk_writes <= '0;
         walk_met_full <= 1'b0;
-      end else if (flushing && flushing_warp == track_warp) begin
-        walk_writes <= walk_writes + FLUSH_COUNT_W'(flush_pushes[0]) + FLUSH_COUNT_W'(flush_pushes[1]);
-        walk_met_full <= walk_met_full || !queue_ready[0];
+        walk_ended <= 1'b0;
+      end else begin
+        if (32'(walk_writes) < WALK_PUSHES) begin
+          walk_writes <= walk_writes + FLUSH_COUNT_W'(flush_pushes[0]) + FLUSH_COUNT_W'(flush_pushes[1]);
+        end
+        if (flushing && flushing_warp == track_warp) begin
+          walk_met_full <= walk_met_full || !queue_ready[0];
+        end
+        if (slot.flush_done && flushing_warp == track_warp) begin
+          walk_ended <= 1'b1;
+        end
       end
-      if (slot.flush_done && flushing_warp == track_warp && 32'(walk_writes) == WALK_PUSHES
-          && walk_met_full) begin
+      if (walk_deep) begin
         flushed_deep <= 1'b1;
       end
       for (int q = 0; q < QUEUE_PORTS; q++) begin
@@ -1357,8 +1449,7 @@ module aby_rfcpath_formal
   always_comb begin
     read_hit = |(read_live & operand.hit[0]) && shadow;
     read_miss = |(read_live & ~operand.hit[0]) && shadow;
-    reach[0] = slot.flush_done && flushing_warp == track_warp
-             && 32'(walk_writes) == WALK_PUSHES && walk_met_full;
+    reach[0] = walk_deep;
     reach[1] = read_hit && !wrote_load;
     reach[2] = read_miss && flushed_deep;
     reach[3] = (read_hit || read_miss) && wrote_partial;

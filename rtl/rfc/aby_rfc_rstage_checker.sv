@@ -30,9 +30,7 @@ module aby_rfc_rstage_checker
     input logic                                                  flush_busy,
     input rfc_slot_t                                             flush_slot,
     input logic                                                  flush_drop,
-    input rfc_entry_mask_t [  ISSUE_W-1:0]                       r2_merge_entry,
     input rfc_entry_mask_t [  ISSUE_W-1:0]                       r2_load_entry,
-    input logic            [  ISSUE_W-1:0]                       r2_load_spill,
     input rfc_entry_mask_t [  ISSUE_W-1:0][RFC_SOURCES-1:0]      r2_dead_entry
 );
 
@@ -199,8 +197,6 @@ bind aby_rfc_rstage aby_rfc_rstage_checker u_checker (
     .flush_busy   (flush_busy),
     .flush_slot   (flush_slot),
     .flush_drop   (flush_drop),
-    .r2_merge_entry(r2_merge_entry),
     .r2_load_entry(r2_load_entry),
-    .r2_load_spill(r2_load_spill),
     .r2_dead_entry(r2_dead_entry)
 );

@@ -376,9 +376,11 @@ module aby_mrfpath_formal
   end
 
   // RFC rules: sources naming one register hit or miss together, and no
-  // queued write changes the tracked value from the acceptance of a read that
-  // missed until the cycle its tracked beat is dispatched, because the
-  // register's next writer dispatches after that read.
+  // queued write changes the tracked value from the cycle after the
+  // acceptance of a read that missed until the cycle its tracked beat is
+  // dispatched, because the register's next writer dispatches after that
+  // read. An RFC push in the acceptance cycle is searched as part of the
+  // queue, and the load-store port never writes the row in that cycle.
   always_comb begin
     if (rst_n) begin
       for (int j = 0; j < SOURCES; j++) begin
@@ -387,7 +389,8 @@ module aby_mrfpath_formal
                     && offer_src[i] == offer_src[j] && offer_hit[i] != offer_hit[j]));
         end
       end
-      assume (misses_next == '0 || shadow_next == shadow);
+      assume (misses == '0 || shadow_next == shadow);
+      assume (!(accept && offer_inst.uop.pc[1] && push_valid[2] && push_track[2]));
     end
   end
 

@@ -395,6 +395,7 @@ module aby_rfcpath_formal
   logic [1:0] writer_written;
   logic [1:0] writer_taken;
   logic writer_by_load;
+  logic writer_closed;
 
   wire issue_track = issue_inst.warp == track_warp;
   wire issue_writer = issue_track && writes_reg(issue_inst, track_rd);
@@ -428,6 +429,7 @@ module aby_rfcpath_formal
       writer_written <= '0;
       writer_taken <= '0;
       writer_by_load <= 1'b0;
+      writer_closed <= 1'b0;
     end else begin
       if (issue_fire && issue_writer) begin
         writer_busy <= 1'b1;
@@ -439,7 +441,11 @@ module aby_rfcpath_formal
         writer_written <= '0;
         writer_taken <= '0;
         writer_by_load <= 1'b0;
+        writer_closed <= 1'b0;
       end else begin
+        if (|(wb_writer & wb_fire & wb_last)) begin
+          writer_closed <= 1'b1;
+        end
         if (accept_writer) begin
           writer_accepted <= 1'b1;
         end
@@ -521,6 +527,17 @@ module aby_rfcpath_formal
     load_track = load_warp == track_warp && load_reg == track_reg && load_beat == track_beat;
   end
 
+  // Pushes of the tracked lane in this cycle and the data of last cycle's
+  logic [QUEUE_PORTS-1:0] push_lane;
+  logic [QUEUE_PORTS-1:0] sent_value;
+
+  always_comb begin
+    push_lane[0] = queue_fire[0] && queue_track[0] && mrfwr_rfc0.mask[track_lane];
+    push_lane[1] = queue_fire[1] && queue_track[1] && mrfwr_rfc1.mask[track_lane];
+    sent_value[0] = mrfwr_rfc0.data[track_lane][0];
+    sent_value[1] = mrfwr_rfc1.data[track_lane][0];
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row_written <= 1'b0;
@@ -585,11 +602,19 @@ module aby_rfcpath_formal
     misses_next = misses + MISS_W'(accept_miss) - MISS_W'(miss_dispatch);
   end
 
+  // A push in the cycle of a read's acceptance is part of the queue that the
+  // read searches (its data follows a cycle later), so a miss is checked
+  // against the queued value a cycle after its acceptance, and the queue must
+  // stay steady for pushes from the cycle after on
+  logic [MISS_W-1:0] misses_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       misses <= '0;
+      misses_q <= '0;
     end else begin
       misses <= misses_next;
+      misses_q <= misses;
     end
   end
 
@@ -684,7 +709,7 @@ module aby_rfcpath_formal
       // the MRF dispatches a warp's instructions in issue order
       for (int p = 0; p < UNITS; p++) begin
         if (wb_writer[p]) begin
-          assume (writer_busy && writer_accepted && misses == '0 && wb_rd_en[p]);
+          assume (writer_busy && writer_accepted && !writer_closed && misses == '0 && wb_rd_en[p]);
           assume (int'(writer_unit) == p && wb_beat[p] == beat_t'(writer_written));
           assume (wb_fma_acc[p] == writer_fma && wb_mask[p] == writer_mask);
           if (writer_by_load) begin
@@ -700,7 +725,7 @@ module aby_rfcpath_formal
         assume (!(wb_writer[p] && load_writer));
       end
       if (load_writer) begin
-        assume (writer_busy && writer_accepted && writer_global && misses == '0);
+        assume (writer_busy && writer_accepted && !writer_closed && writer_global && misses == '0);
         assume (load_beat == beat_t'(writer_written) && 32'(writer_written) < BEATS);
         assume (writer_written == '0 || writer_by_load);
         assume (load_mask == beat_mask_slice(writer_mask, load_beat));
@@ -741,13 +766,53 @@ module aby_rfcpath_formal
     end
   end
 
+  // A register that a refused offer missed, named by a push while it waits
+  logic offer_held;
+  logic [QUEUE_PORTS:0] push_of_held_miss;
+
+  always_ff @(posedge clk) begin
+    offer_held <= rst_n && operand.valid[0] && !operand.ready[0];
+  end
+
+  always_comb begin
+    push_of_held_miss = '0;
+    for (int j = 0; j < SOURCES; j++) begin
+      if (offer_held && operand.valid[0] && offer_src_en[j] && !operand.hit[0][j]) begin
+        push_of_held_miss[0] |= mrfwr_rfc0.valid && mrfwr_rfc0.warp == operand.inst[0].warp
+                              && mrfwr_rfc0.rd == offer_src[j];
+        push_of_held_miss[1] |= mrfwr_rfc1.valid && mrfwr_rfc1.warp == operand.inst[0].warp
+                              && mrfwr_rfc1.rd == offer_src[j];
+        push_of_held_miss[2] |= load_valid && load_warp == operand.inst[0].warp
+                              && reg_t'(load_reg) == offer_src[j];
+      end
+    end
+  end
+
+  // The scoreboard keeps a global load's data off a register that a waiting
+  // read missed
+  always_comb begin
+    if (rst_n) begin
+      assume (!push_of_held_miss[2]);
+    end
+  end
+
+  logic [SOURCES-1:0] miss_live_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_live_q <= '0;
+    end else begin
+      miss_live_q <= read_live & ~operand.hit[0];
+    end
+  end
+
 `ifndef REACH
   for (genvar j = 0; j < SOURCES; j++) begin : g_source
     always_comb begin
       if (rst_n) begin
         hit_returns_latest: assert (`ABY_RFC_DATA_OFF || (!(read_live[j] && operand.hit[0][j])
                                     || operand.data[0][j][track_thread][0] == shadow));
-        miss_returns_latest: assert (`ABY_RFC_DATA_OFF || (!(read_live[j] && !operand.hit[0][j]) || queued == shadow));
+        miss_returns_latest: assert (`ABY_RFC_DATA_OFF || (!miss_live_q[j] || queued == shadow));
       end
     end
     for (genvar i = 0; i < j; i++) begin : g_pair
@@ -763,9 +828,10 @@ module aby_rfcpath_formal
 
   always_comb begin
     if (rst_n) begin
+      held_miss_not_pushed: assert (`ABY_RFC_DATA_OFF || push_of_held_miss[1:0] == '0);
       push_on_credit: assert (`ABY_RFC_DATA_OFF || ((!mrfwr_rfc0.valid || credit_q[0])
                                                    && (!mrfwr_rfc1.valid || credit_q[1])));
-      queue_steady_for_miss: assert (`ABY_RFC_DATA_OFF || (misses == '0 || queued == queued_q));
+      queue_steady_for_miss: assert (`ABY_RFC_DATA_OFF || (misses_q == '0 || queued == queued_q));
     end
   end
 `endif
@@ -1023,6 +1089,7 @@ module aby_rfcpath_formal
                                && holder_warp[slot.flush_done_slot] == flushing_warp)));
       flush_no_r: `ABY_RFC_FACT (!flushing || in_r[flushing_warp] == '0);
       r_names_nothing_held: `ABY_RFC_FACT (!r1_names_held && !r2_names_held);
+      pins_registered: `ABY_RFC_FACT ((u_rfc.r2_pin[0] & ~u_rfc.pinned[r2_inst.slot]) == '0);
       offer_registered: `ABY_RFC_FACT (operand.valid[0] == (r2_valid && !r2_flush_wait
                                                          && !u_rfc.r2_load_spill[0]
                                                          && u_rfc.r2_merge_entry[0] == '0));
@@ -1063,12 +1130,15 @@ module aby_rfcpath_formal
                                      && writer_unit == UNIT_LSU
                                      && (writer_taken == '0 || writer_by_load)) || entry_track == '0);
       writer_beats: `ABY_RFC_FACT (32'(writer_written) <= BEATS && (!writer_by_load || writer_global)
-                                   && writer_taken <= writer_written);
+                                   && writer_taken <= writer_written
+                                   && (!writer_by_load || (writer_written != '0 && writer_taken == writer_written))
+                                   && (!writer_closed || 32'(writer_written) == BEATS));
 
       // Queue view of the tracked thread
       unwritten_is_zero: assert (`ABY_RFC_DATA_OFF || (row_written || (!queued_q && late_set == '0 && late_zero == '0
                                                  && !load_set_q && !load_zero_q)));
-      queue_or_cache: assert (`ABY_RFC_DATA_OFF || (queued == shadow || dead_applied || live_copy || writer_owes));
+      queue_or_cache: assert (`ABY_RFC_DATA_OFF || (queued == shadow || dead_applied || live_copy || writer_owes
+                                                   || (|push_lane)));
       dead_not_live: `ABY_RFC_FACT (!dead_applied || (!shadow_live && !live_copy));
       misses_see_queue: assert (`ABY_RFC_DATA_OFF || (misses == '0 || queued == shadow || dead_applied));
       load_push_value: assert (`ABY_RFC_DATA_OFF || (`ABY_RFC_DATA_OFF || (!load_set_q || load_value_q == shadow)));
@@ -1173,8 +1243,32 @@ module aby_rfcpath_formal
     end
   end
 
+  // Results of the tracked register held in the buffers
+  logic [3:0] tracked_held;
+  logic tracked_last_held;
+
+  always_comb begin
+    tracked_held = '0;
+    tracked_last_held = 1'b0;
+    for (int p = 0; p < UNITS; p++) begin
+      for (int i = 0; i < PLACES; i++) begin
+        if (buffer_valid[p][i] && buffer_result[p][i].warp == track_warp
+            && buffer_result[p][i].rd == track_rd
+            && (buffer_result[p][i].wr_en || buffer_result[p][i].rd_en)) begin
+          tracked_held = tracked_held + 1'b1;
+          tracked_last_held = tracked_last_held || buffer_result[p][i].last;
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
+      writer_closing: `ABY_RFC_FACT ((writer_closed || (!tracked_last_held && !writer_finished))
+                                     && (!(writer_busy && writer_closed) || tracked_last_held || writer_finished)
+                                     && (!writer_closed || writer_busy || !writer_finished));
+      writer_held_beats: `ABY_RFC_FACT ((!writer_finished || tracked_held == '0)
+                                        && (!writer_by_load || tracked_held <= 4'd1));
       writer_completion: `ABY_RFC_FACT (writer_finished == writer_done && (!writer_finished
                                         || (writer_busy && writer_accepted && writer_taken == writer_written
                                             && 32'(writer_written) == BEATS)));
@@ -1220,8 +1314,8 @@ module aby_rfcpath_formal
           copy_value: assert (`ABY_RFC_DATA_OFF || (!entry_copy[s][k] || entry_value[s][k] == shadow));
           dead_copy: `ABY_RFC_FACT (!(entry_copy[s][k] && entry_dead[s][k][track_thread]) || dead_applied);
           track_late: `ABY_RFC_FACT (!(entry_track[s][k] && entry_late[s][k] != '0)
-                              || (writer_busy && writer_accepted && writer_taken == 2'd1
-                                  && !writer_by_load && entry_pending[s][k]));
+                              || (writer_busy && writer_accepted && writer_taken != '0
+                                  && !writer_by_load && (entry_pending[s][k] == (writer_taken == 2'd1))));
           track_pending: `ABY_RFC_FACT (!(entry_track[s][k] && entry_pending[s][k])
                                  || (writer_busy && writer_accepted && writer_taken == 2'd1));
         end
@@ -1327,15 +1421,6 @@ module aby_rfcpath_formal
   end
 
   // Pushes of the tracked thread's value at the push stage and on the ports
-  logic [QUEUE_PORTS-1:0] push_lane;
-  logic [QUEUE_PORTS-1:0] sent_value;
-
-  always_comb begin
-    push_lane[0] = queue_fire[0] && queue_track[0] && mrfwr_rfc0.mask[track_lane];
-    push_lane[1] = queue_fire[1] && queue_track[1] && mrfwr_rfc1.mask[track_lane];
-    sent_value[0] = mrfwr_rfc0.data[track_lane][0];
-    sent_value[1] = mrfwr_rfc1.data[track_lane][0];
-  end
 
   for (genvar q = 0; q < QUEUE_PORTS; q++) begin : g_inv_push
     always_comb begin

@@ -36,6 +36,8 @@ module aby_sched_formal
     input logic                            check_fault,
     input logic                            check_long,
     input logic                            done_long,
+    input warp_t                           done_long_warp,
+    input logic                            done_kind_long,
     input logic                            mark_valid,
     input warp_t                           mark_warp,
     input reg_t                            mark_rd,
@@ -95,7 +97,7 @@ module aby_sched_formal
   assign lsu.check_fault = check_fault;
   assign lsu.check_long = check_long;
   assign lsu.done_long = done_long;
-  assign lsu.done_long_warp = done_warp[3];
+  assign lsu.done_long_warp = done_long_warp;
   assign lsu.mark_valid = mark_valid;
   assign lsu.mark_warp = mark_warp;
   assign lsu.mark_rd = mark_rd;
@@ -236,6 +238,8 @@ module aby_sched_formal
   count_t [WARPS-1:0][3:0] unit_outstanding;
   count_t [WARPS-1:0] unchecked;
   count_t [WARPS-1:0] long_outstanding;
+  count_t [WARPS-1:0] long_unfinished;
+  logic [WARPS-1:0][2:0] long_balance;
   logic [WARPS-1:0][2:0] done_count;
 
   always_comb begin
@@ -256,6 +260,8 @@ module aby_sched_formal
       lsu_outstanding <= '0;
       unchecked <= '0;
       long_outstanding <= '0;
+      long_unfinished <= '0;
+      long_balance <= '0;
       unit_outstanding <= '0;
     end else begin
       for (int w = 0; w < WARPS; w++) begin
@@ -282,7 +288,13 @@ module aby_sched_formal
         unchecked[w] <= unchecked[w] + issued_mem - count_t'(check_valid && check_warp == warp_t'(w));
         long_outstanding[w] <= long_outstanding[w]
                              + count_t'(check_valid && check_long && check_warp == warp_t'(w))
-                             - count_t'(done_valid[3] && done_long && done_warp[3] == warp_t'(w));
+                             - count_t'(done_long && done_long_warp == warp_t'(w));
+        long_unfinished[w] <= long_unfinished[w]
+                            + count_t'(check_valid && check_long && check_warp == warp_t'(w))
+                            - count_t'(done_valid[3] && done_kind_long && done_warp[3] == warp_t'(w));
+        long_balance[w] <= long_balance[w]
+                         + 3'(done_valid[3] && done_kind_long && done_warp[3] == warp_t'(w))
+                         - 3'(done_long && done_long_warp == warp_t'(w));
         for (int p = 0; p < 4; p++) begin
           logic unit_issued;
           unit_issued = 1'b0;
@@ -301,13 +313,14 @@ module aby_sched_formal
 
   // A completion belongs to an accepted instruction, a check to an unchecked
   // memory instruction, and a memory instruction completes after its check.
-  // A load-store completion carries done_long exactly when its instruction was
-  // checked with check_long.
+  // A load-store completion is long (done_kind_long) exactly when its
+  // instruction was checked with check_long, and long_balance holds the long
+  // completions whose report on done_long is still to come.
   count_t lsu_checked;
   count_t lsu_checked_short;
 
   assign lsu_checked = lsu_outstanding[done_warp[3]] - unchecked[done_warp[3]];
-  assign lsu_checked_short = lsu_checked - long_outstanding[done_warp[3]];
+  assign lsu_checked_short = lsu_checked - long_unfinished[done_warp[3]];
 
   always_comb begin
     if (rst_n) begin
@@ -315,10 +328,15 @@ module aby_sched_formal
       for (int p = 0; p < 4; p++) begin
         assume (!done_valid[p] || unit_outstanding[done_warp[p]][p] != '0);
       end
-      assume (!done_long || done_valid[3]);
       assume (!done_valid[3] || lsu_outstanding[done_warp[3]] > unchecked[done_warp[3]]);
-      assume (!(done_valid[3] && done_long) || long_outstanding[done_warp[3]] != '0);
-      assume (!(done_valid[3] && !done_long) || lsu_checked_short != '0);
+      assume (!(done_valid[3] && done_kind_long) || long_unfinished[done_warp[3]] != '0);
+      assume (!(done_valid[3] && !done_kind_long) || lsu_checked_short != '0);
+      // Long report in the cycle of its completion or the next
+      assume (!done_long || long_balance[done_long_warp] == 3'd1
+              || (done_valid[3] && done_kind_long && done_warp[3] == done_long_warp));
+      for (int w = 0; w < WARPS; w++) begin
+        assume (long_balance[w] != 3'd1 || (done_long && done_long_warp == warp_t'(w)));
+      end
       for (int w = 0; w < WARPS; w++) begin
         assume (outstanding[w] != '1);
       end
@@ -488,7 +506,9 @@ module aby_sched_formal
 
     long_counts_checked: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       unchecked[w] <= lsu_outstanding[w]
-      && long_outstanding[w] <= lsu_outstanding[w] - unchecked[w]
+      && long_unfinished[w] <= lsu_outstanding[w] - unchecked[w]
+      && long_outstanding[w] == long_unfinished[w] + count_t'(long_balance[w])
+      && long_balance[w] <= 3'd1
       && u_sched.long_inflight[w] == long_outstanding[w]);
   end
 
@@ -780,6 +800,15 @@ module aby_sched_formal
 
     drain_short: assert property (@(posedge clk) disable iff (!rst_n)
       !demote_on[w] || u_sched.short_idle[w]
+      || int'(demote_age[w]) + short_left[w] <= DRAIN_SHORT);
+
+    // The budget holds while any work of the warp is in flight, long work
+    // included, because a demoting warp takes no new work. short_idle drops
+    // again in the cycle after a load-store completion, so drain_short alone
+    // is not inductive.
+    drain_budget: assert property (@(posedge clk) disable iff (!rst_n)
+      !demote_on[w]
+      || (outstanding[w] == '0 && !(issue.valid[0] && issue.inst[0].warp == warp_t'(w)))
       || int'(demote_age[w]) + short_left[w] <= DRAIN_SHORT);
 
     drain_request: assert property (@(posedge clk) disable iff (!rst_n)

@@ -361,6 +361,12 @@ module aby_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n)
       picked[w] |-> pool[w] == ACTIVE && !demoting[w])
     else $error("sched: warp %0d issues while demoting", w);
+
+    // The drain bound of the formal proof counts only the work a warp had
+    // when its demotion started, so the count must not grow while it demotes
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
+      $past(demoting[w]) |-> inflight[w] <= $past(inflight[w]))
+    else $error("sched: warp %0d took new work while demoting", w);
   end
 
   // Cover points

@@ -242,13 +242,16 @@ module aby_rfcpath_formal
   // Short-latency results of each warp that the scheduler still counts in
   // flight: held in a buffer or taken at W in the cycle before
   logic [WARPS-1:0] short_in_flight;
+  logic [WARPS-1:0] short_held;
 
   always_comb begin
     short_in_flight = '0;
+    short_held = '0;
     for (int p = 0; p < UNITS; p++) begin
       for (int i = 0; i < PLACES; i++) begin
         if (buffer_valid[p][i] && !(p == 3 && buffer_result[p][i].global_load)) begin
           short_in_flight[buffer_result[p][i].warp] = 1'b1;
+          short_held[buffer_result[p][i].warp] = 1'b1;
         end
       end
       if (done.valid[p]) begin
@@ -1088,7 +1091,13 @@ module aby_rfcpath_formal
                            && (!slot.flush_done || (held[slot.flush_done_slot] && !own_valid[slot.flush_done_slot]
                                && holder_warp[slot.flush_done_slot] == flushing_warp)));
       flush_no_r: `ABY_RFC_FACT (!flushing || in_r[flushing_warp] == '0);
+      flush_no_short: `ABY_RFC_FACT (!flushing || (!short_held[flushing_warp]
+                                     && !(flushing_warp == track_warp && writer_busy && !writer_global)));
       r_names_nothing_held: `ABY_RFC_FACT (!r1_names_held && !r2_names_held);
+      push_entry_named: `ABY_RFC_FACT ((!(u_rfc.push_valid[0] && u_rfc.push_from_entry[0])
+                                        || 32'(u_rfc.push_entry[0]) < ENTRIES)
+                                       && (!(u_rfc.push_valid[1] && u_rfc.push_from_entry[1])
+                                           || 32'(u_rfc.push_entry[1]) < ENTRIES));
       pins_registered: `ABY_RFC_FACT ((u_rfc.r2_pin[0] & ~u_rfc.pinned[r2_inst.slot]) == '0);
       offer_registered: `ABY_RFC_FACT (operand.valid[0] == (r2_valid && !r2_flush_wait
                                                          && !u_rfc.r2_load_spill[0]

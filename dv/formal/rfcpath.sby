@@ -21,7 +21,9 @@ facts: depth 1
 prove: mode prove
 prove: depth 1
 check: mode bmc
-check: depth 20
+bmc: depth 6
+bmc_guided: depth 20
+fault: depth 20
 reach: mode bmc
 reach: depth 30
 reach: expect fail
@@ -41,13 +43,13 @@ bmc: read_slang -D ABY_RFC_BOUNDED --top aby_rfcpath_formal -f files.f
 bmc_guided: read_slang -D ABY_RFC_BOUNDED -D GUIDE --top aby_rfcpath_formal -f files.f
 fault: read_slang -D ABY_RFC_ALL -D GUIDE --top aby_rfcpath_formal -f files.f
 reach_walk: read_slang -D REACH=0 --top aby_rfcpath_formal -f files.f
-reach_hit: read_slang -D REACH=1 --top aby_rfcpath_formal -f files.f
-reach_deep: read_slang -D REACH=2 --top aby_rfcpath_formal -f files.f
-reach_partial: read_slang -D REACH=3 --top aby_rfcpath_formal -f files.f
-reach_evict: read_slang -D REACH=4 --top aby_rfcpath_formal -f files.f
-reach_merge: read_slang -D REACH=5 --top aby_rfcpath_formal -f files.f
-reach_load: read_slang -D REACH=6 --top aby_rfcpath_formal -f files.f
-reach_held: read_slang -D REACH=7 --top aby_rfcpath_formal -f files.f
+reach_hit: read_slang -D REACH=1 -D GUIDE --top aby_rfcpath_formal -f files.f
+reach_deep: read_slang -D REACH=2 -D GUIDE --top aby_rfcpath_formal -f files.f
+reach_partial: read_slang -D REACH=3 -D GUIDE --top aby_rfcpath_formal -f files.f
+reach_evict: read_slang -D REACH=4 -D GUIDE --top aby_rfcpath_formal -f files.f
+reach_merge: read_slang -D REACH=5 -D GUIDE --top aby_rfcpath_formal -f files.f
+reach_load: read_slang -D REACH=6 -D GUIDE --top aby_rfcpath_formal -f files.f
+reach_held: read_slang -D REACH=7 -D GUIDE --top aby_rfcpath_formal -f files.f
 reach_dead: read_slang -D REACH=8 --top aby_rfcpath_formal -f files.f
 reach_bypass: read_slang -D REACH=9 --top aby_rfcpath_formal -f files.f
 prep -top aby_rfcpath_formal

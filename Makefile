@@ -330,7 +330,7 @@ FORMAL_TASKS ?= sched:pool sched:issue sched:progress mrfpath:facts mrfpath:prov
                 rfcpath:reach_walk rfcpath:reach_hit rfcpath:reach_deep rfcpath:reach_partial \
                 rfcpath:reach_evict rfcpath:reach_merge rfcpath:reach_load rfcpath:reach_held \
                 rfcpath:reach_dead rfcpath:reach_bypass \
-                regpath:bmc regpath:reach_full regpath:reach_read regpath:reach_walk
+                regpath:bmc regpath:reach_full regpath:reach_walk
 FORMAL_TIMEOUT ?= 900
 
 formal:

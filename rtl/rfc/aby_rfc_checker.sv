@@ -71,7 +71,6 @@ module aby_rfc_checker
     input logic            [RFC_WRITES-1:0]                      push_from_entry,
     input rfc_slot_t       [RFC_WRITES-1:0]                      push_slot,
     input rfc_entry_t      [RFC_WRITES-1:0]                      push_entry,
-    input mask_t           [RFC_PORTS-1:0]                       late_threads,
     input rfc_entry_t                                            flush_index
 );
 
@@ -91,15 +90,6 @@ module aby_rfc_checker
 
   for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_late
     for (genvar k = 0; k < ENTRIES; k++) begin : g_entry
-      mask_t late_landing;
-
-      always_comb begin
-        late_landing = '0;
-        for (int p = 0; p < PORTS; p++) begin
-          late_landing = late_landing | (late_port[s][k][p] ? late_threads[p] : '0);
-        end
-      end
-
       // Late data lands on a valid entry from one port
       assert property (@(posedge clk) disable iff (!rst_n)
         late_port[s][k] != '0 |-> $onehot(late_port[s][k]) && valid[s][k])
@@ -382,6 +372,5 @@ bind aby_rfc aby_rfc_checker u_checker (
     .push_from_entry (push_from_entry),
     .push_slot       (push_slot),
     .push_entry      (push_entry),
-    .late_threads    (late_threads),
     .flush_index     (flush_index)
 );

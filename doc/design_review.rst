@@ -277,7 +277,7 @@ and its test.
      - The coherence proof's holder value property fails in the capture cycle, and no lemma covers an entry invalidated between the select and the read.
      - major
      - The coherence harness now compares every dispatched operand at the unit ports with a shadow of the tracked thread's latest write, so it has no holder value property and needs no lemma for the capture cycle.
-     - ``make formal`` tasks ``mrfpath:facts``, ``mrfpath:prove``, ``rfcpath:facts`` and ``rfcpath:prove``, which prove ``read_returns_latest`` without a bound in two parts that meet at the MRF's ports, ``regpath:bmc`` for the whole path to 7 cycles, and ``aby_mrf_coherence_checker`` in every top-level test
+     - ``make formal`` tasks ``mrfpath:facts`` and ``mrfpath:prove`` (the MRF part, without a bound), ``rfcpath:bmc`` (the RFC part to 6 cycles) and ``regpath:bmc`` (the whole path to 7 cycles); ``rfcpath:facts`` and ``rfcpath:prove`` proved the RFC part without a bound before the RFC's input buffers and credit ports and are not closed on the current RTL; ``aby_mrf_coherence_checker`` in every top-level test
    * - L26
      - A port that had no victim is held for one cycle, but in that cycle it can still be refused for want of a write-queue place, so the shortage returns.
      - minor
@@ -402,12 +402,12 @@ offered cycle (L28).
      - Warp 5's FMA matches f1 in entry 0 at R1 and then waits in R2 for a collector. An older FLW of the warp reaches W, takes entry 0 as its FIFO victim, and the FMA later reads the FLW's value. A held global load can likewise drop an entry that has since been given to another register.
      - critical
      - Every R2 action on an entry (data read, DEAD hint, a load's removal) happens in R2's first offered cycle, and the data is held in the lane until a collector takes it. R2's pushes come before that cycle, and the entries R1 matched are pinned until it ends, so they are never victims. R1's registered entries drop any entry allocated or cleared in R1's own cycle. ``aby_rfc_rstage_checker`` asserts that every hit R2 reads still holds its source.
-     - ``dv/unit/regpath`` directed case ``directed_held_read`` (FMA held in R2 by four busy collectors while a shared load of its warp allocates over its hit entry); random streams on both builds; ``make formal`` task ``rfcpath:prove``
+     - ``dv/unit/regpath`` directed case ``directed_held_read`` (FMA held in R2 by four busy collectors while a shared load of its warp allocates over its hit entry); random streams on both builds; ``rfcpath:prove`` before the RFC's input buffers (not closed on the current RTL)
    * - D4
      - Warp 2's shared FLW, delayed by a replay, and ``ADDI x11, x11, 64`` reach W in one cycle. The ADDI hits entry 0, the FLW misses and takes entry 0 as its victim, and the increment is lost.
      - critical
      - A W-stage victim is never an entry that another write of the same cycle hits, nor one pinned by R2, and two allocations in one slot take candidates of different rank. ``aby_rfc_checker`` asserts both exclusions.
-     - ``dv/unit/regpath`` directed case ``directed_hit_alloc`` (a hit on the FIFO head and a shared load's allocation in the same slot in one cycle); ``make formal`` task ``rfcpath:prove``, which fails on a copy with the hit exclusion removed
+     - ``dv/unit/regpath`` directed case ``directed_hit_alloc`` (a hit on the FIFO head and a shared load's allocation in the same slot in one cycle); ``rfcpath:bmc_guided``, which fails at step 10 on a copy with the hit exclusion removed
    * - V1
      - Warp K is killed while its ADD waits in R2 and its ``DEAD f1`` waits in R1. Slot 2 is dropped and given to the slotless warp w2, whose FADD allocates f1 in entry 0. When the ADD is accepted, the DEAD leaves R1, matches slot 2 and frees w2's only copy of f1.
      - critical

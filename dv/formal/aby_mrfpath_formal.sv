@@ -170,7 +170,22 @@ module aby_mrfpath_formal
   end
 
   assign push_ready = {wr_lsu.ready, wr_rfc1.ready, wr_rfc0.ready};
-  assign push_fire = rst_n ? push_valid & push_ready : '0;
+
+  // The RFC ports push on a credit given the cycle before, so their valid is
+  // the push, and the load-store port pushes on its handshake
+  logic [RFC_PORTS-1:0] credit_q;
+
+  always_ff @(posedge clk) begin
+    credit_q <= rst_n ? push_ready[RFC_PORTS-1:0] : '0;
+  end
+
+  always_comb begin
+    for (int k = 0; k < RFC_PORTS; k++) begin
+      assume (!push_valid[k] || credit_q[k]);
+    end
+  end
+
+  assign push_fire = rst_n ? push_valid & {push_ready[2], {RFC_PORTS{1'b1}}} : '0;
 
   always_ff @(posedge clk) begin
     for (int k = 0; k < RFC_PORTS; k++) begin
@@ -302,6 +317,20 @@ module aby_mrfpath_formal
     end
   end
 
+  // No register that a held offer missed is pushed while it waits, because
+  // the scoreboard keeps its writers behind the read and the RFC has no copy
+  // of it to write back. A push in the offer's first cycle is allowed.
+  always_comb begin
+    if (rst_n && !first_cycle && offer_held && offer_valid) begin
+      for (int k = 0; k < PORTS; k++) begin
+        for (int j = 0; j < SOURCES; j++) begin
+          assume (!(push_valid[k] && push_warp[k] == offer_warp && offer_src_en[j]
+                    && !offer_hit[j] && push_reg[k] == offer_src[j]));
+        end
+      end
+    end
+  end
+
   // Unit side
   assign exec_alu.ready = exec_ready[0];
   assign exec_fpu.ready = exec_ready[1];
@@ -347,9 +376,11 @@ module aby_mrfpath_formal
   end
 
   // RFC rules: sources naming one register hit or miss together, and no
-  // queued write changes the tracked value from the acceptance of a read that
-  // missed until the cycle its tracked beat is dispatched, because the
-  // register's next writer dispatches after that read.
+  // queued write changes the tracked value from the cycle after the
+  // acceptance of a read that missed until the cycle its tracked beat is
+  // dispatched, because the register's next writer dispatches after that
+  // read. An RFC push in the acceptance cycle is searched as part of the
+  // queue, and the load-store port never writes the row in that cycle.
   always_comb begin
     if (rst_n) begin
       for (int j = 0; j < SOURCES; j++) begin
@@ -358,7 +389,8 @@ module aby_mrfpath_formal
                     && offer_src[i] == offer_src[j] && offer_hit[i] != offer_hit[j]));
         end
       end
-      assume (misses_next == '0 || shadow_next == shadow);
+      assume (misses == '0 || shadow_next == shadow);
+      assume (!(accept && offer_inst.uop.pc[1] && push_valid[2] && push_track[2]));
     end
   end
 
@@ -490,9 +522,9 @@ module aby_mrfpath_formal
 
   always_comb begin
     if (rst_n) begin
-      wq_count_matches: `ABY_MRF_FACT (u_mrf.u_wq.count == ($clog2(WQ_DEPTH) + 1)'($countones(wq_valid)));
+      wq_count_matches: `ABY_MRF_FACT (u_mrf.u_wq.count_q == ($clog2(WQ_DEPTH) + 1)'($countones(wq_valid)));
       wq_late_apart: `ABY_MRF_FACT (!(&late_due) || late_slot[0] != late_slot[1]);
-      track_written_bit: `ABY_MRF_FACT (u_mrf.u_wq.written[track_warp][track_rd][track_beat]
+      track_written_bit: `ABY_MRF_FACT (u_mrf.u_wq.written_q[track_warp][track_rd][track_beat]
                                  == row_written);
 `ifdef ABY_MRF_DATA_INVARIANTS
       unwritten_is_zero: assert (row_written || !shadow);
@@ -667,6 +699,12 @@ module aby_mrfpath_formal
       need_registered: `ABY_MRF_FACT (!(u_mrf.u_collect.known_q[0] && offer_valid
                                        && !u_mrf.u_collect.need_q[0]) || !u_mrf.u_collect.need[0]);
       offer_known: `ABY_MRF_FACT (u_mrf.u_collect.known_q[0] == offer_held);
+      credit_model: `ABY_MRF_FACT (credit_q == u_mrf.u_wq.credit_used);
+      credit_room_kept: `ABY_MRF_FACT (8'(u_mrf.u_wq.count_q) + 8'(u_mrf.u_wq.credit_used[0])
+                                       + 8'(u_mrf.u_wq.credit_used[1]) + 8'(u_mrf.u_wq.credit[0])
+                                       + 8'(u_mrf.u_wq.credit[1]) <= 8'(WQ_DEPTH));
+      credit_in_order: `ABY_MRF_FACT ((!u_mrf.u_wq.credit[1] || u_mrf.u_wq.credit[0])
+                                      && (!u_mrf.u_wq.credit_used[1] || u_mrf.u_wq.credit_used[0]));
     end
   end
 

@@ -32,6 +32,7 @@ reach_walk: read_slang -D REACH=1 --top aby_regpath_formal -f files.f
 reach_deep: read_slang -D REACH=5 -D GUIDE --top aby_regpath_formal -f files.f
 prep -top aby_regpath_formal
 flatten
+tcl ungate_clocks.tcl
 memory_map -formal
 opt -full
 techmap
@@ -41,3 +42,4 @@ setundef -anyseq
 
 [files]
 files.f
+ungate_clocks.tcl

@@ -7,7 +7,7 @@ status=0
 : > "$dir/summary.txt"
 for item in $tasks; do
   proof=${item%%:*} task=${item#*:}
-  cp dv/formal/$proof.sby "$dir/"
+  cp dv/formal/$proof.sby dv/formal/ungate_clocks.tcl "$dir/"
   start=$(date +%s)
   (cd "$dir" && TMPDIR=/tmp timeout $limit sby -f $proof.sby $task > ${proof}_$task.log 2>&1)
   rc=$?

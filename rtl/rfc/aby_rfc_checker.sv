@@ -70,7 +70,8 @@ module aby_rfc_checker
     input logic            [RFC_WRITES-1:0]                      push_valid,
     input logic            [RFC_WRITES-1:0]                      push_from_entry,
     input rfc_slot_t       [RFC_WRITES-1:0]                      push_slot,
-    input rfc_entry_t      [RFC_WRITES-1:0]                      push_entry
+    input rfc_entry_t      [RFC_WRITES-1:0]                      push_entry,
+    input rfc_entry_t                                            flush_index
 );
 
   localparam int unsigned ENTRIES = RFC_ENTRIES;
@@ -85,6 +86,21 @@ module aby_rfc_checker
       wr_valid[q] && wr_from_entry[q] |->
         !entry_written[wr_slot[q]][wr_entry[q]] || entry_alloc[wr_slot[q]][wr_entry[q]])
     else $error("aby_rfc: a hit wrote the entry that write-queue port %0d sends", q);
+  end
+
+  for (genvar s = 0; s < RFC_SLOTS; s++) begin : g_late
+    for (genvar k = 0; k < ENTRIES; k++) begin : g_entry
+      // Late data lands on a valid entry from one port
+      assert property (@(posedge clk) disable iff (!rst_n)
+        late_port[s][k] != '0 |-> $onehot(late_port[s][k]) && valid[s][k])
+      else $error("aby_rfc: late data landed on slot %0d entry %0d from no single valid write", s, k);
+
+      // A write-back walk leaves every entry behind it empty
+      assert property (@(posedge clk) disable iff (!rst_n)
+        flush_busy && !flush_drop_now && flush_slot == rfc_slot_t'(s) && rfc_entry_t'(k) < flush_index
+        |-> !valid[s][k] && late_port[s][k] == '0)
+      else $error("aby_rfc: slot %0d entry %0d valid behind its flush walk", s, k);
+    end
   end
 
   // Completion reaches the scheduler from a register, one cycle after W
@@ -355,5 +371,6 @@ bind aby_rfc aby_rfc_checker u_checker (
     .push_valid      (push_valid),
     .push_from_entry (push_from_entry),
     .push_slot       (push_slot),
-    .push_entry      (push_entry)
+    .push_entry      (push_entry),
+    .flush_index     (flush_index)
 );

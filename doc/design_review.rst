@@ -508,7 +508,7 @@ E1 and E2 are the faults shown.
      - The plan said the reference model would count the discarded instructions to agree with the counters, but how many issue before a faulting check depends on timing (a source read from a collector that loses its bank delays the check), so the same program can count five or six FMAs.
      - minor
      - The interface document gives counters 2, 3, 6 and 13 of a faulting warp as a range of up to two instructions past each faulting memory instruction. The testbench keeps comparing the counters exactly with its own counts at the same ports.
-     - End-of-test counter cross-check in every top-level test; no check of the range against the model is written
+     - End-of-test counter cross-check in every top-level test, and a check of counters 2, 3, 6 and 13 against what the reference model ran, with two instructions and six sources allowed for each faulting memory instruction and two instructions for each warp of a killed CTA after the kill (the window the interface document states), in every top-level test; ``fault_behind_alu`` issues two instructions past its fault
 
 Dispatch at read return
 -----------------------
@@ -589,7 +589,7 @@ G14 was found later by reading the return path.
      - Three sources share ``wb_lsu``, and a stream of held results could keep tagged completions waiting.
      - minor
      - None needed. The held result is the payload of a tagged completion, so write-back still alternates between shared results and tagged completions, and completions leave lowest tag first as before.
-     - ``dv/unit/lsu`` phase ``held stream``; no completion bound is checked
+     - ``dv/unit/lsu`` phase ``held stream``; the top-level completion-wait probe fails any tagged completion that waits more than 64 cycles behind held results or an idle port (the bound row G10 uses for the same port), in every top-level test, with ``held_completion`` on both builds
    * - G8
      - W would label held data as uncached, partial or evicted, so the probes' per-cause tables would move load writes elsewhere. A small-build beat without active lanes would also be written as an empty MRF write.
      - major
@@ -681,3 +681,46 @@ review.
      - The hold is a term of ``can_issue``, per lane. ``aby_sched_checker`` counts, for every warp that is ready or held only by the limit, the cycles in which it was ready and its slot could take it and it was not picked, without restarting on held cycles, and asserts the issue bound on that count. The held warp's ``since_issue`` keeps running, so it is overdue when room returns and goes first, longest idle first.
      - The assertion in every unit and top-level run; ``dv/unit/sched`` phase ``refused``, both builds. ``make formal FORMAL_TASKS="sched:pool sched:issue sched:progress"`` passes with the limit in the RTL (104 s, 3 s and 31 s), but its harness has no property for a warp held by the limit, so that bound is checked in simulation only
 
+
+Divide credits (reviewed, not built)
+------------------------------------
+
+Four warps issuing divides back to back beside four FMA warps stop FP issue for
+1,055 cycles in the small build and 1,221 in the large (top-level
+``div_fp_issue``), because the divides take every collector while the divider
+works on one warp instruction at a time. We reviewed a plan to pick a divide
+only while fewer than two divides were counted between their pick and their
+completion on the divider's ``done`` port. The review showed the faults below,
+and a plan that fixes them needs a credit returned by the divider and a
+dispatch place inside it, so the plan was not built. A later version must carry
+each fix and its test. ``div_fp_issue`` stays a listed known failure until then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 8 30 27
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covering test or run
+   * - K1
+     - Warp 2 issues ``DIV x0, x6, x7`` and ``REMU x0, x8, x9``. Both are counted at pick, but x0 gets no write-back, so nothing reaches ``done`` and the count stays at two. No divide is ready again until reset. A divide with an empty mask, or one removed by a kill before it reaches the divider, loses its credit the same way.
+     - critical
+     - The divider returns the credit when a divide leaves it, whatever its destination, mask or kill state, and a picked divide is never dropped before the divider.
+     - A checker assertion that the count equals the divides between pick and leaving the divider and is zero with no CTA resident; random programs with x0 destinations and empty masks before divides; a kill with two divides behind it followed by a kernel of divides
+   * - K2
+     - Warp 0's DIV takes the second credit and waits in a collector behind warp 1's DIV. Warp 0's ADDI, FLW and FMA behind it issue, and rule 6 holds them behind the DIV, so they take the other three collectors. FMA warps then wait in R2 for about 140 cycles.
+     - major
+     - The second credit is a place inside the divider (a one-entry operand register). A divide leaves its collector when it enters that place, and entering it counts as dispatch for rule 6.
+     - ``div_fp_issue`` with mixed work behind each divide, both builds, FP stall against 64 cycles
+   * - K3
+     - The count reads one while warp 1's DIV runs. Warp 0's DIV is picked in cycle t and is still only in the pick register in t+1, so warp 2's DIV is picked too, and three divides are in flight.
+     - major
+     - The pick compares the count plus the previous cycle's pick bits against the credit limit, as the memory-bound count does.
+     - A checker assertion that divides in flight never exceed the credits; the scheduler proofs at 4 warps with the credit added
+   * - K4
+     - Warps 0 to 3 each loop over one DIV. A credit returns about every 142 cycles, all four are past the 64-cycle bound each time, and the oldest wins every credit, so warp 3's first divide waits about 27,000 cycles.
+     - major
+     - Overdue warps already go least recently issued first. The plan must also keep a warp's wait counting while it is held only for want of a credit, as it does for the memory-bound limit (row C7).
+     - The four-warp divide loop with each warp's first divide bounded by the divide warps times the divide time; the progress proof with a credit-gated unit

@@ -138,36 +138,35 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys tasks at 4 warps and 2 lanes
-(``rtl/cfg/formal``) and fails unless every task passes. The times below are
-from the clean-clone CI run.
+(``rtl/cfg/formal``) and fails unless every task passes, so a counterexample,
+an error or a time-out fails it. The tasks and their engines are described in
+Formal proofs, which also lists the planted faults each proof
+was shown to catch.
 
 .. csv-table::
-   :header: "task", "property", "result", "time"
+   :header: "task", "property", "result on this tree"
 
-   "``sched:pool``", "pool conservation", "proved unbounded (k-induction)", "130 s"
-   "``sched:issue``", "issue bound", "proved unbounded (k-induction)", "6 s"
-   "``sched:progress``", "promotion bound, with lazy barrier demotion", "proved unbounded (k-induction)", "59 s"
-   "``mrfpath:facts``", "control facts of the MRF and its write queue", "proved unbounded (k-induction)", "18 s"
-   "``mrfpath:prove``", "MRF half of register coherence: every read of the MRF returns the latest queued value (registers 0 to 7, the RFC's rules assumed)", "proved unbounded (k-induction)", "38 s"
-   "``regpath:bmc``", "``read_returns_latest`` over the whole register path", "no counterexample up to 7 cycles (steps 0 to 6)", "158 s"
-   "``regpath:reach_full``", "a full write queue is reachable", "reached at step 3", ""
-   "``regpath:reach_walk``", "a flush walk of all three entries that meets a full queue", "reached at step 8", ""
-   "``regpath:reach_read``", "a read of a value written by a unit", "reached at step 10, in a narrower environment", ""
+   "``sched:pool``", "pool conservation", "proved unbounded (k-induction)"
+   "``sched:issue``", "issue bound", "proved unbounded (k-induction)"
+   "``sched:progress``", "promotion bound, with lazy barrier demotion", "proved unbounded (k-induction)"
+   "``mrfpath:facts``, ``mrfpath:prove``", "MRF half of register coherence: a dispatched read returns the latest value, credit pushes of the RFC's write-queue register searched in their arrival cycle (design-review row H1)", "proved unbounded (k-induction)"
+   "``rfcpath:bmc``", "RFC half of register coherence", "no counterexample up to 6 cycles (steps 0 to 5)"
+   "ten ``rfcpath:reach_*`` tasks", "hits, evictions, partial entries, merges, loads, held loads, DEAD hints, bypass and a flush walk are reachable in the RFC harness", "each reached, the deepest at step 14"
+   "``regpath:bmc``", "``read_returns_latest`` over the whole register path", "no counterexample up to 7 cycles (steps 0 to 6)"
+   "``regpath:reach_full``, ``regpath:reach_walk``", "a full write queue, and a flush walk that meets one, are reachable", "each reached"
 
-The MRF half is proved at the formal configuration's 4-place write queue.
-Register coherence of the whole register path is not
-proved for written values, bounded or unbounded. The first read of a value
-written by a unit lies past the bound of ``regpath:bmc``, so that task checks
-only reads of registers not yet written, under every order of writes, pushes
-and stalls of the first 7 cycles. Step 7 had no answer after 3.5 minutes.
-Planted faults in the write-queue search are not caught within the bound.
-The unbounded task ``regpath:prove`` was not decided at the old sizes and has
-not been run at the new ones. Formal proofs, section Register coherence
-describes a proof in two parts, of which the RFC half, which would take the
-MRF half's guarantee as its assumption, is not written. The property is
-checked in simulation by ``aby_mrf_coherence_checker`` in every top-level
-test. The scheduler harness has one issue slot, so the large build's second
-greedy slot is covered only by the checker's one-hot assertion in simulation.
+The RFC half was proved unbounded (``rfcpath:facts`` and ``rfcpath:prove``)
+on the RTL before the RFC's write-back input buffers and credit ports, and
+with the MRF half it gave register coherence at 4 warps, 2 lanes and 3 RFC
+entries a slot without a bound. On this tree the inductive step of
+``rfcpath:facts`` has no answer after 6 minutes, so those two tasks are not in
+``FORMAL_TASKS`` and register coherence of written values rests on the
+bounded tasks above and on ``aby_mrf_coherence_checker`` in every top-level
+test. The guided ``regpath:reach_read`` met no read of a value written by a
+unit by step 10 and had no answer for step 11 after 5 minutes, so it is not in
+``FORMAL_TASKS`` either. The scheduler harness has one issue slot, so the
+large build's second greedy slot is covered only by the checker's one-hot
+assertion in simulation.
 
 Deliberate test bugs
 --------------------

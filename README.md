@@ -173,26 +173,28 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - The flattened synthesis pass runs with `-nofsm`, because Yosys 0.69 crashes in `fsm_extract` on the flat small SM.
 - `make gate-saxpy` runs in Icarus at about 2 cycles a second (about an hour for saxpy), because Verilator's first pass would need about 16 GB for the whole SM.
 - The gate-level saxpy starts from zero, because from unknown state the netlist ran 11,000 cycles without finishing the kernel, which we take to be unknowns the gates cannot resolve (not traced to a flop).
-- `make pnr` has routed only 5 of the large build's 11 units, all at reduced parameters, because detailed routing takes about 0.31 GB per 1,000 cells and a run may take 10 GB here (Layout).
-- `aby_fetch` (`narrow`) and `aby_mrf` (`layout`) stop in clock tree synthesis at the repairer's buffer limit with -93.8 ps and -118.5 ps of hold left, because their endpoints fed from ports (the instruction cache's line buffer and the fetch PCs, the MRF's operand holders, write queue and debug request) need the hold buffers of the next item but one. `aby_mrf`'s detailed routing would also need about 31 GB.
+- `make pnr` has routed no unit with this tree's port budgets, because detailed routing takes about 0.3 GB per 1,000 cells on a shared 24 GB machine: `aby_fetch` (`narrow`) stopped at its 9 GB limit and `aby_div` (`layout`) was killed twice when the machine ran out of memory. The five units routed earlier (`aby_sched`, `aby_div`, `aby_simt`, `aby_alu`, `aby_ctrl`, all at reduced parameters) had 500 ps port delays against the ideal clock (Layout).
+- The layouts of `aby_fetch` and `aby_div` ran on the RTL before those units' boundary flops, so their setup misses at `dbg.pc`, `ibuf.head` and the divider's `fcsr` ports (-413 to -1,315 ps after global routing) belong to that RTL.
+- `aby_mrf` (`layout`) stopped in clock tree synthesis at the repairer's buffer limit with -118.5 ps of hold left, under the earlier port timing against the ideal clock, and has not been run again. Its detailed routing would need about 31 GB.
 - `aby_fpu` (`narrow`) was stopped by its 10 GB limit in detailed routing, because over half of it is its SFU lane and that lane's table of constants, which no parameter makes smaller.
 - `aby_lsu` (`narrow`) has been run through global routing only (setup -2.2 ps), because its detailed routing would need about 43 GB.
 - `aby_rfc` (`narrow`) has no finished layout, and its detailed routing is expected to pass 10 GB like `aby_fpu`'s. After placement its setup slack was -445.6 ps with ideal clocks.
 - `aby_l1d` has not been laid out, because the one slot kept for global-routing runs went to `aby_mrf` and `aby_lsu`. It has not been synthesized in `narrow` either.
-- Unit layouts time their ports against the ideal clock edge (50 ps minimum input delay), while their flops see about 300 ps of clock insertion delay, so every port-to-flop path needs about 300 ps of hold buffers and every flop-to-port path loses as much setup slack. Inside the SM both sides of a unit port share one clock tree, so this arises only in the unit runs, and port delays taken against a virtual clock that carries the insertion delay would avoid it.
-- The whole small build has not been laid out (Design review, row D5), because even the reduced whole SM of `rtl/cfg/layout` is 690,366 cells. Its last run stopped in the floorplan's repair step at the earlier 40% utilization and has not been repeated at the current floorplan settings.
-- Register coherence is not proved for written values, because the first read of a value written by a unit lies past the 7-cycle bound of `regpath:bmc`, `regpath:prove` has not been run at the current sizes, and the RFC half of the two-part proof is not written (Verification, section Formal proofs).
+- Unit ports are timed against a virtual clock with one insertion delay for every unit (300 ps at WC, 210 ps at BC), while the trees measured 379 to 552 ps in `aby_fetch`, 185 to 206 ps in `aby_div` and 283 to 318 ps in `aby_ctrl` at WC, so `aby_fetch` still needs hold buffers at its inputs and `aby_div` at its outputs. A figure per unit is not built.
+- The whole small build has not been laid out (Design review, rows D5 and H5), because even the reduced whole SM of `rtl/cfg/layout` is 690,366 cells. Its last run stopped in the floorplan's repair step at the earlier 40% utilization and was not repeated on this tree, whose layout slot went to the units.
+- Register coherence is proved on this tree for the MRF half only (`mrfpath`, unbounded). The RFC half (`rfcpath:facts` and `rfcpath:prove`) was proved unbounded on the RTL before this tree's RFC input buffers and credit ports, and on this tree its induction step has no answer after 6 minutes, so `make formal` runs `rfcpath:bmc` to depth 6 with ten reach tasks instead, and `regpath:bmc`'s 7 cycles hold no read of a value written by a unit (Verification, section Formal proofs).
 - The `make formal` scheduler harness has one issue slot, so the large build's second greedy slot is covered only by the checker's one-hot assertion in simulation.
-- No test bounds how long a tagged completion waits behind held global loads (Design review, row G7), because the register-path testbench picks due completions at random and the load-store testbench does not check a bound.
 - The counter cross-check holds the MRF write count against the MRF's RAM writes only as a range (one to 32 for each counted write), so a missed count is caught only where a case leaves no room, and producers other than the load-store unit are covered only by their own checkers. Elided writes have only an upper bound, because an RFC entry that holds some threads of a register is elided on its own.
-- Counters 2, 3, 6 and 13 include up to two discarded instructions per fault, a number that depends on timing (Design review, row E2), and no check of that range against the reference model is written.
+- Counters 2, 3, 6 and 13 count discarded instructions, up to two past each faulting memory instruction and up to two for each warp of a killed CTA after the kill, because the pickers work from registered ready bits. The interface document states the window and every top-level test checks the counters against the model within it (Design review, row E2).
 - In random programs with a fault, a store of the killed CTA in flight at the kill is checked only to leave its own or an older value, and words touched by an atomic in flight are left out of the final memory comparison, because the kill's timing decides them.
 - A misaligned-JAL fault can reach SIMT control before the JAL's link write-back when write-back stalls for two or more cycles (found by reading), so the discarded link write could differ from the model's. `misaligned_jal` passes on both builds, but no probe has confirmed that its link write was still waiting.
 - The regpath cases for Design review, rows V1 and V3 have been seen to fail only on copies of the RTL without their rules, and neither copy is in `make mutants`. `directed_hit_alloc` (row D4) has not been seen to fail on its own, because on the copy without its rule the older same-cycle victim case fails first. The directed test for an R lane held while the other lane's DEAD of the same warp fires is not written.
 - The SIMT control's skip of its empty outcome queue and the L1's new accept rules have had no independent review.
 - `make coverage` excludes the line points of the shared-atomic arms in `aby_lsu_smem.sv`, because Verilator 5.052 does not count the line point of a `case` arm that is a `return`. Their branch points count and are hit.
 - M18 of the deliberate test bugs is waived as equivalent, because its extra loop iteration indexes out of range.
-- Each top-level run has a 900 s wall-clock limit besides its cycle watchdog, so a heavily loaded host can fail a long case without a design fault.
+- Each top-level run has a 1,800 s wall-clock limit besides its cycle watchdog, so a heavily loaded host can fail a long case without a design fault (`random_3` and `random_5` of the large build missed the old 900 s limit in one run of this tree on a heavily loaded host, about 215,000 cycles each).
+- A warp sits out the cycle after each of its picks, because the buffer pop leaves a flop, and every instruction gains a cycle at dispatch and at the RFC's write-back buffer. `make measure` has not been run on this tree, so the target figures above are from the tree before these boundary flops.
+- The scheduler adds the last cycle's load-store completion back into a warp's short-latency count, a correction for a `done_long` that trails `done` by a cycle. In this tree `done_long` comes with `done`, so the correction only holds a demoting warp's flush back by a cycle after each load-store completion.
 - `.ci/run` has not been timed on a 2-core machine, where everything takes two to three times as long.
 
 ## Repository layout

@@ -110,45 +110,46 @@ give the per-kernel, probe, unit throughput and gate-level tables.
 | result | figure | make target | tree |
 |---|---|---|---|
 | unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` | this tree |
-| top-level runs of the SM against the reference model, both builds | 199 of 199 pass (100 large, 99 small), none listed as a known failure, and the model alone passes 214 of 214 | `make -f dv/top.mk` (in `make test`) | this tree |
-| random programs outside CI, seeds 9 to 16 | 16 of 16 runs of the SM pass | `make random SEEDS=9-16` | this tree |
-| random programs outside CI, seeds 57 to 88 | 64 of 64 runs of the SM pass | `make random SEEDS=57-72`, `make random SEEDS=73-88` | this tree |
+| top-level runs of the SM against the reference model, both builds | 205 of 207 pass (104 large, 103 small) and the 2 others are `div_fp_issue`, listed as a known failure; the model alone passes 222 of 222 | `make -f dv/top.mk` (in `make test`) | this tree |
+| random programs outside CI, seeds 9 to 16 | 16 of 16 runs of the SM pass | `make random SEEDS=9-16` | 96616f5 |
+| random programs outside CI, seeds 57 to 88 | 64 of 64 runs of the SM pass | `make random SEEDS=57-72`, `make random SEEDS=73-88` | 96616f5 |
 | single-thread kernels against `qemu-riscv32` | 6 of 6 agree register by register | `make isa-check` (in `make test`) | this tree |
 | line coverage of `rtl/`, both builds | 98.7% (lowest unit `aby_fetch` 97.0%), one exclusion | `make test` | this tree |
-| branch coverage of `rtl/`, both builds | 99.6% | `make test` | this tree |
+| branch coverage of `rtl/`, both builds | 99.7% | `make test` | this tree |
 | cover points | 16 of 16 hit | `make test` | this tree |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` | this tree |
 | pool conservation, issue bound, promotion bound at 4 warps and 2 lanes | proved unbounded (k-induction) | `make formal` | this tree |
 | MRF half of register coherence | proved unbounded (k-induction) | `make formal` | this tree |
+| RFC half of register coherence | no counterexample up to 6 cycles (`rfcpath:bmc`), and ten reach tasks meet hits, evictions, partial entries, merges, loads, held loads, DEAD hints, bypass and a flush walk, the deepest at step 14 | `make formal` | this tree |
+| register coherence, RFC and MRF halves together | proved unbounded (k-induction) at 3 RFC entries a slot | `make formal FORMAL_TASKS="mrfpath:facts mrfpath:prove rfcpath:facts rfcpath:prove"` | 8cdf846, the RTL before the RFC's input buffers and credit ports |
 | register coherence of the whole register path | no counterexample up to 7 cycles, a bound that holds no read of a value written by a unit | `make formal` | this tree |
 | L1 ordering model | 504,824 states, no error, no deadlock | `make model` | before the eighth line fill buffer, whose rules are unchanged |
-| target 1, MRF reads fall (35% or more), suite | large 42.3% | `make measure` | this tree |
-| target 1, MRF reads fall (35% or more), suite | small 34.4% | `make measure` | this tree |
-| target 1, MRF writes fall (45% or more), suite | large 31.9% | `make measure` | this tree |
-| target 1, MRF writes fall (45% or more), suite | small 22.1% | `make measure` | this tree |
-| target 2, cycles over all-active (5% or less) | large 9.2% (`msgemm`) to 29.0% (`mhistogram`) | `make measure` | this tree |
-| target 2, cycles over all-active (5% or less) | small 10.2% (`msgemm_small`) to 38.5% (`mreduction`) | `make measure` | this tree |
-| target 3, FMA issue (85% or more) | large 45.9% (`msgemm4x4`) | `make measure` | this tree |
-| target 3, FMA issue (85% or more) | small 16.8% (`msgemm4x4_small`) | `make measure` | this tree |
+| target 1, MRF reads fall (35% or more), suite | large 42.3% | `make measure` | 96616f5 |
+| target 1, MRF reads fall (35% or more), suite | small 34.4% | `make measure` | 96616f5 |
+| target 1, MRF writes fall (45% or more), suite | large 31.9% | `make measure` | 96616f5 |
+| target 1, MRF writes fall (45% or more), suite | small 22.1% | `make measure` | 96616f5 |
+| target 2, cycles over all-active (5% or less) | large 9.2% (`msgemm`) to 29.0% (`mhistogram`) | `make measure` | 96616f5 |
+| target 2, cycles over all-active (5% or less) | small 10.2% (`msgemm_small`) to 38.5% (`mreduction`) | `make measure` | 96616f5 |
+| target 3, FMA issue (85% or more) | large 45.9% (`msgemm4x4`) | `make measure` | 96616f5 |
+| target 3, FMA issue (85% or more) | small 16.8% (`msgemm4x4_small`) | `make measure` | 96616f5 |
 | SFU error, worst over a dense sweep (2 ulp at most) | FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp | `make unit TEST=sfu` | this tree |
-| FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare and convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` | this tree |
-| `aby_rfc`, large build, worst setup slack at 2,500 ps | -731.8 ps (1,230,540 cells, 66,177 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_rfc` | 008820e |
-| `aby_sched`, same | +35.7 ps (174,050 cells, 19,153 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_sched` | ec47b3c |
-| `aby_lsu`, same | +628.8 ps (618,871 cells, 51,291 flops, 64 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_lsu` | 43066ef |
-| `aby_fetch`, same | +115.0 ps (172,113 cells, 18,152 flops, 16 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_fetch` | e12ebf2 |
-| `aby_simt`, same | +545.9 ps (133,288 cells, 12,360 flops, 9 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_simt` | bd42af1 |
-| `aby_alu`, same | +248.1 ps (320,396 cells, 6,719 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_alu` | 96231e6 |
-| `aby_fpu`, same | +369.8 ps (752,085 cells, 43,257 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_fpu` | 1a43c1d |
-| `aby_div`, same | +947.0 ps (51,092 cells, 4,771 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_div` | 1a43c1d |
-| `aby_mrf`, same | +593.3 ps (851,296 cells, 31,593 flops, 128 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_mrf` | 0de97b9 |
-| `aby_l1d`, same | +185.4 ps (685,793 cells, 46,108 flops, 39 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_l1d` | e12ebf2 |
-| `aby_ctrl`, same | +989.8 ps (66,335 cells, 6,723 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_ctrl` | bd42af1 |
+| FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare and convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` | 96616f5 |
+| `aby_rfc`, large build, worst setup slack at 2,500 ps with the unit port budgets | -773.2 ps (805,600 cells, 81,489 flops, 0 macros), 16.4 cells a stored bit with 7 read and 4 write ports | `make synth SYN_SMALL= SYN_LARGE=aby_rfc` | this tree |
+| `aby_mrf`, same | -351.8 ps (970,858 cells, 51,256 flops, 128 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_mrf` | this tree |
+| `aby_sched`, same | +17.8 ps (175,758 cells, 19,361 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_sched` | fb00a97, whose scheduler this tree keeps |
+| `aby_ctrl`, same | +17.1 ps (69,487 cells, 7,604 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_ctrl` | fb00a97, whose control unit this tree keeps |
+| `aby_alu`, same | +17.7 ps (322,597 cells, 7,765 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_alu` | 236426a, whose integer lanes this tree keeps |
+| `aby_div`, same | +17.1 ps (54,717 cells, 5,898 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_div` | 81d9ed1, whose divider this tree keeps |
+| `aby_l1d`, same | +25.7 ps (706,987 cells, 51,068 flops, 39 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_l1d` | 38a0e27, whose L1 this tree keeps |
+| `aby_fetch`, same | -71.8 ps (171,908 cells, 18,115 flops, 16 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_fetch` | 602e0c2, before the fetch pick from registered warp bits |
+| `aby_fpu`, `aby_lsu`, `aby_simt`, same | not timed with the unit port budgets | `make synth SYN_SMALL= SYN_LARGE=<unit>` | |
 | whole small build, synthesis | 2,821,865 cells (191,705 flops, 204 clock gates, 82 fakeram macros), 349,467 um2 | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_TIMING=0` | ced70fa |
 | whole small build at 2,500 ps, OpenSTA alone, no repair or wire delay | setup -1,782.5 ps with 11 of 18 unit crossings negative, hold +47.9 ps | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_ENGINE=opensta STA_MEMORY_GB=12` | ced70fa |
 | whole small build's netlist, reset from unknown state in Icarus | passes, the 11 control outputs known from the last reset cycle on for 33 cycles | `make gate-reset` | ced70fa |
 | whole small build's netlist, saxpy in Icarus | passes in 7,115 cycles, as the RTL does, final memory matches the model | `make gate-saxpy` | ced70fa |
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to their Liberty functions, all 185 cells agree in both forms | `make gate-cells` | 0f93c0c |
-| layout of the large build's units, reduced parameters | 5 of 11 units routed (`aby_sched`, `aby_div`, `aby_simt`, `aby_alu`, `aby_ctrl`), no DRC violations, positive setup and hold slack | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | earlier commits (Layout) |
+| layout of the large build's units, reduced parameters, with the unit port budgets | none routed: `aby_fetch` (`narrow`) stopped at its 9 GB limit in detailed routing, `aby_div` (`layout`) was killed twice in detailed routing when the machine ran out of memory (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | 96616f5 with the virtual port clock |
+| layout of the large build's units, reduced parameters, 500 ps port delays against the ideal clock | 5 of 11 units routed (`aby_sched`, `aby_div`, `aby_simt`, `aby_alu`, `aby_ctrl`), no DRC violations, positive setup and hold slack | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | earlier commits (Layout) |
 | layout of the whole small build | not run on this tree | `make pnr PNR_BUILD=small PNR_TOP=aby_sm` | |
 
 ## Known issues
@@ -165,7 +166,9 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - Global atomics of one line take one exclusive round trip each, so a histogram whose bins fit in two lines has at most two sequences in flight.
 - The L1 takes a long stream of store lines at one line every 5 cycles (four W beats and one issuer cycle), so scattered per-thread stores are slow, and random programs keep a 1,000,000-cycle watchdog and `regs_max` a 400,000-cycle one.
 - The L1's whole-stream load figure (large 26.5 bytes a cycle) is below 32, because the first 200-cycle round trip is in it. The sustained figure after it is 31.9.
-- `aby_rfc` misses 2,500 ps by 731.8 ps in unit synthesis, because its worst paths run from R2's registered hit entries through the W stage's victim choice and the write-queue grant to the write-queue ports. Ranking victims from a registered exclusion mask is the next step, not yet confirmed from the path's cells (Performance, section Register file cache).
+- `aby_rfc` misses 2,500 ps by 773.2 ps alone with the unit port budgets, the better of two attempts (-819.3 ps before R2's outputs were registered), because reading the hit data as R1 moves to R2 puts the FIFO and tag state, the source match, the entry select and the OR of the slots into one cycle that ends at R2's data register (80 cells). Reading in R2 into a registered output would add a cycle from issue to dispatch.
+- `aby_mrf` misses 2,500 ps by 351.8 ps alone with the RFC's credit ports on its write queue, because a queue entry's valid flop runs through the bank's oldest-entry pick and the row select to the macro address pins (69 cells). Storing the row in the entry at push time is the planned fix (Microarchitecture, section Timing at 2.5 ns).
+- `aby_fpu`, `aby_lsu` and `aby_simt` have not been synthesized with the unit port budgets, nor `aby_fetch` since its pick moved to registered warp bits, because the synthesis runs went to the RFC, the MRF and the whole small build.
 - The whole small build misses 2,500 ps by 1,782.5 ps with 11 of 18 unit crossings negative, because the RFC's tag lookup, W stage and write-queue port and the MRF write queue's entry allocation sit in one cycle (92 cells), which the unit runs of that tree timed against a 500 ps output delay only. The figure is from OpenSTA alone with no repair or wire delay, because OpenROAD's own timing of the whole SM does not fit the machine's memory (Performance, section Whole small build).
 - `make synth` maps with `syn/abc_fast.script` instead of the flow's area script, because the choice step did not finish in an hour on the register-path and L1 units, so its slacks are somewhat pessimistic (about 9% more delay on an integer lane).
 - The ports-only timing step (`STA_REPAIR=0`) is pessimistic, because it lacks the repair step's buffering and sizing of wide nets (`aby_lsu_l1d` +329.9 ps against +642.6 ps).

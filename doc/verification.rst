@@ -327,11 +327,12 @@ Continuous integration
 
 ``.ci/run`` installs the packages and runs ``make lint elab``, then
 ``make test`` with ``make formal`` beside it, then ``make mutants``, with as
-many jobs as ``nproc`` gives. On a clean clone of this tree on 8 cores it
-passed in 1,668 s with a gate-level simulation running beside it. Lint and
-elaboration took 120 s, ``make test`` took 968 s with ``make formal`` beside
-it (both done at 1,088 s), and ``make mutants`` took the rest.
-It has not been timed on a 2-core machine.
+many jobs as ``nproc`` gives. On a clean clone of this tree's code on 8
+cores, with a synthesis of the whole small build and other proof work running
+beside it, it passed in 2,275 s. Lint and elaboration took 203 s, ``make
+test`` took 1,524 s with ``make formal`` beside it (both done at 1,727 s), and
+``make mutants`` took the rest (29 of 30 killed, M18 waived). It has not been
+timed on a 2-core machine.
 
 Where things are
 ----------------

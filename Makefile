@@ -326,7 +326,7 @@ model:
 
 # Formal proofs at 4 warps and 2 lanes (rtl/cfg/formal). A bounded task states
 # its depth in its .sby file, and an undecided task fails.
-FORMAL_TASKS ?= sched:pool sched:issue sched:progress mrfpath:facts mrfpath:prove rfcpath:bmc \
+FORMAL_TASKS ?= sched:pool sched:issue sched:progress mrfpath:facts mrfpath:prove rfcpath:facts rfcpath:bmc \
                 rfcpath:reach_walk rfcpath:reach_hit rfcpath:reach_deep rfcpath:reach_partial \
                 rfcpath:reach_evict rfcpath:reach_merge rfcpath:reach_load rfcpath:reach_held \
                 rfcpath:reach_dead rfcpath:reach_bypass \

@@ -277,7 +277,7 @@ and its test.
      - The coherence proof's holder value property fails in the capture cycle, and no lemma covers an entry invalidated between the select and the read.
      - major
      - The coherence harness now compares every dispatched operand at the unit ports with a shadow of the tracked thread's latest write, so it has no holder value property and needs no lemma for the capture cycle.
-     - ``make formal`` tasks ``mrfpath:facts`` and ``mrfpath:prove`` (the MRF part, without a bound), ``rfcpath:bmc`` (the RFC part to 6 cycles) and ``regpath:bmc`` (the whole path to 7 cycles); ``rfcpath:facts`` and ``rfcpath:prove`` proved the RFC part without a bound before the RFC's input buffers and credit ports and are not closed on the current RTL; ``aby_mrf_coherence_checker`` in every top-level test
+     - ``make formal`` tasks ``mrfpath:facts`` and ``mrfpath:prove`` (the MRF part, without a bound), ``rfcpath:facts`` (the RFC part's control facts, without a bound), ``rfcpath:bmc`` (the RFC part to 6 cycles) and ``regpath:bmc`` (the whole path to 7 cycles); ``rfcpath:prove`` proved the RFC part's values without a bound before the RFC's input buffers and credit ports and is not closed on the current RTL; ``aby_mrf_coherence_checker`` in every top-level test
    * - L26
      - A port that had no victim is held for one cycle, but in that cycle it can still be refused for want of a write-queue place, so the shortage returns.
      - minor

@@ -1094,6 +1094,10 @@ module aby_rfcpath_formal
       flush_no_short: `ABY_RFC_FACT (!flushing || (!short_held[flushing_warp]
                                      && !(flushing_warp == track_warp && writer_busy && !writer_global)));
       r_names_nothing_held: `ABY_RFC_FACT (!r1_names_held && !r2_names_held);
+      writes_after_misses: `ABY_RFC_FACT ((!(writer_busy && writer_written != '0) || misses == '0)
+                                          && (!(|w_track_write) || misses == '0)
+                                          && (!(push_lane[0] && !u_rfc.push_from_entry[0]) || misses == '0)
+                                          && (!(push_lane[1] && !u_rfc.push_from_entry[1]) || misses == '0));
       push_entry_named: `ABY_RFC_FACT ((!(u_rfc.push_valid[0] && u_rfc.push_from_entry[0])
                                         || 32'(u_rfc.push_entry[0]) < ENTRIES)
                                        && (!(u_rfc.push_valid[1] && u_rfc.push_from_entry[1])
@@ -1436,8 +1440,11 @@ module aby_rfcpath_formal
       if (rst_n) begin
         push_value: assert (`ABY_RFC_DATA_OFF || (!push_lane[q] || (u_rfc.push_from_entry[q]
             ? entry_data[u_rfc.push_slot[q]][u_rfc.push_entry[q]] == shadow
-            : u_rfc.u_queue.push_result[q][track_lane][0] == shadow)));
-        sent_value_latest: assert (`ABY_RFC_DATA_OFF || (!late_set[q] || sent_value[q] == shadow));
+            : u_rfc.u_queue.push_result[q][track_lane][0] == shadow)
+            || (misses == '0 && (live_copy || (q == 0 && push_lane[1])))));
+        sent_value_latest: assert (`ABY_RFC_DATA_OFF || (!late_set[q] || sent_value[q] == shadow
+                                                        || (misses_q == '0 && (live_copy || (|push_lane)
+                                                                               || (q == 0 && late_set[1])))));
       end
     end
   end

@@ -31,7 +31,7 @@ check: aigsmt none
 reach: aigsmt none
 
 [engines]
-facts: smtbmc yices
+facts: smtbmc bitwuzla
 prove: smtbmc yices
 check: abc bmc3
 reach: abc bmc3

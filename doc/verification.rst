@@ -150,6 +150,7 @@ was shown to catch.
    "``sched:issue``", "issue bound", "proved unbounded (k-induction)"
    "``sched:progress``", "promotion bound, with lazy barrier demotion", "proved unbounded (k-induction)"
    "``mrfpath:facts``, ``mrfpath:prove``", "MRF half of register coherence: a dispatched read returns the latest value, credit pushes of the RFC's write-queue register searched in their arrival cycle (design-review row H1)", "proved unbounded (k-induction)"
+   "``rfcpath:facts``", "control facts of the RFC part (pins, buffers, credit pushes, flush walk)", "proved unbounded (k-induction)"
    "``rfcpath:bmc``", "RFC half of register coherence", "no counterexample up to 6 cycles (steps 0 to 5)"
    "ten ``rfcpath:reach_*`` tasks", "hits, evictions, partial entries, merges, loads, held loads, DEAD hints, bypass and a flush walk are reachable in the RFC harness", "each reached, the deepest at step 14"
    "``regpath:bmc``", "``read_returns_latest`` over the whole register path", "no counterexample up to 7 cycles (steps 0 to 6)"
@@ -158,11 +159,13 @@ was shown to catch.
 The RFC half was proved unbounded (``rfcpath:facts`` and ``rfcpath:prove``)
 on the RTL before the RFC's write-back input buffers and credit ports, and
 with the MRF half it gave register coherence at 4 warps, 2 lanes and 3 RFC
-entries a slot without a bound. On this tree the inductive step of
-``rfcpath:facts`` has no answer after 6 minutes, so those two tasks are not in
-``FORMAL_TASKS`` and register coherence of written values rests on the
-bounded tasks above and on ``aby_mrf_coherence_checker`` in every top-level
-test. The guided ``regpath:reach_read`` met no read of a value written by a
+entries a slot without a bound. On this tree ``rfcpath:facts`` is proved
+again, but the inductive step of ``rfcpath:prove`` fails on a state that
+cannot be reached (a DEAD hint acting in the cycle its entry is granted for
+write-back while two tracked misses wait) and that no written invariant
+excludes yet, so it is not in ``FORMAL_TASKS``, and register coherence of
+written values rests on the bounded tasks above and on
+``aby_mrf_coherence_checker`` in every top-level test. The guided ``regpath:reach_read`` met no read of a value written by a
 unit by step 10 and had no answer for step 11 after 5 minutes, so it is not in
 ``FORMAL_TASKS`` either. The scheduler harness has one issue slot, so the
 large build's second greedy slot is covered only by the checker's one-hot

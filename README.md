@@ -120,7 +120,7 @@ give the per-kernel, probe, unit throughput and gate-level tables.
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` | this tree |
 | pool conservation, issue bound, promotion bound at 4 warps and 2 lanes | proved unbounded (k-induction) | `make formal` | this tree |
 | MRF half of register coherence | proved unbounded (k-induction) | `make formal` | this tree |
-| RFC half of register coherence | no counterexample up to 6 cycles (`rfcpath:bmc`), and ten reach tasks meet hits, evictions, partial entries, merges, loads, held loads, DEAD hints, bypass and a flush walk, the deepest at step 14 | `make formal` | this tree |
+| RFC half of register coherence | control facts proved unbounded (`rfcpath:facts`, k-induction), values with no counterexample up to 6 cycles (`rfcpath:bmc`), and ten reach tasks meet hits, evictions, partial entries, merges, loads, held loads, DEAD hints, bypass and a flush walk, the deepest at step 14 | `make formal` | this tree |
 | register coherence, RFC and MRF halves together | proved unbounded (k-induction) at 3 RFC entries a slot | `make formal FORMAL_TASKS="mrfpath:facts mrfpath:prove rfcpath:facts rfcpath:prove"` | 8cdf846, the RTL before the RFC's input buffers and credit ports |
 | register coherence of the whole register path | no counterexample up to 7 cycles, a bound that holds no read of a value written by a unit | `make formal` | this tree |
 | L1 ordering model | 504,824 states, no error, no deadlock | `make model` | before the eighth line fill buffer, whose rules are unchanged |
@@ -142,7 +142,8 @@ give the per-kernel, probe, unit throughput and gate-level tables.
 | `aby_div`, same | +17.1 ps (54,717 cells, 5,898 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_div` | 81d9ed1, whose divider this tree keeps |
 | `aby_l1d`, same | +25.7 ps (706,987 cells, 51,068 flops, 39 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_l1d` | 38a0e27, whose L1 this tree keeps |
 | `aby_fetch`, same | -71.8 ps (171,908 cells, 18,115 flops, 16 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_fetch` | 602e0c2, before the fetch pick from registered warp bits |
-| `aby_fpu`, `aby_lsu`, `aby_simt`, same | not timed with the unit port budgets | `make synth SYN_SMALL= SYN_LARGE=<unit>` | |
+| `aby_fpu`, same | -132.6 ps (755,579 cells, 43,476 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_fpu` | this tree |
+| `aby_lsu`, `aby_simt`, same | not timed with the unit port budgets | `make synth SYN_SMALL= SYN_LARGE=<unit>` | |
 | whole small build, synthesis | 2,821,865 cells (191,705 flops, 204 clock gates, 82 fakeram macros), 349,467 um2 | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_TIMING=0` | ced70fa |
 | whole small build at 2,500 ps, OpenSTA alone, no repair or wire delay | setup -1,782.5 ps with 11 of 18 unit crossings negative, hold +47.9 ps | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_ENGINE=opensta STA_MEMORY_GB=12` | ced70fa |
 | whole small build's netlist, reset from unknown state in Icarus | passes, the 11 control outputs known from the last reset cycle on for 33 cycles | `make gate-reset` | ced70fa |
@@ -168,7 +169,8 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - The L1's whole-stream load figure (large 26.5 bytes a cycle) is below 32, because the first 200-cycle round trip is in it. The sustained figure after it is 31.9.
 - `aby_rfc` misses 2,500 ps by 773.2 ps alone with the unit port budgets, the better of two attempts (-819.3 ps before R2's outputs were registered), because reading the hit data as R1 moves to R2 puts the FIFO and tag state, the source match, the entry select and the OR of the slots into one cycle that ends at R2's data register (80 cells). Reading in R2 into a registered output would add a cycle from issue to dispatch.
 - `aby_mrf` misses 2,500 ps by 351.8 ps alone with the RFC's credit ports on its write queue, because a queue entry's valid flop runs through the bank's oldest-entry pick and the row select to the macro address pins (69 cells). Storing the row in the entry at push time is the planned fix (Microarchitecture, section Timing at 2.5 ns).
-- `aby_fpu`, `aby_lsu` and `aby_simt` have not been synthesized with the unit port budgets, nor `aby_fetch` since its pick moved to registered warp bits, because the synthesis runs went to the RFC, the MRF and the whole small build.
+- `aby_fpu` misses 2,500 ps by 132.6 ps alone, because its `exec.ready` still depends on whether the offered beat is an SFU beat, a 10-cell path from the `exec.inst` port to the ready port that the 200 ps and 900 ps budgets do not allow.
+- `aby_lsu` and `aby_simt` have not been synthesized with the unit port budgets, nor `aby_fetch` since its pick moved to registered warp bits, because the synthesis runs went to the RFC, the MRF, the FP lanes and the whole small build.
 - The whole small build misses 2,500 ps by 1,782.5 ps with 11 of 18 unit crossings negative, because the RFC's tag lookup, W stage and write-queue port and the MRF write queue's entry allocation sit in one cycle (92 cells), which the unit runs of that tree timed against a 500 ps output delay only. The figure is from OpenSTA alone with no repair or wire delay, because OpenROAD's own timing of the whole SM does not fit the machine's memory (Performance, section Whole small build).
 - `make synth` maps with `syn/abc_fast.script` instead of the flow's area script, because the choice step did not finish in an hour on the register-path and L1 units, so its slacks are somewhat pessimistic (about 9% more delay on an integer lane).
 - The ports-only timing step (`STA_REPAIR=0`) is pessimistic, because it lacks the repair step's buffering and sizing of wide nets (`aby_lsu_l1d` +329.9 ps against +642.6 ps).
@@ -185,7 +187,7 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - `aby_l1d` has not been laid out, because the one slot kept for global-routing runs went to `aby_mrf` and `aby_lsu`. It has not been synthesized in `narrow` either.
 - Unit ports are timed against a virtual clock with one insertion delay for every unit (300 ps at WC, 210 ps at BC), while the trees measured 379 to 552 ps in `aby_fetch`, 185 to 206 ps in `aby_div` and 283 to 318 ps in `aby_ctrl` at WC, so `aby_fetch` still needs hold buffers at its inputs and `aby_div` at its outputs. A figure per unit is not built.
 - The whole small build has not been laid out (Design review, rows D5 and H5), because even the reduced whole SM of `rtl/cfg/layout` is 690,366 cells. Its last run stopped in the floorplan's repair step at the earlier 40% utilization and was not repeated on this tree, whose layout slot went to the units.
-- Register coherence is proved on this tree for the MRF half only (`mrfpath`, unbounded). The RFC half (`rfcpath:facts` and `rfcpath:prove`) was proved unbounded on the RTL before this tree's RFC input buffers and credit ports, and on this tree its induction step has no answer after 6 minutes, so `make formal` runs `rfcpath:bmc` to depth 6 with ten reach tasks instead, and `regpath:bmc`'s 7 cycles hold no read of a value written by a unit (Verification, section Formal proofs).
+- Register coherence is proved on this tree for the MRF half only (`mrfpath`, unbounded). The RFC half (`rfcpath:facts` and `rfcpath:prove`) was proved unbounded on the RTL before this tree's RFC input buffers and credit ports, and on this tree only its control facts are proved unbounded (`rfcpath:facts`), while the value proof's induction step fails on an unreachable state that no written invariant excludes yet, so `make formal` checks the values by `rfcpath:bmc` to depth 6 with ten reach tasks, and `regpath:bmc`'s 7 cycles hold no read of a value written by a unit (Verification, section Formal proofs).
 - The `make formal` scheduler harness has one issue slot, so the large build's second greedy slot is covered only by the checker's one-hot assertion in simulation.
 - The counter cross-check holds the MRF write count against the MRF's RAM writes only as a range (one to 32 for each counted write), so a missed count is caught only where a case leaves no room, and producers other than the load-store unit are covered only by their own checkers. Elided writes have only an upper bound, because an RFC entry that holds some threads of a register is elided on its own.
 - Counters 2, 3, 6 and 13 count discarded instructions, up to two past each faulting memory instruction and up to two for each warp of a killed CTA after the kill, because the pickers work from registered ready bits. The interface document states the window and every top-level test checks the counters against the model within it (Design review, row E2).

@@ -171,7 +171,7 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - `aby_mrf` misses 2,500 ps by 351.8 ps alone with the RFC's credit ports on its write queue, because a queue entry's valid flop runs through the bank's oldest-entry pick and the row select to the macro address pins (69 cells). Storing the row in the entry at push time is the planned fix (Microarchitecture, section Timing at 2.5 ns).
 - `aby_fpu` misses 2,500 ps by 132.6 ps alone, because its `exec.ready` still depends on whether the offered beat is an SFU beat, a 10-cell path from the `exec.inst` port to the ready port that the 200 ps and 900 ps budgets do not allow.
 - `aby_lsu` and `aby_simt` have not been synthesized with the unit port budgets, nor `aby_fetch` since its pick moved to registered warp bits, because the synthesis runs went to the RFC, the MRF, the FP lanes and the whole small build.
-- The whole small build misses 2,500 ps by 1,782.5 ps with 11 of 18 unit crossings negative, because the RFC's tag lookup, W stage and write-queue port and the MRF write queue's entry allocation sit in one cycle (92 cells), which the unit runs of that tree timed against a 500 ps output delay only. The figure is from OpenSTA alone with no repair or wire delay, because OpenROAD's own timing of the whole SM does not fit the machine's memory (Performance, section Whole small build).
+- The whole small build has not been timed on this tree, because its synthesis (about 45 minutes at 6 GB) was stopped once by the out-of-memory killer beside the unit runs and its second run had not finished at release. On commit ced70fa, before the boundary flops, it missed 2,500 ps by 1,782.5 ps with 11 of 18 unit crossings negative (OpenSTA alone, no repair or wire delay, because OpenROAD's own timing of the whole SM does not fit the machine's memory; Performance, section Whole small build).
 - `make synth` maps with `syn/abc_fast.script` instead of the flow's area script, because the choice step did not finish in an hour on the register-path and L1 units, so its slacks are somewhat pessimistic (about 9% more delay on an integer lane).
 - The ports-only timing step (`STA_REPAIR=0`) is pessimistic, because it lacks the repair step's buffering and sizing of wide nets (`aby_lsu_l1d` +329.9 ps against +642.6 ps).
 - Do not pass `-t` in `YOSYS_FLAGS` to `make synth`, because the flow reads module lists back from the Yosys output and the timestamps make it fail with "module not found".

@@ -576,7 +576,7 @@ value. Each counter has its own captured high word.
    * - issue slots used, idle
      - instructions issued, and the issue width less those, every cycle
    * - L1 hits, misses
-     - load, atomic and store line requests, by whether the line is present in the L1
+     - load and store line requests by whether the line is present in the L1, and every atomic line request as a miss (an exclusive retry is no new request)
    * - shared-memory replays
      - shared-memory passes beyond the first of each warp access
    * - FMA issues

@@ -254,8 +254,9 @@ independent of each other. ``s_axil_awready`` and ``s_axil_wready`` are
 raised together, in a cycle in which both ``s_axil_awvalid`` and
 ``s_axil_wvalid`` are high, so a host may present the address and the data in
 either order. The write takes effect in the cycle after the handshake, and
-its response follows one cycle later (a launch takes three cycles more for
-its check). ``s_axil_arready`` is high whenever no read is in progress, and
+its response follows one cycle later. A launch takes three cycles more for
+its check, but a K_LAUNCH write refused for its strobes is answered like any
+other write. ``s_axil_arready`` is high whenever no read is in progress, and
 the read data is taken in the cycle after the handshake, so a read returns
 the register as it was then. The slave never accepts a second transfer on a
 channel before the host has taken the response of the first.
@@ -568,11 +569,11 @@ value. Each counter has its own captured high word.
    * - MRF reads, MRF writes
      - warp registers read from or written to the banks, one per operand or result (both beats of a small-build register count once); a read of an unwritten register is not an MRF read
    * - RFC read hits, misses
-     - enabled source operands of instructions leaving R, by whether they hit the RFC
+     - enabled source operands of instructions leaving R, by whether they hit the RFC. The enabled sources are the register fields other than x0 that the instruction reads (three for AMOCAS, none for DEAD), and the hidden register for GETID of a thread index (selectors 0 to 2).
    * - elided writes
      - RFC entries dropped without a write-back because a DEAD hint has left none of their threads live
    * - bank conflicts
-     - losing bank requests, once per request per cycle
+     - losing bank requests, once per request per cycle. Warp register n (in the microarchitecture's register numbering) of warp slot w is in logical bank (w + n) mod ``MRF_BANKS``.
    * - issue slots used, idle
      - instructions issued, and the issue width less those, every cycle
    * - L1 hits, misses
@@ -582,12 +583,16 @@ value. Each counter has its own captured high word.
    * - FMA issues
      - FMADD.S, FMSUB.S, FNMSUB.S and FNMADD.S warp instructions issued
 
-Counter 12 counts shared-memory passes beyond the first. A warp access whose
-shared threads take k passes through the banks adds k - 1, so an access with
-no bank conflict adds nothing in the large build. Bank conflicts of the
-register file are counted separately by counter 5. In the small build 32
-threads meet 16 banks, so a shared access that touches more than 16 distinct
-words takes at least two passes and adds at least one.
+Counter 12 counts shared-memory passes beyond the first. Shared memory has 32
+banks in the large build and 16 in the small build, and the word at byte
+address a is in bank (a / 4) mod the bank count. Each pass serves, in every
+bank, the word of the lowest pending thread and every other pending thread on
+that word (one thread per bank for an atomic), over all 32 threads of the
+warp in both builds. A warp access whose shared threads take k passes adds
+k - 1, so an access with no bank conflict adds nothing in the large build.
+Bank conflicts of the register file are counted separately by counter 5. In
+the small build a shared access that touches more than 16 distinct words
+therefore takes at least two passes and adds at least one.
 
 Counter 13 counts the warp instructions FMADD.S, FMSUB.S, FNMSUB.S and
 FNMADD.S that the scheduler issues, one for each in the cycle the register
@@ -676,12 +681,16 @@ Faults
 ------
 
 A fault is reported by the unit that detects it with a cause, PC, lowest
-faulting lane and, except for some bus errors, the warp. When no fault is
-recorded (FAULT_CAUSE is zero), the fault is recorded in FAULT_CAUSE,
-FAULT_PC and FAULT_WHERE together with the id of the running kernel. Any
-later fault only increments FAULT_COUNT. Every fault sets
-IRQ_STATUS.FAULT and marks the running kernel as faulted. A fault with a warp
-kills that warp's CTA: all of its warps stop, and their slots are freed when
+faulting lane and, in most cases, the warp. A bus error of a store or an
+instruction fill names no warp (WARP_VALID low) and kills no CTA. One of a
+load or atomic names its warp. When no fault is recorded (FAULT_CAUSE is
+zero), the fault is recorded in FAULT_CAUSE, FAULT_PC and FAULT_WHERE
+together with the id of the running kernel. Any later fault only increments
+FAULT_COUNT. Every line response with a bus error is a fault of its own, so a
+warp with several failing lines in flight reports one fault for each line,
+and the one recorded can be any of them. Every fault sets IRQ_STATUS.FAULT
+and marks the running kernel as faulted. A fault with a warp kills that
+warp's CTA: all of its warps stop, and their slots are freed when
 every one of them has drained. A CTA that is killed while its warps are still
 being launched gets no further warps. The kernel goes on with its other CTAs
 and completes with K_DONE.FAULTED set.
@@ -696,7 +705,10 @@ has drained, STATUS.HALTED is set and IRQ_STATUS.HALTED with it. While halted,
 DBG_PC, DBG_ACTIVE and DBG_LIVE return the state of the warp selected in
 DBG_SEL, and a read of DBG_DATA reads the selected register of the selected
 lane from the MRF. Its response waits for the MRF, usually a few cycles.
-Writing 0 to CTRL.HALT resumes the SM where it stopped.
+For a warp whose CTA has been killed, DBG_PC, DBG_ACTIVE and DBG_LIVE are
+undefined until its slot is freed, and DBG_DATA returns a value that the
+selected register has held. Writing 0 to CTRL.HALT resumes the SM where it
+stopped.
 
 Interrupt
 ---------
@@ -719,7 +731,7 @@ Simultaneous requests
      - SLVERR, the register keeps its value
    * - ACTIVE_LIMIT or CONFIG write in the cycle a CTA starts
      - the write is accepted and the new value applies to that CTA, because its warps launch later
-   * - ACTIVE_LIMIT write outside 2 to ``WARPS``
+   * - ACTIVE_LIMIT write whose 32-bit value is outside 2 to ``WARPS``
      - SLVERR, the register keeps its value
    * - an interrupt event and a W1C write of the same bit in one cycle
      - the bit stays set
@@ -729,14 +741,14 @@ Simultaneous requests
      - the record takes the scheduler's fault first, then SIMT control's, the load-store unit's and the L1's, and counts the others. Every CTA among them is killed.
    * - a fault of a warp whose CTA is already killed
      - counted, no second kill
-   * - a bus error without a warp
-     - recorded or counted against the running kernel, no CTA is killed
    * - DBG read while not halted
      - SLVERR with zero data
    * - CTRL.HALT cleared while a DBG_DATA read waits
      - the read completes with the MRF's answer
    * - CNT_LO read while the counter counts
      - the low word and captured high word are those of one cycle
+   * - a read and a write of one register handshaken in the same cycle
+     - the read returns the value from before the write
    * - K_LAUNCH while a kernel runs
      - queued behind it, started when it is done
    * - reset during any transfer
@@ -778,7 +790,7 @@ fills and the reads of atomics. Writes are stores and the writes of atomics.
    * - ordering
      - a read of a line is not issued while an older write to that line is unacknowledged, and a write of a line is not issued while an older read of that line is outstanding
    * - exclusive pair
-     - a global atomic reads the line with ARLOCK and writes it back with AWLOCK, the read's ID, address, size and length, and strobes on the changed words
+     - a global atomic reads the line with ARLOCK and writes it back with AWLOCK, the read's ID, address, size and length, and strobes on every word that an atomic lane applied to
    * - EXOKAY to the exclusive write
      - the atomic is done
    * - OKAY to the exclusive write

@@ -256,29 +256,38 @@ are checked when they execute it again.
 Every popped mask is ANDed with the live mask, and an entry whose mask becomes
 empty is popped in turn. A pop from an empty stack with live lanes left ends
 the warp's execution of SYNC with the live mask as the active mask, at the
-SYNC's PC + 4. A push onto a full stack is a stack-overflow fault. The
-reconvergence target of an SSY is the address of its SYNC. Running the
-fall-through lanes first on a backward branch keeps a loop with a different
-trip count per lane at constant stack depth, because the lanes that leave the
-loop reach the SYNC and pop the entry that holds the lanes still looping.
+SYNC's PC + 4. A push onto a full stack is a stack-overflow fault, reported
+with the lowest active lane. The reconvergence target of an SSY is the
+address of its SYNC. Running the fall-through lanes first on a backward
+branch keeps a loop with a different trip count per lane at constant stack
+depth, because the lanes that leave the loop reach the SYNC and pop the entry
+that holds the lanes still looping.
 
 A barrier counts warps, not threads. It releases when the number of warps
 waiting equals the number of live warps of the CTA, and a warp that ends
-lowers that number, possibly releasing the barrier.
+lowers that number, possibly releasing the barrier. A warp must reach BAR
+with every live lane active. Under a partial active mask the barrier's
+release and its memory ordering are undefined, because a warp whose lanes
+arrive in two groups is counted twice.
 
 Memory model
 ------------
 
 An address below 0x0001_0000 is in the shared window. It is shared memory of
-the thread's CTA and faults if it is at or above the CTA's shared size. Every
+the thread's CTA and faults if its address (its first byte) is at or above
+the CTA's shared size. An aligned access that passes this check stays within
+the CTA's allocation, which is the shared size rounded up to 128 bytes. For
+example, with a shared size of 6 a word load from address 4 is allowed. Every
 other address is global and faults unless it is in the kernel's global window
 [base, limit). A launch whose global base is below 0x0001_0000 is refused. An
 access whose address is not a multiple of its size faults. A lane that is both
-misaligned and outside its window is reported as misaligned. Shared memory is
-not cleared when a CTA starts, so a shared load before any store of the CTA to
-that address returns an undefined value. The load-store
-unit checks every active lane of a memory instruction before any of them
-accesses memory, so a faulting instruction changes no memory.
+misaligned and outside its window is reported as misaligned. An instruction
+whose lanes fault for different reasons is reported with the cause of its
+lowest faulting lane. Shared memory is not cleared when a CTA starts, so a
+shared load before any store of the CTA to that address returns an undefined
+value. The load-store unit checks every active lane of a memory instruction
+before any of them accesses memory, so a faulting instruction changes no
+memory.
 
 A bus error is the exception to this, because it arrives from the L2 after the
 access has left the load-store unit. A load or atomic whose line is answered

@@ -1095,9 +1095,10 @@ lane 2's result, and the third applies lane 17.
 
 When the engine is done and no older load of the line is in flight, the slot
 writes the line back with AWLOCK, the read's ID, address, size and length, and
-strobes on the words it changed. EXOKAY ends the sequence. OKAY sends the
-slot back to the exclusive read, and the lanes are applied again to the new
-line. The slot keeps its MSHR (and with it the ID), its operands and its line
+strobes on every word that an atomic lane applied to, whether or not its value
+changed (a failed AMOCAS or an add of zero still sets its strobes). EXOKAY
+ends the sequence. OKAY sends the slot back to the exclusive read, and the
+lanes are applied again to the new line. The slot keeps its MSHR (and with it the ID), its operands and its line
 until B arrives, and the old values go back to the load-store unit only after
 EXOKAY, so a failed write can always be retried and no old value is returned
 twice. An OKAY on the exclusive read, or an error on either half, ends the

@@ -530,7 +530,7 @@ Fields
    * - FAULT_WHERE
      - 31
      - WARP_VALID
-     - the fault belongs to a warp (WARP and CTA are zero when it is low)
+     - the fault belongs to a warp (WARP, CTA, LANE and FAULT_PC are zero when it is low)
    * - FAULT_COUNT
      - 31:0
      -

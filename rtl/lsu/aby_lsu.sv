@@ -287,6 +287,7 @@ module aby_lsu
   logic bus_error;
   warp_t bus_error_warp;
   logic [31:0] bus_error_pc;
+  logic [THREAD_W-1:0] bus_error_lane;
   logic miss_mark_valid;
   warp_t miss_mark_warp;
   reg_t miss_mark_rd;
@@ -348,7 +349,8 @@ module aby_lsu
       .done_ready    (done_ready),
       .bus_error     (bus_error),
       .bus_error_warp(bus_error_warp),
-      .bus_error_pc  (bus_error_pc)
+      .bus_error_pc  (bus_error_pc),
+      .bus_error_lane(bus_error_lane)
   );
 
   // Write-back, alternating between shared and tagged completions. A held
@@ -453,6 +455,7 @@ module aby_lsu
   logic bus_fault_pending;
   warp_t bus_fault_warp;
   logic [31:0] bus_fault_pc;
+  logic [THREAD_W-1:0] bus_fault_lane;
   logic check_fault_now;
 
   assign check_fault_now = q_valid && q_fault;
@@ -471,13 +474,14 @@ module aby_lsu
     if (bus_error) begin
       bus_fault_warp <= bus_error_warp;
       bus_fault_pc   <= bus_error_pc;
+      bus_fault_lane <= bus_error_lane;
     end
   end
 
   assign fault.valid = check_fault_now || bus_fault_pending;
   assign fault.cause = check_fault_now ? q_fault_cause : FAULT_BUS;
   assign fault.pc = check_fault_now ? q_inst.inst.uop.pc : bus_fault_pc;
-  assign fault.lane = check_fault_now ? q_fault_lane : '0;
+  assign fault.lane = check_fault_now ? q_fault_lane : bus_fault_lane;
   assign fault.warp_valid = 1'b1;
   assign fault.warp = check_fault_now ? q_inst.inst.warp : bus_fault_warp;
 

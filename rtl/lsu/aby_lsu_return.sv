@@ -57,9 +57,10 @@ module aby_lsu_return
     output warp_data_t held_data,
     input  logic       done_ready,
 
-    output logic         bus_error,
-    output warp_t        bus_error_warp,
-    output logic  [31:0] bus_error_pc
+    output logic                 bus_error,
+    output warp_t                bus_error_warp,
+    output logic  [        31:0] bus_error_pc,
+    output logic  [THREAD_W-1:0] bus_error_lane
 );
 
   localparam int unsigned COUNT_W = 6;
@@ -310,9 +311,11 @@ module aby_lsu_return
   assign mark_warp  = tag_done[miss_tag].warp;
   assign mark_rd    = tag_done[miss_tag].rd;
 
-  // Bus errors, reported once the response has passed the stage
+  // Bus errors, reported once the response has passed the stage, with the
+  // lowest thread of the failing line
   assign bus_error      = finish && stage_err;
   assign bus_error_warp = tag_done[stage_tag].warp;
   assign bus_error_pc   = tag_done[stage_tag].pc;
+  assign bus_error_lane = thread_number(first_thread(stage_mask));
 
 endmodule

@@ -166,6 +166,8 @@ module tb_lsu;
     bit fence_answered;
     bit no_rd;
     bit bus_err;
+    bit one_line_err;
+    logic [LINE_ADDR_W-1:0] err_line;
     bit via_wb;
     bit via_mrf;
     int unsigned mrf_registers;
@@ -440,6 +442,16 @@ module tb_lsu;
   int unsigned done_count;
   bit check_fault_seen;
   bit long_due;
+
+  typedef struct {
+    int unsigned warp;
+    logic [31:0] pc;
+    int unsigned lane;
+  } bus_fault_t;
+
+  bus_fault_t bus_due[$];
+  int unsigned bus_lanes[$];
+  int unsigned single_errors;
   warp_t long_due_warp;
 
   always @(posedge clk) begin
@@ -486,6 +498,22 @@ module tb_lsu;
         end
       end
       if (fault.valid && fault.cause != FAULT_BUS && !check_fault_seen) fail("fault without a faulting check");
+
+      // Bus errors in response order, each with the lowest thread of its line
+      if (fault.valid && fault.cause == FAULT_BUS) begin
+        if (bus_due.size() == 0) begin
+          fail("bus error without a failing response");
+        end else begin
+          bus_fault_t e;
+          e = bus_due.pop_front();
+          if (!fault.warp_valid || int'(fault.warp) != int'(e.warp) || fault.pc != e.pc
+              || int'(fault.lane) != int'(e.lane)) begin
+            fail($sformatf("bus error of warp %0d pc %h lane %0d, expected warp %0d pc %h lane %0d", fault.warp,
+                           fault.pc, fault.lane, e.warp, e.pc, e.lane));
+          end
+          bus_lanes.push_back(int'(fault.lane));
+        end
+      end
 
       // The spec's local kill: a CTA counts as killed from the cycle after its fault until kill_valid
       for (int c = 0; c < CTAS; c++) begin
@@ -645,10 +673,12 @@ module tb_lsu;
     int unsigned key;
     bit fence;
     bit err;
+    int unsigned lane;
   } resp_t;
 
   resp_t responses[$];
   int unsigned resp_key;
+  int unsigned resp_lane;
   int unsigned draining_responses;
   int unsigned requests;
   int unsigned resp_delay;
@@ -685,7 +715,10 @@ module tb_lsu;
         r.mask = dmem.req_mask;
         r.key = e.key;
         r.fence = dmem.req_kind == DMEM_FENCE;
-        r.err = recs.exists(e.key) && recs[e.key].bus_err;
+        r.err = recs.exists(e.key)
+            && (recs[e.key].bus_err || (recs[e.key].one_line_err && e.line == recs[e.key].err_line));
+        r.lane = 0;
+        for (int l = THREADS - 1; l >= 0; l--) if (e.mask[l]) r.lane = l;
         r.due = cycle + resp_min_delay + $urandom_range(resp_delay);
         for (int l = 0; l < THREADS; l++) begin
           int unsigned a;
@@ -721,6 +754,11 @@ module tb_lsu;
         dmem.resp_valid <= 1'b0;
         if (recs.exists(resp_key) && dut.u_return.held_busy) recs[resp_key].resp_while_held = 1;
         if (dut.u_return.held_busy && dut.u_return.held_release) draining_responses++;
+        if (dmem.resp_err) begin
+          bus_due.push_back('{warp: recs[resp_key].warp, pc: 32'h0000_1000 + 32'(recs[resp_key].seq) * 4,
+                              lane: resp_lane});
+          if (dut.u_return.tag_single[dmem.resp_tag]) single_errors++;
+        end
       end
       if (!(dmem.resp_valid && !dmem.resp_ready)) begin
         int pick;
@@ -738,6 +776,7 @@ module tb_lsu;
           dmem.resp_data <= responses[pick].data;
           dmem.resp_err <= responses[pick].err;
           resp_key = responses[pick].key;
+          resp_lane = responses[pick].lane;
           if (responses[pick].fence) recs[responses[pick].key].fence_answered = 1;
           responses.delete(pick);
         end else begin
@@ -815,6 +854,26 @@ module tb_lsu;
     return a;
   endfunction
 
+  // Lanes below split read line low and the others line high, one word each
+  function automatic warp_data_t two_lines(int unsigned low, int unsigned high, int unsigned split);
+    warp_data_t a;
+    for (int l = 0; l < THREADS; l++) a[l] = GLOBAL_BASE + 128 * (l < split ? low : high) + 4 * l;
+    return a;
+  endfunction
+
+  // Only this line of the last instruction added is answered with a bus error
+  task automatic fail_line(int unsigned line);
+    recs[new_key].one_line_err = 1;
+    recs[new_key].err_line = LINE_ADDR_W'((GLOBAL_BASE + 128 * line) >> LINE_OFF_W);
+  endtask
+
+  // Lanes reported with the bus errors since the last check, in ascending order
+  task automatic expect_bus_lanes(string name, int unsigned want[$]);
+    bus_lanes.sort();
+    if (bus_lanes != want) fail($sformatf("%s: bus errors with lanes %p, expected %p", name, bus_lanes, want));
+    bus_lanes.delete();
+  endtask
+
   task automatic drain(string name);
     longint unsigned start;
     bit open;
@@ -871,6 +930,7 @@ module tb_lsu;
       end
     end
     if (exp_reqs.size() != 0) fail($sformatf("%s: %0d expected line requests never sent", name, exp_reqs.size()));
+    if (bus_due.size() != 0) fail($sformatf("%s: %0d bus errors never reported", name, bus_due.size()));
     if (replay_count != exp_replays) fail($sformatf("%s: %0d replays, expected %0d", name, replay_count, exp_replays));
     foreach (ref_glob[a]) begin
       if (glob_read(l1_glob, a) !== ref_glob[a]) fail($sformatf("%s: global word %h is %h, expected %h", name, a, glob_read(l1_glob, a), ref_glob[a]));
@@ -1127,10 +1187,86 @@ module tb_lsu;
     // Loads that keep the MRF port: two lines, an atomic, a bus error, bypass
     alone(LSU_LW, 4, '1, line_words(10, 64, 4), 0, 1, "two lines");
     alone(LSU_AMOADD, 5, '1, line_words(11, 0, 4), 0, 1, "atomic on one line");
+    bus_lanes.delete();
     add(LSU_LW, 6, '1, line_words(12, 0, 4));
     recs[new_key].bus_err = 1;
     expect_path(0, 1);
     drain("bus error");
+    expect_bus_lanes("bus error", '{0});
+
+    // A bus error reports the lowest thread that read the failing line, also under a
+    // partial mask, for an atomic, beside shared lanes and in the second beat
+    add(LSU_LW, 3, '1, two_lines(50, 51, 5));
+    fail_line(51);
+    expect_path(0, 1);
+    drain("bus error on lanes 5 to 31");
+    expect_bus_lanes("bus error on lanes 5 to 31", '{5});
+
+    add(LSU_LW, 3, ~32'h0000_0007, two_lines(50, 51, 5));
+    fail_line(51);
+    expect_path(0, 1);
+    drain("bus error, lanes 0 to 2 inactive");
+    expect_bus_lanes("bus error, lanes 0 to 2 inactive", '{5});
+
+    add(LSU_LW, 3, ~32'h0000_00e7, two_lines(50, 51, 5));
+    fail_line(51);
+    expect_path(0, 1);
+    drain("bus error, lanes 5 to 7 inactive");
+    expect_bus_lanes("bus error, lanes 5 to 7 inactive", '{8});
+
+    add(LSU_AMOADD, 5, '1, two_lines(52, 53, 5));
+    fail_line(53);
+    expect_path(0, 1);
+    drain("atomic bus error");
+    expect_bus_lanes("atomic bus error", '{5});
+
+    add(LSU_AMOCAS, 5, ~32'h0000_0007, two_lines(52, 53, 5));
+    fail_line(53);
+    expect_path(0, 1);
+    drain("AMOCAS bus error, lanes 0 to 2 inactive");
+    expect_bus_lanes("AMOCAS bus error, lanes 0 to 2 inactive", '{5});
+
+    begin
+      warp_data_t a;
+      a = two_lines(54, 55, 10);
+      for (int l = 5; l < 10; l++) a[l] = 2048 + 4 * l;
+      add(LSU_LW, 2, '1, a);
+      fail_line(55);
+      expect_path(0, 1);
+      drain("bus error beside shared lanes");
+      expect_bus_lanes("bus error beside shared lanes", '{10});
+    end
+
+    add(LSU_LW, 7, 32'hfff0_ffff, two_lines(57, 58, 16));
+    fail_line(58);
+    expect_path(0, 1);
+    drain("bus error in the second beat");
+    expect_bus_lanes("bus error in the second beat", '{20});
+
+    begin
+      warp_data_t a;
+      for (int l = 0; l < THREADS; l++) a[l] = GLOBAL_BASE + 128 * (l < 10 ? 60 : l < 21 ? 61 : 62) + 4 * l;
+      add(LSU_LW, 4, '1, a);
+      recs[new_key].bus_err = 1;
+      expect_path(0, 1);
+      drain("bus error on every line");
+      expect_bus_lanes("bus error on every line", '{0, 10, 21});
+    end
+
+    // A failing load that qualifies for the held result register takes the response
+    // stage, and reports its lowest thread from there
+    single_errors = 0;
+    add(LSU_LW, 6, 32'hffff_ff00, line_words(56, 0, 4));
+    fail_line(56);
+    expect_path(0, 1);
+    drain("held load bus error");
+    expect_bus_lanes("held load bus error", '{8});
+    add(LSU_LW, 4, 32'hfffc_0000, line_words(59, 0, 4));
+    fail_line(59);
+    expect_path(0, 1);
+    drain("held load bus error in the second beat");
+    expect_bus_lanes("held load bus error in the second beat", '{18});
+    if (single_errors != 2) fail($sformatf("%0d of 2 failing held loads had a single tag", single_errors));
     ctx.rfc_bypass = 1'b1;
     alone(LSU_LW, 7, '1, line_words(13, 0, 4), 0, 1, "bypass");
     ctx.rfc_bypass = 1'b0;

@@ -268,8 +268,20 @@ int aby_case_load(aby_case_t *cs, const char *cfg_path, const char *elf_path, ab
       cs->active_limit = (uint32_t)strtoul(tok[1], NULL, 0);
     } else if (!strcmp(tok[0], "rfc_bypass")) {
       cs->rfc_bypass = 1;
-    } else if (!strcmp(tok[0], "program") || !strcmp(tok[0], "sim") || !strcmp(tok[0], "builds")) {
-      /* the program name and simulator options are read by the make rules */
+    } else if (!strcmp(tok[0], "sim")) {
+      /* simulator options go to the simulator from the make rules, but the model must know
+         which line the L2 fails */
+      for (int i = 1; i < ntok; i++) {
+        const char *key = "+l2_rd_err_line=";
+        if (strncmp(tok[i], key, strlen(key))) continue;
+        const char *text = tok[i] + strlen(key);
+        char *end;
+        cs->read_error_line = (uint32_t)strtoul(text, &end, 16) & ~127u;
+        cs->read_error_line_set = 1;
+        if (text[0] != '0' || (text[1] != 'x' && text[1] != 'X') || *end) status = -1;
+      }
+    } else if (!strcmp(tok[0], "program") || !strcmp(tok[0], "builds")) {
+      /* the program name is read by the make rules */
     } else if (!strcmp(tok[0], "memory_check") && ntok > 1) {
       cs->memory_check = strcmp(tok[1], "off") != 0;
     } else if (!strcmp(tok[0], "max_cycles") && ntok > 1) {

@@ -31,6 +31,8 @@ typedef struct {
   int rfc_bypass;
   uint64_t max_cycles;
   int memory_check; /* final memory compared with the model */
+  int read_error_line_set; /* the L2 answers every read of this line with an error */
+  uint32_t read_error_line;
 } aby_case_t;
 
 /* Loads the program and the input data into mem; returns 0 or prints why not */

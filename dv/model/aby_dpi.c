@@ -262,6 +262,19 @@ static uint32_t bus_error_lanes(const entry_t *e) {
   return lanes;
 }
 
+/* The first instruction of each warp slot that reads the line the case makes the L2 fail,
+   with its lowest lane on that line. A slot keeps its first record through later launches,
+   because the fault record holds the first fault of the run. */
+static int line_fault_lane[ABY_MAX_WARPS];
+static uint32_t line_fault_pc[ABY_MAX_WARPS];
+
+static uint64_t first_error_cycle(uint32_t line) {
+  int first = bus_errors > BUS_ERRORS ? bus_errors - BUS_ERRORS : 0;
+  for (int i = first; i < bus_errors; i++)
+    if (bus_error_line[i % BUS_ERRORS] == line) return bus_error_cycle[i % BUS_ERRORS];
+  return 0;
+}
+
 /* Case and memories */
 int tb_case_load(const char *cfg, const char *elf) {
   /* a second load follows a reset of the SM, so every record starts again */
@@ -276,6 +289,7 @@ int tb_case_load(const char *cfg, const char *elf) {
   fault_checked = 0;
   model_faults = 0;
   bus_errors = 0;
+  for (int w = 0; w < ABY_MAX_WARPS; w++) line_fault_lane[w] = -1;
   kills = 0;
   behind_fault = 0;
   debug_reads = 0;
@@ -572,6 +586,10 @@ void tb_issue(int warp, int seq, int pc, int mask) {
     if (dead_before[r] != 0xFFFFFFFFu && w->dead[r] == 0xFFFFFFFFu) dead_registers++;
   if (e->expect.status == ABY_STEP_OK) {
     global_push(warp, seq, &e->expect);
+    if (cs.read_error_line_set && line_fault_lane[warp] < 0) {
+      line_fault_lane[warp] = aby_line_lowest_lane(&e->expect, cs.read_error_line);
+      line_fault_pc[warp] = (uint32_t)pc;
+    }
     e->smem_replays[0] = smem_replays(&e->expect, 16);
     e->smem_replays[1] = smem_replays(&e->expect, 32);
     smem_issued[0] += (uint64_t)e->smem_replays[0];
@@ -909,7 +927,18 @@ int tb_check_fault(int cause, int pc, int where) {
     error("fault lane %d, the case expects %d", lane, cs.expect_fault_lane);
   if (cs.expect_fault_pc_set && cause && (uint32_t)pc != cs.expect_fault_pc)
     error("fault pc 0x%08x, the case expects 0x%08x", pc, cs.expect_fault_pc);
-  /* bus errors come from the L2 model's injection, which the reference model does not see */
+  /* A bus error on the line the case names belongs to the model's first read of that line.
+     Other injected bus errors are not seen by the reference model. */
+  if (cause == ABY_F_BUS && warp_valid && cs.read_error_line_set) {
+    if (line_fault_lane[warp] < 0)
+      error("bus error recorded for warp %d, which the model never saw read line 0x%08x", warp,
+            cs.read_error_line);
+    else if (lane != line_fault_lane[warp] || (uint32_t)pc != line_fault_pc[warp])
+      error("bus error recorded with lane %d pc 0x%08x, the model's first read of line 0x%08x "
+            "in warp %d has lowest lane %d on it at pc 0x%08x (first error response at cycle "
+            "%llu)", lane, pc, cs.read_error_line, warp, line_fault_lane[warp],
+            line_fault_pc[warp], (unsigned long long)first_error_cycle(cs.read_error_line));
+  }
   if (!cause || !warp_valid || cause == ABY_F_BUS) return errors - before;
   for (int i = 0; i < model_faults; i++) {
     const fault_t *f = &model_fault[i];

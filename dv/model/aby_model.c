@@ -490,6 +490,13 @@ uint32_t aby_amo_apply(int op, uint32_t old, uint32_t b, uint32_t compare) {
   }
 }
 
+int aby_line_lowest_lane(const aby_result_t *r, uint32_t line) {
+  for (int lane = 0; lane < ABY_THREADS; lane++)
+    if ((r->global_lanes >> lane & 1) && (r->mem_addr[lane] & ~127u) == (line & ~127u))
+      return lane;
+  return -1;
+}
+
 static void exec_amo(ctx_t *c) {
   int f5 = c->funct7 >> 2;
   if (c->funct3 != 2) { illegal(c); return; }

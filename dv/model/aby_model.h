@@ -156,6 +156,8 @@ void aby_model_end_cta(aby_model_t *model, int cta_slot);
 void aby_model_set_reg(aby_model_t *model, int warp, int core_reg, uint32_t lane_mask,
                        const uint32_t *value);
 uint32_t aby_amo_apply(int op, uint32_t old, uint32_t operand, uint32_t compare);
+/* Lowest lane of a load or atomic that reads the global line at line, or -1 */
+int aby_line_lowest_lane(const aby_result_t *result, uint32_t line);
 
 /* Floating point, RISC-V semantics; flags are NV DZ OF UF NX from bit 4 to 0 */
 enum { FF_NX = 1, FF_UF = 2, FF_OF = 4, FF_DZ = 8, FF_NV = 16 };

@@ -9,6 +9,11 @@
 
 static uint32_t state = 12345;
 
+/* First read of the failing line of the case by each warp slot: lowest lane on it and PC */
+static const aby_case_t *run_case;
+static int line_lane[ABY_MAX_WARPS];
+static uint32_t line_pc[ABY_MAX_WARPS];
+
 static uint32_t next_random(void) {
   state ^= state << 13;
   state ^= state >> 17;
@@ -63,6 +68,10 @@ static int run_kernel(aby_model_t *model, const aby_kdesc_t *desc, uint64_t *ste
       if (!wp->valid || wp->ended || wp->at_barrier || model->cta[wp->cta].killed) continue;
       aby_model_step(model, order[i], &r);
       (*steps)++;
+      if (run_case->read_error_line_set && r.status == ABY_STEP_OK && line_lane[order[i]] < 0) {
+        line_lane[order[i]] = aby_line_lowest_lane(&r, run_case->read_error_line);
+        line_pc[order[i]] = r.pc;
+      }
       if (r.status == ABY_STEP_PROGRAM_ERROR) {
         printf("program error: warp %d pc 0x%08x: %s\n", order[i], r.pc, r.message);
         return -1;
@@ -101,6 +110,8 @@ int main(int argc, char **argv) {
     return 1;
   }
   if (cs.name[0]) name = cs.name;
+  run_case = &cs;
+  for (int w = 0; w < ABY_MAX_WARPS; w++) line_lane[w] = -1;
   aby_mem_copy(initial, mem);
   static aby_model_t model;
   aby_model_init(&model, mem);
@@ -124,6 +135,28 @@ int main(int argc, char **argv) {
   if (status == 0 && !bus_case && cs.expect_fault_pc_set && model.first_fault_pc != cs.expect_fault_pc) {
     printf("first fault pc 0x%08x, expected 0x%08x\n", model.first_fault_pc, cs.expect_fault_pc);
     status = -1;
+  }
+  /* With a failing line named, the case's lane and PC must be those of a warp's first read of
+     that line, since the L2 fails every read of it */
+  if (status == 0 && bus_case && cs.read_error_line_set) {
+    int reads = 0;
+    int agrees = 0;
+    for (int w = 0; w < ABY_MAX_WARPS; w++) {
+      if (line_lane[w] < 0) continue;
+      reads++;
+      printf("warp %d first reads line 0x%08x at pc 0x%08x, lowest lane %d\n", w,
+             cs.read_error_line, line_pc[w], line_lane[w]);
+      agrees |= (cs.expect_fault_lane < 0 || line_lane[w] == cs.expect_fault_lane) &&
+                (!cs.expect_fault_pc_set || line_pc[w] == cs.expect_fault_pc);
+    }
+    if (!reads) {
+      printf("no load or atomic reads line 0x%08x\n", cs.read_error_line);
+      status = -1;
+    } else if (!agrees) {
+      printf("no warp's first read of line 0x%08x has the expected lane %d and pc 0x%08x\n",
+             cs.read_error_line, cs.expect_fault_lane, cs.expect_fault_pc);
+      status = -1;
+    }
   }
   if (status == 0 && steps == 0) {
     printf("no instruction ran\n");

@@ -77,6 +77,8 @@ module aby_tb_l2
   int latency_max = 300;
   int stall_percent = 20;
   int read_error_at = 0;
+  bit read_error_line_set = 0;
+  logic [31:0] read_error_line;
   int write_error_at = 0;
   bit decerr = 0;
   bit no_monitor = 0;
@@ -99,6 +101,7 @@ module aby_tb_l2
 
   initial begin
     int fixed;
+    string line_text;
     void'($value$plusargs("l2_lat_min=%d", latency_min));
     void'($value$plusargs("l2_lat_max=%d", latency_max));
     if ($value$plusargs("l2_fixed=%d", fixed)) begin
@@ -108,6 +111,13 @@ module aby_tb_l2
     void'($value$plusargs("l2_stall=%d", stall_percent));
     void'($value$plusargs("l2_rd_err=%d", read_error_at));
     void'($value$plusargs("l2_wr_err=%d", write_error_at));
+    if ($value$plusargs("l2_rd_err_line=%s", line_text)) begin
+      // The case loader reads the same option with strtoul, so only 0x-prefixed hex agrees
+      if (line_text.len() < 3 || line_text.substr(0, 1).tolower() != "0x")
+        $fatal(1, "+l2_rd_err_line=%s: give the address in hex with 0x", line_text);
+      read_error_line = line_text.substr(2, line_text.len() - 1).atohex() & ~32'(LINE_BYTES - 1);
+      read_error_line_set = 1;
+    end
     void'($value$plusargs("l2_excl_fail=%d", exclusive_failures));
     decerr = $test$plusargs("l2_decerr");
     no_monitor = $test$plusargs("l2_no_monitor");
@@ -213,6 +223,8 @@ module aby_tb_l2
         b.beat = 0;
         read_count++;
         b.resp = (read_error_at != 0 && read_count == read_error_at) ? error_resp()
+               : (read_error_line_set && (araddr & ~32'(LINE_BYTES - 1)) == read_error_line) ?
+                 error_resp()
                : (arlock && !no_monitor) ? RESP_EXOKAY : RESP_OKAY;
         if (arburst != 2'b01) tb_error("L2: read burst type is not INCR");
         if (arlock && !no_monitor) begin

@@ -285,6 +285,7 @@ module aby_lsu
   warp_data_t held_data;
   logic done_ready;
   logic bus_error;
+  logic bus_fault_pending;
   warp_t bus_error_warp;
   logic [31:0] bus_error_pc;
   logic [THREAD_W-1:0] bus_error_lane;
@@ -347,6 +348,7 @@ module aby_lsu
       .done_held     (done_held),
       .held_data     (held_data),
       .done_ready    (done_ready),
+      .fault_pending (bus_fault_pending),
       .bus_error     (bus_error),
       .bus_error_warp(bus_error_warp),
       .bus_error_pc  (bus_error_pc),
@@ -451,8 +453,7 @@ module aby_lsu
     end
   end
 
-  // Faults: address checks first, a bus error waits a cycle if they collide
-  logic bus_fault_pending;
+  // Faults: address checks first, a bus error waits for a free cycle
   warp_t bus_fault_warp;
   logic [31:0] bus_fault_pc;
   logic [THREAD_W-1:0] bus_fault_lane;

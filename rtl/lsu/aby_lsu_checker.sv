@@ -29,7 +29,9 @@ module aby_lsu_checker
     input logic  done_rd_en,
     input logic  wb_global_load,
     input beat_t global_beat,
-    input logic  wb_rd_en
+    input logic  wb_rd_en,
+    input logic  bus_error,
+    input logic  fault_pending
 );
 
   // Every checked instruction goes somewhere, and a faulting or killed one only completes
@@ -100,6 +102,11 @@ module aby_lsu_checker
   assert property (@(posedge clk) disable iff (!rst_n) global_beat != '0 |-> pick_global && done_held)
   else $error("held global result interrupted between beats");
 
+  // A new bus error may replace the pending one only in the cycle the pending
+  // one is reported, when no check fault holds the port
+  assert property (@(posedge clk) disable iff (!rst_n) bus_error && fault_pending |-> !(q_valid && q_fault))
+  else $error("bus error overwritten before it was reported");
+
 endmodule
 
 bind aby_lsu aby_lsu_checker u_checker (
@@ -130,5 +137,7 @@ bind aby_lsu aby_lsu_checker u_checker (
     .done_rd_en    (done_head.rd_en),
     .wb_global_load(wb.global_load),
     .global_beat   (global_beat),
-    .wb_rd_en      (wb.rd_en)
+    .wb_rd_en      (wb.rd_en),
+    .bus_error     (bus_error),
+    .fault_pending (bus_fault_pending)
 );

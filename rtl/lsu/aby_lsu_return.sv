@@ -57,6 +57,7 @@ module aby_lsu_return
     output warp_data_t held_data,
     input  logic       done_ready,
 
+    input  logic                 fault_pending,
     output logic                 bus_error,
     output warp_t                bus_error_warp,
     output logic  [        31:0] bus_error_pc,
@@ -118,7 +119,10 @@ module aby_lsu_return
   logic held_release;
 
   assign handoff_taken = handoff_valid && !resp_busy && rst_n;
-  assign resp_ready = !resp_busy && !handoff_valid && rst_n;
+  // No response enters the stage while the unit holds an unreported bus error.
+  // Address-check faults can keep that error off the fault port for many
+  // cycles, and a second error finishing meanwhile would overwrite it.
+  assign resp_ready = !resp_busy && !handoff_valid && !fault_pending && rst_n;
   assign resp_take = resp_valid && resp_ready;
 
   always_ff @(posedge clk) begin

@@ -452,6 +452,7 @@ module tb_lsu;
   bus_fault_t bus_due[$];
   int unsigned bus_lanes[$];
   int unsigned single_errors;
+  int unsigned bus_waits;
   warp_t long_due_warp;
 
   always @(posedge clk) begin
@@ -500,6 +501,9 @@ module tb_lsu;
       if (fault.valid && fault.cause != FAULT_BUS && !check_fault_seen) fail("fault without a faulting check");
 
       // Bus errors in response order, each with the lowest thread of its line
+      if (dut.bus_fault_pending && fault.valid && fault.cause != FAULT_BUS && dmem.resp_valid && dmem.resp_err) begin
+        bus_waits++;
+      end
       if (fault.valid && fault.cause == FAULT_BUS) begin
         if (bus_due.size() == 0) begin
           fail("bus error without a failing response");
@@ -684,6 +688,8 @@ module tb_lsu;
   int unsigned resp_delay;
   int unsigned resp_min_delay;
   bit dmem_stall;
+  bit resp_hold;
+  bit resp_eager;
   bit wb_stall;
   bit wb_always;
 
@@ -769,7 +775,7 @@ module tb_lsu;
             break;
           end
         end
-        if (pick >= 0 && $urandom_range(3) != 0) begin
+        if (pick >= 0 && !resp_hold && (resp_eager || $urandom_range(3) != 0)) begin
           dmem.resp_valid <= 1'b1;
           dmem.resp_tag <= responses[pick].tag;
           dmem.resp_mask <= responses[pick].mask;
@@ -1044,6 +1050,8 @@ module tb_lsu;
     rst_n = 1'b0;
     hold_issue = 0;
     dmem_stall = 0;
+    resp_hold = 0;
+    resp_eager = 0;
     wb_stall = 0;
     wb_always = 0;
     kill_on_fault = 0;
@@ -1374,6 +1382,39 @@ module tb_lsu;
       add(LSU_LW, 2, '1, unit_stride(2048));
     end
     drain("fault causes");
+
+    // Bus errors of eight lines, answered back to back while address-check faults of
+    // the other CTA hold the fault port in every cycle of the large build
+    bus_lanes.delete();
+    bus_waits = 0;
+    resp_hold = 1;
+    begin
+      warp_data_t a;
+      for (int l = 0; l < THREADS; l++) a[l] = GLOBAL_BASE + 128 * (64 + l / 4) + 4 * l;
+      add(LSU_LW, 5, '1, a);
+      recs[new_key].bus_err = 1;
+    end
+    while (exp_reqs.size() != 0 || responses.size() != 8) @(posedge clk);
+    wb_always = 1;
+    hold_issue = 1;
+    for (int k = 0; k < 24; k++) begin
+      warp_data_t a;
+      a = unit_stride(2048);
+      a[3] = a[3] + 2;
+      add(LSU_SW, k % 4, '1, a);
+    end
+    @(posedge clk);
+    hold_issue = 0;
+    while (!(fault.valid && fault.cause != FAULT_BUS)) @(posedge clk);
+    resp_eager = 1;
+    resp_hold = 0;
+    drain("bus errors under check faults");
+    expect_bus_lanes("bus errors under check faults", '{0, 4, 8, 12, 16, 20, 24, 28});
+    $display("bus errors under check faults: %0d cycles with a failing response behind a held bus error",
+             bus_waits);
+    if (bus_waits == 0) fail("no failing response met a bus error held back by a check fault");
+    resp_eager = 0;
+    wb_always = 0;
 
     // A fault on the 20th instruction of a stream: nothing younger of its CTA takes effect
     kill_on_fault = 1;

@@ -478,6 +478,15 @@ module aby_sched_formal
     issue_from_active: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
       !u_sched.picked[w] || (u_sched.pool[w] == ACTIVE && !u_sched.demoting[w]));
 
+    // No issue from a flush request to flush_done, and no request while work
+    // of the warp is between issue and W
+    issue_not_flushing: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
+      !u_sched.picked[w] || !u_sched.flush_busy[w]);
+
+    flush_request_idle: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)
+      !(u_sched.flush_next && u_sched.flush_pick == warp_t'(w))
+      || (u_sched.short_idle[w] && !u_sched.picked[w]));
+
     // A warp at a barrier is demoted for its own fence or long-latency head,
     // for a pending warp that finds the pool full, or when forced out
     barrier_demotion_has_demand: `ABY_POOL_FACT property (@(posedge clk) disable iff (!rst_n)

@@ -144,9 +144,13 @@ module aby_sched
       illegal_head[w] = is_active[w] && !demoting[w] && head_known[w] && !csr_pending[w]
                       && ibuf.head[w].illegal && !ctx.warp_killed[w] && !stopped[w]
                       && !halting;
-      issue_open[w] = is_active[w] && !demoting[w] && ibuf.head_valid[w] && !ctrl_pending[w]
-                    && !ibuf.head[w].illegal && !csr_pending[w] && !fence_pending[w]
-                    && !ctx.warp_killed[w] && !stopped[w] && !halting
+      // A warp sits out from its flush request to flush_done, whatever asked
+      // for the flush. W leaves out the slot being flushed, so a result issued
+      // in that time would reach the MRF ahead of the older value that the
+      // walker writes back behind it.
+      issue_open[w] = is_active[w] && !demoting[w] && !flush_busy[w] && ibuf.head_valid[w]
+                    && !ctrl_pending[w] && !ibuf.head[w].illegal && !csr_pending[w]
+                    && !fence_pending[w] && !ctx.warp_killed[w] && !stopped[w] && !halting
                     && (!ibuf.head[w].is_csr || inflight[w] == '0);
       // Behind an unchecked memory instruction only a few integer, FP and
       // divide instructions issue. The load-store unit can refuse M for
@@ -621,8 +625,8 @@ module aby_sched
 
     // Demoting warps without a slot go straight back to pending
     for (int w = 0; w < WARPS; w++) begin
-      if (is_active[w] && !has_slot[w]
-          && ((demoting[w] && short_idle[w]) || halt_state == HALT_FLUSH)) begin
+      if (is_active[w] && !has_slot[w] && short_idle[w]
+          && (demoting[w] || halt_state == HALT_FLUSH)) begin
         pool_next[w] = POOL_PENDING;
         demoting_next[w] = 1'b0;
       end

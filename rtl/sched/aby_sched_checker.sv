@@ -52,6 +52,8 @@ module aby_sched_checker
     input logic                                        promote_valid,
     input warp_t                                       promote_warp,
     input logic      [         WARPS-1:0]              warp_flushing,
+    input logic                                        flush_next,
+    input warp_t                                       flush_pick,
     input logic      [         WARPS-1:0]              exit_hit,
     input logic      [         WARPS-1:0]              kill_hit,
     input logic                                        halt_flush,
@@ -369,6 +371,24 @@ module aby_sched_checker
     else $error("sched: warp %0d took new work while demoting", w);
   end
 
+  // Slot flushes against issue. A warp issues nothing from its flush request
+  // to flush_done, whether the request is still in the scheduler, held by the
+  // RFC or being walked, and its flush is requested only when none of its
+  // work is between issue and W.
+  for (genvar w = 0; w < WARPS; w++) begin : g_flush
+    assert property (@(posedge clk) disable iff (!rst_n) picked[w] |-> !warp_flushing[w])
+    else $error("sched: warp %0d issues while its slot flush is requested or running", w);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      picked[w] && has_slot[w] |-> !slot_flushing[slot_of[w]]
+                                   && !(flush_valid && flush_slot == slot_of[w]))
+    else $error("sched: warp %0d issues while the RFC holds or walks the flush of its slot", w);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+      flush_next && flush_pick == warp_t'(w) |-> model_idle[w] && !picked[w])
+    else $error("sched: flush of warp %0d requested with work between issue and W", w);
+  end
+
   // Cover points
   logic fault_at_barrier;
   logic starving_pick;
@@ -562,6 +582,8 @@ bind aby_sched aby_sched_checker #(
     .promote_valid(promote_valid),
     .promote_warp(promote_warp),
     .warp_flushing(flush_busy),
+    .flush_next  (flush_next),
+    .flush_pick  (flush_pick),
     .exit_hit    (exit_hit),
     .kill_hit    (kill_hit),
     .halt_flush  (halt_state == HALT_FLUSH),

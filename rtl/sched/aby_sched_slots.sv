@@ -45,7 +45,8 @@ module aby_sched_slots
     end
   end
 
-  // Slot flushes: demotion and halt write back, exit and kill drop
+  // Slot flushes: demotion and halt write back, exit and kill drop. Every
+  // cause of a flush already keeps the warp from issue in its request cycle.
   logic [WARPS-1:0] flush_request;
   logic             flush_drop_q;
 

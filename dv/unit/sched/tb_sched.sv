@@ -169,6 +169,12 @@ module tb_sched;
   int                     stat_fp_only;
   logic                   slow_checks;
   int                     stat_halts;
+  logic                   withdraw_mode;
+  int                     withdraw_round;
+  int                     withdraw_gap;
+  int                     withdraw_from;
+  int                     stat_withdraw_drain;
+  int                     stat_withdraw_flush;
   int                     stat_dual;
   int                     stat_ends;
   int                     stat_bar_demotions;
@@ -682,7 +688,8 @@ module tb_sched;
           for (int other = 0; other < ISSUE_W; other++) begin
             if (other != s && issue.valid[other] && int'(issue.inst[other].warp) == w) held = 1'b1;
           end
-          if (tstate[w] == T_RUN && ibuf.active[w] && !dut.demoting[w] && head_present[w]
+          if (tstate[w] == T_RUN && ibuf.active[w] && !dut.demoting[w] && !dut.flush_busy[w]
+              && head_present[w]
               && !head_uop[w].illegal && (uses_of(
                   head_uop[w]
               ) & busy[w]) == '0 && !ctrl_wait[w]
@@ -752,6 +759,11 @@ module tb_sched;
         end
         if (uop.illegal) fail($sformatf("warp %0d issued an illegal instruction", w));
         if (halt_on && halt_seen) fail("issue while halted");
+        if (warp_slot[w] >= 0 && (slot_flushing[warp_slot[w]]
+                                  || (slot.flush_valid && int'(slot.flush_slot) == warp_slot[w])))
+        begin
+          fail($sformatf("warp %0d issued while slot %0d is flushed", w, warp_slot[w]));
+        end
         if (ISSUE_W > 1 && (uop.unit == UNIT_FPU) != (s == 1)) begin
           fail($sformatf("slot %0d took a unit %0d instruction", s, uop.unit));
         end
@@ -1239,6 +1251,7 @@ module tb_sched;
         kill_request = $urandom_range(0, CTAS - 1);
       end
       if (now == halt_at) halt_on = 1'b1;
+      if (withdraw_mode) drive_withdrawal();
       if (halt_seen && $urandom_range(0, 199) == 0) begin
         halt_on   = 1'b0;
         halt_seen = 1'b0;
@@ -1263,6 +1276,36 @@ module tb_sched;
     $display("phase %s done at cycle %0d: issued %0d, demotions %0d, slot assigns %0d, flushes %0d",
              name, now, stat_issued, stat_demotions, stat_promotions, stat_flushes);
     check_count_idle(name);
+  endtask
+
+  // Halt requests withdrawn at swept offsets. Even sweeps count the offset
+  // from the request and so fall in the drain, odd sweeps count it from the
+  // first cycle of the halt flush. A few requests come back at once.
+  localparam int unsigned WITHDRAW_OFFSETS = 12;
+  localparam int unsigned HALT_DRAIN_STATE = 1;
+  localparam int unsigned HALT_FLUSH_STATE = 2;
+
+  task automatic drive_withdrawal();
+    int offset;
+    offset = withdraw_round % WITHDRAW_OFFSETS;
+    if (!halt_on) begin
+      if (withdraw_gap > 0) begin
+        withdraw_gap--;
+      end else begin
+        halt_on = 1'b1;
+        withdraw_from = (withdraw_round / WITHDRAW_OFFSETS) % 2 == 0 ? now : -1;
+      end
+      return;
+    end
+    if (withdraw_from < 0 && 32'(dut.halt_state) == HALT_FLUSH_STATE) withdraw_from = now;
+    if (withdraw_from >= 0 && now - withdraw_from >= offset) begin
+      if (32'(dut.halt_state) == HALT_DRAIN_STATE) stat_withdraw_drain++;
+      if (32'(dut.halt_state) == HALT_FLUSH_STATE && dut.flush_busy != '0) stat_withdraw_flush++;
+      halt_on = 1'b0;
+      halt_seen = 1'b0;
+      withdraw_round++;
+      withdraw_gap = $urandom_range(0, 3) == 0 ? $urandom_range(0, 2) : $urandom_range(20, 150);
+    end
   endtask
 
   // Design review S1: the pool is full of warps spinning on shared memory
@@ -1434,6 +1477,12 @@ module tb_sched;
     stat_fp_only = 0;
     slow_checks = 1'b0;
     stat_halts = 0;
+    withdraw_mode = 1'b0;
+    withdraw_round = 0;
+    withdraw_gap = 0;
+    withdraw_from = -1;
+    stat_withdraw_drain = 0;
+    stat_withdraw_flush = 0;
     stat_dual = 0;
     stat_ends = 0;
     for (int w = 0; w < n_warps; w++) begin
@@ -1521,6 +1570,22 @@ module tb_sched;
     run_phase("limit2", 2, 1'b0, CTAS, WARPS_PER_CTA, 1'b0, 1'b0);
     run_phase("all", WARPS, 1'b0, 2 * CTAS, WARPS_PER_CTA, 1'b0, 1'b0);
     run_phase("bypass", int'(aby_cfg_pkg::ACTIVE_DEFAULT), 1'b1, CTAS, WARPS_PER_CTA, 1'b0, 1'b0);
+
+    // CTRL.HALT set and withdrawn before the halt completes, over the drain
+    // and the flush, with demotions, exits and kills going on
+    withdraw_mode = 1'b1;
+    run_phase("withdraw", int'(aby_cfg_pkg::ACTIVE_DEFAULT), 1'b0, 2 * CTAS, WARPS_PER_CTA, 1'b0,
+              1'b1);
+    run_phase("withdraw_limit2", 2, 1'b0, 2 * CTAS, WARPS_PER_CTA, 1'b0, 1'b0);
+    withdraw_mode = 1'b0;
+    $display("halt withdrawals %0d, %0d in the drain, %0d during a slot flush", withdraw_round,
+             stat_withdraw_drain, stat_withdraw_flush);
+    if (withdraw_round < 2 * 2 * WITHDRAW_OFFSETS) begin
+      fail($sformatf("only %0d halt withdrawals, fewer than two sweeps of each kind",
+                     withdraw_round));
+    end
+    if (stat_withdraw_drain == 0) fail("no halt was withdrawn in the drain");
+    if (stat_withdraw_flush == 0) fail("no halt was withdrawn during a slot flush");
     run_spin_phase();
     run_fair_phase();
 

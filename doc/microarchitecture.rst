@@ -610,6 +610,11 @@ behind it can flush as soon as the shared load has written back, without
 waiting for the global load. Its data goes to the MRF write queue, or
 through W to the slot the warp holds when the data arrives.
 
+From the flush request to ``flush_done`` the warp issues nothing, whatever the
+flush is for (a demotion, a debug halt, an exit or a kill), because W leaves
+out the slot being walked. A debug halt withdrawn during the flush therefore
+leaves the warp to finish its walk and go to pending.
+
 Because ``done_long`` can come a cycle after ``done``, the scheduler adds a
 load-store completion of the previous cycle back into the difference
 (``lsu_done_q``), so the difference never falls below the real count. When

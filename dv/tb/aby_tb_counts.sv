@@ -29,6 +29,7 @@ module aby_tb_counts
   // to pending while a halt drains, and to exiting on an exit or a kill
   logic [WARPS-1:0] active_q;
   logic [WARPS-1:0] ending_q;
+  logic [WARPS-1:0] halt_caught_q;
   longint left_active;
   longint left_halting;
   longint left_ending;
@@ -48,6 +49,7 @@ module aby_tb_counts
       l1_stores <= 0;
       active_q <= '0;
       ending_q <= '0;
+      halt_caught_q <= '0;
       left_active <= 0;
       left_halting <= 0;
       left_ending <= 0;
@@ -102,21 +104,29 @@ module aby_tb_counts
       count[CNT_L1_HITS] <= l1_requests - count[CNT_L1_MISSES];
 
       // pool exits
+      // A halt request withdrawn while its flush runs may still move a warp to pending after
+      // halt_req has fallen. A warp active under a request counts as halted until it issues.
       begin
         int to_pending;
         int to_halt;
         int to_end;
+        logic [WARPS-1:0] issued;
         to_pending = 0;
         to_halt = 0;
         to_end = 0;
+        issued = '0;
+        for (int i = 0; i < ISSUE_W; i++)
+          if (issue.valid[i] && issue.ready[i]) issued[issue.inst[i].warp] = 1'b1;
         for (int w = 0; w < WARPS; w++) begin
           ending_q[w] <= (simt.exit_valid && simt.exit_warp == warp_t'(w)) ||
                          (ctx.kill_valid && ctx.warp_cta[w] == ctx.kill_cta);
           if (active_q[w] && !ibuf.active[w]) begin
             if (ending_q[w]) to_end++;
-            else if (ctx.halt_req) to_halt++;
+            else if (ctx.halt_req || halt_caught_q[w]) to_halt++;
             else to_pending++;
           end
+          if (ctx.halt_req && ibuf.active[w]) halt_caught_q[w] <= 1'b1;
+          else if (issued[w] || !ibuf.active[w]) halt_caught_q[w] <= 1'b0;
         end
         active_q <= ibuf.active;
         left_active <= left_active + to_pending;

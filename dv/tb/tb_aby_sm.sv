@@ -152,6 +152,45 @@ module tb_aby_sm;
     $display("debug: %0d halts done", halts);
   endtask
 
+  // Host write handshakes, for the withdrawal log
+  longint launch_cycle;
+  longint ctrl_cycle;
+  always_ff @(posedge clk) begin
+    if (s_awvalid && s_awready && s_awaddr == REG_K_LAUNCH) launch_cycle <= cycle;
+    if (s_awvalid && s_awready && s_awaddr == REG_CTRL) ctrl_cycle <= cycle;
+  end
+
+  // Halt requests withdrawn before the SM reports HALTED. The n-th request is aimed at
+  // first + n x step cycles after the last launch handshake, and the host waits
+  // after_min + (n mod span) cycles from its response before writing CTRL.HALT = 0.
+  task automatic withdrawn_halts(input int count, input int first, input int step,
+                                 input int after_min, input int after_max);
+    int before_halted;
+    before_halted = 0;
+    for (int n = 0; n < count; n++) begin
+      int after;
+      longint set_cycle;
+      logic [31:0] status;
+      after = after_min + n % (after_max - after_min + 1);
+      while (cycle + 1 < launch_cycle + longint'(first) + longint'(n) * longint'(step))
+        @(posedge clk);
+      u_host.write_ok(REG_CTRL, 1);
+      set_cycle = ctrl_cycle;
+      repeat (after) @(posedge clk);
+      u_host.write_ok(REG_CTRL, 0);
+
+      // IRQ_STATUS.HALTED tells whether the drain ended before the withdrawal
+      u_host.read_ok(REG_IRQ_STATUS, status);
+      if (status[2]) u_host.write_ok(REG_IRQ_STATUS, 32'h4);
+      else before_halted++;
+      $display("debug: withdrawal %0d set at cycle %0d (launch + %0d), withdrawn at cycle %0d (set + %0d), %s",
+               n, set_cycle, set_cycle - launch_cycle, ctrl_cycle, ctrl_cycle - set_cycle,
+               status[2] ? "after HALTED" : "before HALTED");
+    end
+    $display("debug: %0d withdrawals, %0d of them before HALTED", count, before_halted);
+    if (count > 0 && before_halted == 0) tb_error("no halt request was withdrawn before HALTED");
+  endtask
+
   // Load data that hits in the L1 while its warp holds an RFC slot is written to the RFC, so
   // only a miss may write the MRF, once. A case that asks for this check must load one line
   // per instruction, because a load split over two lines writes the MRF once per line.
@@ -183,6 +222,12 @@ module tb_aby_sm;
     int halts;
     int halt_at;
     int halt_every;
+    int withdraws;
+    int withdraw_at;
+    int withdraw_step;
+    int withdraw_after_min;
+    int withdraw_after_max;
+    string withdraw_after;
     int load_hits_min;
     logic [31:0] value;
     logic [31:0] fault_pc;
@@ -202,6 +247,19 @@ module tb_aby_sm;
     void'($value$plusargs("halts=%d", halts));
     void'($value$plusargs("halt_at=%d", halt_at));
     void'($value$plusargs("halt_every=%d", halt_every));
+    withdraws = 0;
+    withdraw_at = 40;
+    withdraw_step = 40;
+    withdraw_after_min = 0;
+    withdraw_after_max = 5;
+    void'($value$plusargs("withdraws=%d", withdraws));
+    void'($value$plusargs("withdraw_at=%d", withdraw_at));
+    void'($value$plusargs("withdraw_step=%d", withdraw_step));
+    if ($value$plusargs("withdraw_after=%s", withdraw_after) &&
+        $sscanf(withdraw_after, "%d:%d", withdraw_after_min, withdraw_after_max) != 2)
+      $fatal(1, "+withdraw_after=%s is not LOW:HIGH", withdraw_after);
+    if (withdraw_after_min < 0 || withdraw_after_max < withdraw_after_min)
+      $fatal(1, "+withdraw_after=%0d:%0d is not a range", withdraw_after_min, withdraw_after_max);
     void'($urandom(seed));
     if (!$value$plusargs("case=%s", cfg) || !$value$plusargs("elf=%s", elf))
       $fatal(1, "usage: +case=<cfg> +elf=<program>");
@@ -234,6 +292,8 @@ module tb_aby_sm;
     if (rfc_bypass > 0) u_host.write_ok(REG_CONFIG, 1);
     u_host.write_ok(REG_IRQ_ENABLE, 32'hF);
     launch_all(launches, accepted);
+    if (withdraws > 0) withdrawn_halts(withdraws, withdraw_at, withdraw_step, withdraw_after_min,
+                                       withdraw_after_max);
     if (halts > 0) debug_halts(halts, halt_at, halt_every, $test$plusargs("halt_on_kill"));
     wait_idle(0);
 

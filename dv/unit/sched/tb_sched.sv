@@ -1280,7 +1280,8 @@ module tb_sched;
 
   // Halt requests withdrawn at swept offsets. Even sweeps count the offset
   // from the request and so fall in the drain, odd sweeps count it from the
-  // first cycle of the halt flush. A few requests come back at once.
+  // first cycle of the halt flush. About one request in four is set again
+  // within two cycles of its withdrawal.
   localparam int unsigned WITHDRAW_OFFSETS = 12;
   localparam int unsigned HALT_DRAIN_STATE = 1;
   localparam int unsigned HALT_FLUSH_STATE = 2;

@@ -136,7 +136,7 @@ give the per-kernel, probe, unit throughput and gate-level tables.
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare and convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` | 96616f5 |
 | `aby_rfc`, large build, worst setup slack at 2,500 ps with the unit port budgets | -773.2 ps (805,600 cells, 81,489 flops, 0 macros), 16.4 cells a stored bit with 7 read and 4 write ports | `make synth SYN_SMALL= SYN_LARGE=aby_rfc` | this tree |
 | `aby_mrf`, same | -351.8 ps (970,858 cells, 51,256 flops, 128 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_mrf` | this tree |
-| `aby_sched`, same | +17.8 ps (175,758 cells, 19,361 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_sched` | fb00a97, whose scheduler this tree keeps |
+| `aby_sched`, same | +17.8 ps (175,763 cells, 19,361 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_sched` | this tree |
 | `aby_ctrl`, same | +17.1 ps (69,487 cells, 7,604 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_ctrl` | fb00a97, whose control unit this tree keeps |
 | `aby_alu`, same | +17.7 ps (322,597 cells, 7,765 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_alu` | 236426a, whose integer lanes this tree keeps |
 | `aby_div`, same | +17.1 ps (54,717 cells, 5,898 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_div` | 81d9ed1, whose divider this tree keeps |

@@ -104,8 +104,6 @@ module aby_tb_counts
       count[CNT_L1_HITS] <= l1_requests - count[CNT_L1_MISSES];
 
       // pool exits
-      // A halt request withdrawn while its flush runs may still move a warp to pending after
-      // halt_req has fallen. A warp active under a request counts as halted until it issues.
       begin
         int to_pending;
         int to_halt;
@@ -125,6 +123,8 @@ module aby_tb_counts
             else if (ctx.halt_req || halt_caught_q[w]) to_halt++;
             else to_pending++;
           end
+          // The flush of a withdrawn halt request can move a warp to pending after halt_req
+          // has fallen, so a warp active under a request counts as halted until it issues.
           if (ctx.halt_req && ibuf.active[w]) halt_caught_q[w] <= 1'b1;
           else if (issued[w] || !ibuf.active[w]) halt_caught_q[w] <= 1'b0;
         end

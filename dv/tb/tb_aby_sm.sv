@@ -160,9 +160,7 @@ module tb_aby_sm;
     if (s_awvalid && s_awready && s_awaddr == REG_CTRL) ctrl_cycle <= cycle;
   end
 
-  // Halt requests withdrawn before the SM reports HALTED. The n-th request is aimed at
-  // first + n x step cycles after the last launch handshake, and the host waits
-  // after_min + (n mod span) cycles from its response before writing CTRL.HALT = 0.
+  // Halt requests withdrawn without waiting for HALTED
   task automatic withdrawn_halts(input int count, input int first, input int step,
                                  input int after_min, input int after_max);
     int before_halted;
@@ -171,6 +169,7 @@ module tb_aby_sm;
       int after;
       longint set_cycle;
       logic [31:0] status;
+      string order;
       after = after_min + n % (after_max - after_min + 1);
       while (cycle + 1 < launch_cycle + longint'(first) + longint'(n) * longint'(step))
         @(posedge clk);
@@ -181,11 +180,15 @@ module tb_aby_sm;
 
       // IRQ_STATUS.HALTED tells whether the drain ended before the withdrawal
       u_host.read_ok(REG_IRQ_STATUS, status);
-      if (status[2]) u_host.write_ok(REG_IRQ_STATUS, 32'h4);
-      else before_halted++;
-      $display("debug: withdrawal %0d set at cycle %0d (launch + %0d), withdrawn at cycle %0d (set + %0d), %s",
-               n, set_cycle, set_cycle - launch_cycle, ctrl_cycle, ctrl_cycle - set_cycle,
-               status[2] ? "after HALTED" : "before HALTED");
+      if (status[2]) begin
+        u_host.write_ok(REG_IRQ_STATUS, 32'h4);
+        order = "after";
+      end else begin
+        before_halted++;
+        order = "before";
+      end
+      $display("debug: withdrawal %0d set at cycle %0d (launch + %0d), withdrawn at cycle %0d (set + %0d), %s HALTED",
+               n, set_cycle, set_cycle - launch_cycle, ctrl_cycle, ctrl_cycle - set_cycle, order);
     end
     $display("debug: %0d withdrawals, %0d of them before HALTED", count, before_halted);
     if (count > 0 && before_halted == 0) tb_error("no halt request was withdrawn before HALTED");

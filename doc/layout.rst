@@ -166,6 +166,39 @@ smallest unit of the small build (``aby_div``, 33,966 cells, about 12 GB by
 the rate above) fits. Every unit is therefore laid out in ``layout`` where
 that fits and in ``narrow`` otherwise.
 
+Sign-off
+--------
+
+``make pnr`` ends with ``make pnr-table``, which prints the run's figures
+followed by a sign-off table, and both fail unless every criterion below is
+met. A figure that is missing counts as a miss, and so does a run that
+stopped before the end of its finish stage. Each miss gets its own FAIL line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - criterion
+     - limit
+     - read from
+   * - setup WNS at WC
+     - 0 ps or more
+     - ``6_corners.rpt``, written by ``syn/pnr_corners.tcl`` after the final report
+   * - hold WNS at BC
+     - 0 ps or more
+     - ``6_corners.rpt``
+   * - DRC violations after detailed routing
+     - 0
+     - the router's ``detailedroute__route__drc_errors`` metric
+   * - unrouted nets
+     - 0
+     - ``syn/pnr_unrouted.tcl`` on ``6_final.odb``
+
+The router publishes no count of unrouted nets, and the flow's own check
+after detailed routing only answers yes or no. We count them on the final
+database by the same rule (a signal net with two or more pins and no wire),
+and a count that disagrees with that check fails the table. A slack that the
+corner report rounds to -0.0 ps is negative and misses.
+
 Results
 -------
 

@@ -74,8 +74,10 @@ export TNS_END_PERCENT  = 100
 export HOLD_SLACK_MARGIN  ?= 20
 export SETUP_SLACK_MARGIN ?= 0
 
-# Detailed routing stops after 24 passes instead of the flow's 64, so a run
-# that does not converge still ends and reports its violations
+# Detailed routing stops after 24 passes instead of the flow's 64. A run that
+# reaches the cap ends with its violations counted and fails sign-off. We keep
+# the cap because the units converge within a few passes at this density, and
+# the other 40 would only lengthen a run that fails anyway.
 export DETAILED_ROUTE_END_ITERATION ?= 24
 
 # Slow-corner setup and fast-corner hold figures for syn/pnr_table.py

@@ -68,12 +68,18 @@ note "pnr $top ($build): limits $time_limit s, $memory_limit_gb GB"
 guarded synth "$root/syn/synth.sh" "$work" "$build" "$top" || exit 1
 
 # Then the flow's own stages on the synthesized netlist, one target at a time
+stopped=0
 for stage in $stages; do
   guarded "$stage" make -C "$run_dir" -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$root/syn/config.mk" \
     BUILD="$build" SYN_TOP="$top" WORK_HOME="$run_dir" NUM_CORES="${NUM_CORES:-4}" \
     SCRIPTS_DIR="$run_dir/flow_scripts" "$stage" >>"$run_dir/pnr.log" 2>&1 ||
-    { tail -n 20 "$run_dir/pnr.log"; exit 1; }
+    { tail -n 20 "$run_dir/pnr.log"; stopped=1; break; }
 done
 
+# The table and its sign-off decide the exit status, and a stopped run also
+# gets the figures it reached
 python3 "$root/syn/pnr_table.py" "$run_dir/reports/asap7/${build}_$top/base" \
-  "$run_dir/logs/asap7/${build}_$top/base" "$status_file" | tee "$run_dir/pnr_table.txt"
+  "$run_dir/logs/asap7/${build}_$top/base" "$status_file" 2>&1 | tee "$run_dir/pnr_table.txt"
+table=$?
+((stopped)) && exit 1
+exit "$table"

@@ -1,9 +1,18 @@
 #!/usr/bin/env python3
-"""Table of one layout's results from the flow's reports and metrics."""
+"""Table of one layout's results and its sign-off, from the flow's reports and metrics."""
 import glob
 import json
+import math
 import os
+import pathlib
+import subprocess
 import sys
+
+UNROUTED_TCL = os.path.join(os.path.dirname(os.path.abspath(__file__)), "pnr_unrouted.tcl")
+
+
+class Missing(Exception):
+    """A figure that the run should have left and did not."""
 
 
 def load_metrics(log_dir):
@@ -23,13 +32,13 @@ def load_metrics(log_dir):
 def load_corners(report_dir):
     path = os.path.join(report_dir, "6_corners.rpt")
     if not os.path.exists(path):
-        raise SystemExit(f"FAIL pnr table: no corner report {path}")
+        raise Missing(f"no corner report {path}")
     corners = {}
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             fields = line.split()
             if len(fields) != 3:
-                raise SystemExit(f"FAIL pnr table: unparsed line in {path}: {line.strip()}")
+                raise Missing(f"unparsed line in {path}: {line.strip()}")
             corners[(fields[0], fields[1])] = float(fields[2])
     return corners
 
@@ -42,13 +51,13 @@ def load_power(report_dir):
     """
     path = os.path.join(report_dir, "6_finish.rpt")
     if not os.path.exists(path):
-        raise SystemExit(f"FAIL pnr table: no finish report {path}")
+        raise Missing(f"no finish report {path}")
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().splitlines()
     try:
         start = lines.index("finish report_power")
     except ValueError:
-        raise SystemExit(f"FAIL pnr table: no report_power section in {path}") from None
+        raise Missing(f"no report_power section in {path}") from None
     power = {}
     corner = None
     for line in lines[start + 1:]:
@@ -61,7 +70,7 @@ def load_power(report_dir):
             try:
                 power[corner] = float(fields[4])
             except (IndexError, ValueError):
-                raise SystemExit(f"FAIL pnr table: unparsed power line in {path}: {line}") from None
+                raise Missing(f"unparsed power line in {path}: {line}") from None
             corner = None
     return power
 
@@ -90,6 +99,31 @@ def load_status(path):
     return done, elapsed, peak_gb, stop
 
 
+def count_unrouted(report_dir):
+    """Unrouted nets of the final database, which sits beside the reports."""
+    parts = pathlib.Path(os.path.abspath(report_dir)).parts
+    if "reports" not in parts:
+        raise Missing(f"no results folder beside {report_dir}")
+    index = len(parts) - 1 - parts[::-1].index("reports")
+    database = pathlib.Path(*parts[:index], "results", *parts[index + 1:], "6_final.odb")
+    if not database.exists():
+        raise Missing(f"no routed database {database}")
+
+    openroad = os.environ.get("OPENROAD_EXE", "openroad")
+    try:
+        result = subprocess.run(
+            [openroad, "-exit", "-no_init", "-no_splash", UNROUTED_TCL],
+            env=dict(os.environ, ABY_ROUTED_DB=str(database)),
+            capture_output=True, text=True, timeout=1800, check=False)
+    except (OSError, subprocess.TimeoutExpired) as error:
+        raise Missing(f"{openroad} did not count the unrouted nets ({error})") from None
+    counts = [line.split() for line in result.stdout.splitlines() if line.startswith("unrouted_nets ")]
+    if result.returncode != 0 or len(counts) != 1 or len(counts[0]) != 2 or not counts[0][1].isdigit():
+        tail = " | ".join((result.stdout + result.stderr).strip().splitlines()[-3:])
+        raise Missing(f"no count of unrouted nets from {database} (exit {result.returncode}: {tail})")
+    return int(counts[0][1])
+
+
 # Metrics prefix of each stage that reports the design's timing and size
 STAGE_METRICS = {
     "floorplan": "floorplan",
@@ -99,44 +133,17 @@ STAGE_METRICS = {
 }
 
 
-def print_rows(rows):
-    width = max(len(name) for name, _ in rows)
-    print(f"| {'result':<{width}} | figure |")
-    print(f"|{'-' * (width + 2)}|--------|")
-    for name, value in rows:
-        print(f"| {name:<{width}} | {value} |")
+def print_table(header, rows):
+    widths = [max(len(str(row[column])) for row in [header] + rows) for column in range(len(header))]
+    print("| " + " | ".join(f"{cell:<{width}}" for cell, width in zip(header, widths)) + " |")
+    print("|" + "|".join("-" * (width + 2) for width in widths) + "|")
+    for row in rows:
+        print("| " + " | ".join(f"{str(cell):<{width}}" for cell, width in zip(row, widths)) + " |")
 
 
-def reached_rows(metrics, done, elapsed, peak_gb, stop):
-    """Figures of a run that ended before its finish stage, after its last timed stage.
-
-    They come from the flow's metrics, because the corner report is written
-    only by the finish stage.
-    """
-    timed = [stage for stage in done if stage in STAGE_METRICS]
-    if not timed:
-        raise SystemExit("FAIL pnr table: the run reached no stage with metrics")
-    stage = timed[-1]
-    prefix = STAGE_METRICS[stage]
-
-    def metric(name):
-        key = f"{prefix}__{name}"
-        if key not in metrics:
-            raise SystemExit(f"FAIL pnr table: the flow reported no {key}")
-        return metrics[key]
-
-    return [
-        ("last stage done", stage),
-        ("stopped", stop if stop else "no stop recorded"),
-        ("area (um^2)", f"{metric('design__instance__area'):.1f}"),
-        ("utilization", f"{100 * metric('design__instance__utilization'):.1f}%"),
-        ("standard cells", f"{metric('design__instance__count__stdcell')}"),
-        ("setup WNS (ps)", f"{metric('timing__setup__ws'):.1f}"),
-        ("setup TNS (ps)", f"{metric('timing__setup__tns'):.1f}"),
-        ("hold WNS (ps)", f"{metric('timing__hold__ws'):.1f}"),
-        ("run time (s)", f"{elapsed:,}"),
-        ("peak memory (GB)", f"{peak_gb:.1f}"),
-    ]
+def is_negative(value):
+    # A slack that the report rounded to -0.0 was still negative
+    return math.copysign(1.0, value) < 0
 
 
 def main():
@@ -146,46 +153,114 @@ def main():
     report_dir, log_dir = sys.argv[1:3]
     metrics = load_metrics(log_dir)
     status = load_status(sys.argv[3]) if len(sys.argv) == 4 else None
+    done = status[0] if status is not None else None
+    finished = done is None or "finish" in done
+    routed = done is None or "route" in done
 
-    # A run that ended early gets its figures so far, and still fails
-    if status is not None and "finish" not in status[0]:
-        print_rows(reached_rows(metrics, *status))
-        print("FAIL pnr table: the run did not reach the end of its finish stage", file=sys.stderr)
-        return 1
+    failures = []
+    rows = []
 
-    corners = load_corners(report_dir)
+    def add(name, read, form="{}"):
+        try:
+            value = read()
+        except Missing as error:
+            failures.append(f"FAIL pnr table: {error}")
+            rows.append((name, "missing"))
+            return None
+        rows.append((name, form.format(value)))
+        return value
 
     def metric(name):
         if name not in metrics:
-            raise SystemExit(f"FAIL pnr table: the flow reported no {name}")
+            raise Missing(f"the flow reported no {name}")
         return metrics[name]
 
+    def count(name):
+        value = metric(name)
+        if not isinstance(value, int) or isinstance(value, bool) or value < 0:
+            raise Missing(f"{name} is not a count ({value!r})")
+        return value
+
     def corner(name, scene):
+        corners = load_corners(report_dir)
         if (name, scene) not in corners:
-            raise SystemExit(f"FAIL pnr table: no {name} at {scene} in 6_corners.rpt")
+            raise Missing(f"no {name} at {scene} in 6_corners.rpt")
         return corners[(name, scene)]
 
-    rows = [
-        ("area (um^2)", f"{metric('finish__design__instance__area'):.1f}"),
-        ("utilization", f"{100 * metric('finish__design__instance__utilization'):.1f}%"),
-        ("standard cells", f"{metric('finish__design__instance__count__stdcell')}"),
-        ("macros", f"{metric('finish__design__instance__count__macros')}"),
-        ("setup WNS at WC (ps)", f"{corner('setup_wns', 'WC'):.1f}"),
-        ("setup TNS at WC (ps)", f"{corner('setup_tns', 'WC'):.1f}"),
-        ("hold WNS at BC (ps)", f"{corner('hold_wns', 'BC'):.1f}"),
-        ("hold TNS at BC (ps)", f"{corner('hold_tns', 'BC'):.1f}"),
-        ("DRC violations after routing", f"{metric('detailedroute__route__drc_errors')}"),
-    ]
-    power = load_power(report_dir)
-    for scene in ("WC", "BC"):
-        if scene not in power:
-            raise SystemExit(f"FAIL pnr table: no total power at {scene} in 6_finish.rpt")
-        rows.append((f"power at {scene} (mW)", f"{1000 * power[scene]:.2f}"))
+    def power(scene):
+        totals = load_power(report_dir)
+        if scene not in totals:
+            raise Missing(f"no total power at {scene} in 6_finish.rpt")
+        return 1000 * totals[scene]
+
+    def not_reached(stage):
+        raise Missing(f"the run did not reach the end of its {stage} stage")
+
+    # Figures of a finished run, or those of the last timed stage before a stop.
+    # The corner report and the final database exist only after the finish stage.
+    if finished:
+        add("area (um^2)", lambda: metric("finish__design__instance__area"), "{:.1f}")
+        add("utilization", lambda: 100 * metric("finish__design__instance__utilization"), "{:.1f}%")
+        add("standard cells", lambda: metric("finish__design__instance__count__stdcell"))
+        add("macros", lambda: metric("finish__design__instance__count__macros"))
+        setup = add("setup WNS at WC (ps)", lambda: corner("setup_wns", "WC"), "{:.1f}")
+        add("setup TNS at WC (ps)", lambda: corner("setup_tns", "WC"), "{:.1f}")
+        hold = add("hold WNS at BC (ps)", lambda: corner("hold_wns", "BC"), "{:.1f}")
+        add("hold TNS at BC (ps)", lambda: corner("hold_tns", "BC"), "{:.1f}")
+        drc = add("DRC violations after routing", lambda: count("detailedroute__route__drc_errors"))
+        unrouted = add("unrouted nets", lambda: count_unrouted(report_dir))
+        for scene in ("WC", "BC"):
+            add(f"power at {scene} (mW)", lambda scene=scene: power(scene), "{:.2f}")
+    else:
+        timed = [stage for stage in done if stage in STAGE_METRICS]
+        if not timed:
+            raise SystemExit("FAIL pnr table: the run reached no stage with metrics")
+        prefix = STAGE_METRICS[timed[-1]]
+        rows.append(("last stage done", done[-1]))
+        rows.append(("stopped", status[3] if status[3] else "no stop recorded"))
+        add(f"area after {timed[-1]} (um^2)", lambda: metric(f"{prefix}__design__instance__area"), "{:.1f}")
+        add("utilization", lambda: 100 * metric(f"{prefix}__design__instance__utilization"), "{:.1f}%")
+        add("standard cells", lambda: metric(f"{prefix}__design__instance__count__stdcell"))
+        add(f"setup WNS after {timed[-1]} (ps)", lambda: metric(f"{prefix}__timing__setup__ws"), "{:.1f}")
+        add(f"setup TNS after {timed[-1]} (ps)", lambda: metric(f"{prefix}__timing__setup__tns"), "{:.1f}")
+        add(f"hold WNS after {timed[-1]} (ps)", lambda: metric(f"{prefix}__timing__hold__ws"), "{:.1f}")
+        failures.append("FAIL pnr table: the run did not reach the end of its finish stage")
+        setup = hold = unrouted = drc = None
+        if routed:
+            drc = add("DRC violations after routing", lambda: count("detailedroute__route__drc_errors"))
     if status is not None:
         _, elapsed, peak_gb, _ = status
         rows.append(("run time (s)", f"{elapsed:,}"))
         rows.append(("peak memory (GB)", f"{peak_gb:.1f}"))
-    print_rows(rows)
+    print_table(("result", "figure"), rows)
+
+    # Sign-off: a criterion without its figure is missed
+    criteria = [
+        ("setup WNS at WC", "0 ps or more", setup, lambda value: not is_negative(value), "{:.1f} ps"),
+        ("hold WNS at BC", "0 ps or more", hold, lambda value: not is_negative(value), "{:.1f} ps"),
+        ("DRC violations after detailed routing", "0", drc, lambda value: value == 0, "{}"),
+        ("unrouted nets", "0", unrouted, lambda value: value == 0, "{}"),
+    ]
+    signoff = []
+    for name, limit, value, meets, form in criteria:
+        if value is None:
+            signoff.append((name, limit, "none", "missed"))
+            failures.append(f"FAIL pnr sign-off: {name} has no figure")
+        elif meets(value):
+            signoff.append((name, limit, form.format(value), "met"))
+        else:
+            signoff.append((name, limit, form.format(value), "missed"))
+            failures.append(f"FAIL pnr sign-off: {name} is {form.format(value)}, against {limit}")
+    print()
+    print_table(("criterion", "limit", "figure", "sign-off"), signoff)
+
+    if failures:
+        print()
+        for line in dict.fromkeys(failures):
+            print(line)
+        return 1
+    print()
+    print("PASS pnr sign-off: every criterion met")
     return 0
 
 

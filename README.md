@@ -96,8 +96,10 @@ corner, and takes the whole small build (`PNR_BUILD=small`) and the large build'
 reduced parameters of `rtl/cfg/layout` or `rtl/cfg/narrow` (`PNR_BUILD=layout`, `narrow`),
 because no unit fits a run here at full size (Layout). Each layout run has a wall-clock and a
 memory limit (`PNR_TIME_LIMIT`, `PNR_MEMORY_GB`) and records in `pnr_status.txt` the stage it
-reached, its peak memory and what stopped it, and `make pnr-table` reads a run into one table and
-fails on a missing section. `make gate-sim` runs the small build's netlist in Icarus
+reached, its peak memory and what stopped it. `make pnr` ends with `make pnr-table`, which reads
+a run into one table with a sign-off row for each criterion. Both fail if the setup WNS at WC or
+the hold WNS at BC is negative, if detailed routing leaves a DRC violation or an unrouted net, or
+if any of these figures is missing (Layout, section Sign-off). `make gate-sim` runs the small build's netlist in Icarus
 (Verification, section Gate-level simulation).
 
 ## Measured results

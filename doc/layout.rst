@@ -202,11 +202,74 @@ corner report rounds to -0.0 ps is negative and misses.
 Results
 -------
 
-The runs below use the SDC with the virtual port clock and the per-port
-budgets. Each was made with ``PNR_MEMORY_GB=9 NUM_CORES=3 make pnr
-PNR_BUILD=<configuration> PNR_TOP=<unit>`` and read with ``make pnr-table``
-under the same settings. The run time covers synthesis through the last
-stage reached, on a machine shared with other jobs.
+The runs below were made on tree 17b2d46 with ``PNR_MEMORY_GB=9 NUM_CORES=3
+PNR_TIME_LIMIT=7200 make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`` and
+read with ``make pnr-table``. The cell count beside the configuration is the
+flow's synthesis result. The run time covers synthesis through the finish
+stage, on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - configuration (cells)
+     - area (um2)
+     - standard cells
+     - utilization
+     - setup WNS / TNS at WC (ps)
+     - hold WNS / TNS at BC (ps)
+     - DRC violations
+     - unrouted nets
+     - power WC / BC (mW)
+     - run time (s)
+     - peak memory (GB)
+     - sign-off
+   * - ``aby_alu``
+     - ``narrow`` (12,009)
+     - 1,590.6
+     - 13,951
+     - 32.7%
+     - +27.2 / 0
+     - -0.9 / -3.3
+     - 0
+     - 0
+     - 3.17 / 5.22
+     - 657
+     - 4.9
+     - missed (hold)
+   * - ``aby_simt``
+     - ``narrow`` (11,894)
+     - 1,620.1
+     - 12,720
+     - 31.4%
+     - +47.9 / 0
+     - -2.4 / -32.9
+     - 0
+     - 0
+     - 1.96 / 3.11
+     - 702
+     - 4.7
+     - missed (hold)
+
+Both units are routed with no DRC violation and no unrouted net and meet
+setup, but they miss hold at BC on registered outputs. The worst hold path of
+``aby_alu`` runs from a lane's result flop to ``wb.data[4]``, and that of
+``aby_simt`` from a flop to ``fault.pc[4]``. At BC these flops are clocked 90
+to 100 ps after the edge, against the 210 ps that the port timing expects, so
+every registered output carries over 100 ps of hold buffers. The flow repairs
+hold only up to global routing, where its metric still gave +12.3 ps
+(``aby_alu``) and +20.1 ps (``aby_simt``), and the extracted wires of the
+routed chains took 13 and 22 ps of that.
+
+Runs on 96616f5
+---------------
+
+The runs below were made on tree 96616f5, with the virtual port clock and the
+per-port budgets but before the boundary flops of ``aby_fetch`` and
+``aby_div``. Neither was routed, so neither has a sign-off figure. They were
+made with ``PNR_MEMORY_GB=9 NUM_CORES=3 make pnr PNR_BUILD=<configuration>
+PNR_TOP=<unit>`` and read with ``make pnr-table``, and the run time covers
+synthesis through the last stage reached.
 
 .. list-table::
    :header-rows: 1
@@ -285,9 +348,11 @@ Earlier runs
 
 The units below were routed before the per-port budgets and the virtual
 clock, when every unit port had 500 ps of delay against the ideal clock
-edge. Their slacks are not comparable with the table above, and each must
-be run again under the current SDC. Their run time is with 3 threads (2 for
-``aby_div``) and limits of 8 to 12 GB.
+edge. Their figures were read with a table that did not check sign-off, and
+their report folders are not kept, so they have not been re-read and are not
+counted as passing. Their slacks are not comparable with the tables above,
+and each must be run again under the current SDC. Their run time is with 3
+threads (2 for ``aby_div``) and limits of 8 to 12 GB.
 
 .. list-table::
    :header-rows: 1
@@ -314,17 +379,6 @@ be run again under the current SDC. Their run time is with 3 threads (2 for
      - 1.27 / 2.02
      - 3,866
      - 4.6
-   * - ``aby_simt``
-     - ``narrow`` (11,886)
-     - 1,636.8
-     - 12,959
-     - 31.9%
-     - +524.3 / 0
-     - +45.2
-     - 0
-     - 1.94 / 3.07
-     - 2,808
-     - 4.7
    * - ``aby_div``
      - ``layout`` (11,303)
      - 1,456.9
@@ -336,17 +390,6 @@ be run again under the current SDC. Their run time is with 3 threads (2 for
      - 2.87 / 4.60
      - 2,940
      - 5.5
-   * - ``aby_alu``
-     - ``narrow`` (11,965)
-     - 1,547.8
-     - 13,435
-     - 32.1%
-     - +682.4 / 0
-     - +31.2
-     - 0
-     - 3.13 / 5.16
-     - 1,638
-     - 4.6
    * - ``aby_ctrl``
      - ``narrow`` (29,205)
      - 4,229.5
@@ -359,9 +402,7 @@ be run again under the current SDC. Their run time is with 3 threads (2 for
      - 3,103
      - 10.5
 
-The ``aby_alu`` run was made in two parts, through global routing and then
-detailed routing and the finish stage on its result (``PNR_STAGES="route
-finish"``). ``aby_ctrl`` ran with ``PNR_MEMORY_GB=12 PNR_TIME_LIMIT=9000``.
+``aby_ctrl`` ran with ``PNR_MEMORY_GB=12 PNR_TIME_LIMIT=9000``.
 
 Units not laid out
 ------------------

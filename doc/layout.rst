@@ -250,26 +250,53 @@ stage, on a machine shared with other jobs.
      - 702
      - 4.7
      - missed (hold)
+   * - ``aby_sched``
+     - ``layout`` (10,629)
+     - 1,484.7
+     - 12,490
+     - 33.0%
+     - +36.4 / 0
+     - -2.5 / -35.6
+     - 0
+     - 0
+     - 1.29 / 2.06
+     - 1,089
+     - 4.8
+     - missed (hold)
+   * - ``aby_div``
+     - ``layout`` (11,539)
+     - 1,444.0
+     - 12,685
+     - 31.9%
+     - +39.4 / 0
+     - -1.6 / -16.0
+     - 0
+     - 0
+     - 2.88 / 4.62
+     - 854
+     - 4.5
+     - missed (hold)
 
-Both units are routed with no DRC violation and no unrouted net and meet
-setup, but they miss hold at BC on registered outputs. The worst hold path of
-``aby_alu`` runs from a lane's result flop to ``wb.data[4]``, and that of
-``aby_simt`` from a flop to ``fault.pc[4]``. At BC these flops are clocked 90
-to 100 ps after the edge, against the 210 ps that the port timing expects, so
-every registered output carries over 100 ps of hold buffers. The flow repairs
-hold only up to global routing, where its metric still gave +12.3 ps
-(``aby_alu``) and +20.1 ps (``aby_simt``), and the extracted wires of the
-routed chains took 13 and 22 ps of that.
+Every unit is routed with no DRC violation and no unrouted net and meets
+setup, but every unit misses hold at BC on a registered output. The worst
+hold paths end at ``wb.data[4]`` (``aby_alu``), ``fault.pc[4]``
+(``aby_simt``), ``issue.inst[15]`` (``aby_sched``) and ``wb.pc[13]``
+(``aby_div``). At BC these flops are clocked 85 to 100 ps after the edge,
+against the 210 ps that the port timing expects, so every registered output
+carries over 100 ps of hold buffers. The flow repairs hold only up to global
+routing, where its metric still gave +12.3 ps (``aby_alu``) and 19.0 to
+20.1 ps (the other three), and the extracted wires of the routed chains took
+all of it and a few picoseconds more.
 
-Runs on 96616f5
----------------
+Run on 96616f5
+--------------
 
-The runs below were made on tree 96616f5, with the virtual port clock and the
-per-port budgets but before the boundary flops of ``aby_fetch`` and
-``aby_div``. Neither was routed, so neither has a sign-off figure. They were
-made with ``PNR_MEMORY_GB=9 NUM_CORES=3 make pnr PNR_BUILD=<configuration>
-PNR_TOP=<unit>`` and read with ``make pnr-table``, and the run time covers
-synthesis through the last stage reached.
+The run below was made on tree 96616f5, with the virtual port clock and the
+per-port budgets but before the boundary flops of ``aby_fetch``. It was not
+routed, so it has no sign-off figure. It was made with ``PNR_MEMORY_GB=9
+NUM_CORES=3 make pnr PNR_BUILD=narrow PNR_TOP=aby_fetch`` and read with
+``make pnr-table``, and the run time covers synthesis through the last stage
+reached.
 
 .. list-table::
    :header-rows: 1
@@ -296,17 +323,6 @@ synthesis through the last stage reached.
      - 3,440
      - 9.1
      - stopped at the 9 GB limit 10% into the first detailed routing pass
-   * - ``aby_div``
-     - ``layout`` (11,305)
-     - the small build's smallest unit is 33,966 cells, about 12 GB to route
-     - 1,432.0
-     - 32.6%
-     - -1,319.4 / -3,755.4
-     - +14.1 (flow's metric after global routing)
-     - not routed
-     - 3,208
-     - 4.2
-     - global routing, with two detailed routing attempts ended by the machine running out of memory
 
 The clock tree step of ``aby_fetch`` shows what the virtual clock changes.
 Its hold repair found 1,095 endpoints at up to -101.8 ps, inserted 1,476
@@ -324,35 +340,20 @@ buffer that misses the 200 ps of a registered port by up to 413 ps. Neither
 can be met by layout. Each needs a registered output or a same-cycle entry
 in the budget.
 
-``aby_div`` fails setup on its outputs in the same way. ``wb.ready`` reaches
-``fcsr.flags_valid`` in the same cycle (-1,315.5 ps), ``exec.inst`` reaches
-``fcsr.frm_warp``, and 67 outputs of ``wb.data`` and ``fcsr.flags`` leave
-``fcsr.flags_beat`` through 7 levels of logic and miss by up to 32.2 ps.
-Between flops it keeps +586.9 ps and from inputs +770.7 ps. Its tree is
-faster than the one insertion delay (185 to 206 ps at WC), so the clock tree
-step found 139 hold endpoints on outputs (``wb.pc``, ``wb.data``) at up to
--26.4 ps with the 20 ps margin, and closed them with 735 buffers (3.9% more
-area). The router was killed twice when the machine's memory ran out under other
-jobs, not by the run's own limit. The first time it held 4.2 GB 40% of the
-way through its second pass, and the second time, with detailed routing and
-the finish stage started again on the global routing result (``SYN_REUSE=1
-PNR_STAGES="route finish"``), it held 3.3 GB after 297 s in its first pass.
-The unit has not been routed under the current SDC.
-
 The detailed routing of ``aby_fetch`` needs more than the 9 GB. It reached
 9.1 GB a tenth of the way through its first pass with 40,544 standard
 cells, and ``narrow`` is its smallest configuration.
 
-Earlier runs
-------------
+Earlier run
+-----------
 
-The units below were routed before the per-port budgets and the virtual
+``aby_ctrl`` below was routed before the per-port budgets and the virtual
 clock, when every unit port had 500 ps of delay against the ideal clock
-edge. Their figures were read with a table that did not check sign-off, and
-their report folders are not kept, so they have not been re-read and are not
-counted as passing. Their slacks are not comparable with the tables above,
-and each must be run again under the current SDC. Their run time is with 3
-threads (2 for ``aby_div``) and limits of 8 to 12 GB.
+edge. Its figures were read with a table that did not check sign-off, and
+its report folder is not kept, so they have not been re-read and the unit is
+not counted as passing. Its slacks are not comparable with the tables above,
+and it must be run again under the current SDC. It ran with 3 threads,
+``PNR_MEMORY_GB=12`` and ``PNR_TIME_LIMIT=9000``.
 
 .. list-table::
    :header-rows: 1
@@ -368,28 +369,6 @@ threads (2 for ``aby_div``) and limits of 8 to 12 GB.
      - power WC / BC (mW)
      - run time (s)
      - peak memory (GB)
-   * - ``aby_sched``
-     - ``layout`` (10,425)
-     - 1,491.9
-     - 12,761
-     - 34.0%
-     - +178.5 / 0
-     - +40.2
-     - 0
-     - 1.27 / 2.02
-     - 3,866
-     - 4.6
-   * - ``aby_div``
-     - ``layout`` (11,303)
-     - 1,456.9
-     - 13,201
-     - 33.2%
-     - +598.9 / 0
-     - +46.2
-     - 0
-     - 2.87 / 4.60
-     - 2,940
-     - 5.5
    * - ``aby_ctrl``
      - ``narrow`` (29,205)
      - 4,229.5
@@ -401,8 +380,6 @@ threads (2 for ``aby_div``) and limits of 8 to 12 GB.
      - 3.89 / 6.15
      - 3,103
      - 10.5
-
-``aby_ctrl`` ran with ``PNR_MEMORY_GB=12 PNR_TIME_LIMIT=9000``.
 
 Units not laid out
 ------------------

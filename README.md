@@ -151,9 +151,9 @@ give the per-kernel, probe, unit throughput and gate-level tables.
 | whole small build's netlist, reset from unknown state in Icarus | passes, the 11 control outputs known from the last reset cycle on for 33 cycles | `make gate-reset` | ced70fa |
 | whole small build's netlist, saxpy in Icarus | passes in 7,115 cycles, as the RTL does, final memory matches the model | `make gate-saxpy` | ced70fa |
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to their Liberty functions, all 185 cells agree in both forms | `make gate-cells` | 0f93c0c |
-| layout of the large build's units, reduced parameters, with the unit port budgets, checked for sign-off | none passes. `aby_alu` and `aby_simt` (`narrow`) are routed with no DRC violation or unrouted net and meet setup at WC (+27.2 and +47.9 ps), but miss hold at BC (-0.9 and -2.4 ps) (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | 17b2d46 |
-| layout of the large build's units, reduced parameters, with the unit port budgets | none routed: `aby_fetch` (`narrow`) stopped at its 9 GB limit in detailed routing, `aby_div` (`layout`) was killed twice in detailed routing when the machine ran out of memory (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | 96616f5 with the virtual port clock |
-| layout of the large build's units, reduced parameters, 500 ps port delays against the ideal clock | `aby_sched`, `aby_div` and `aby_ctrl` were routed, but their figures were read without the sign-off check and cannot be re-read, so they are not counted as passing (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | earlier commits |
+| layout of the large build's units, reduced parameters, with the unit port budgets, checked for sign-off | none passes. `aby_alu`, `aby_simt` (`narrow`), `aby_sched` and `aby_div` (`layout`) are routed with no DRC violation or unrouted net and meet setup at WC (+27.2, +47.9, +36.4 and +39.4 ps), but miss hold at BC (-0.9, -2.4, -2.5 and -1.6 ps) (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | 17b2d46 |
+| layout of the large build's units, reduced parameters, with the unit port budgets | `aby_fetch` (`narrow`) not routed, stopped at its 9 GB limit in detailed routing (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | 96616f5 with the virtual port clock |
+| layout of the large build's units, reduced parameters, 500 ps port delays against the ideal clock | `aby_ctrl` (`narrow`) was routed, but its figures were read without the sign-off check and cannot be re-read, so it is not counted as passing (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | earlier commits |
 | layout of the whole small build | not run on this tree | `make pnr PNR_BUILD=small PNR_TOP=aby_sm` | |
 
 ## Known issues
@@ -183,8 +183,10 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - The gate-level saxpy starts from zero, because from unknown state the netlist ran 11,000 cycles without finishing the kernel, which we take to be unknowns the gates cannot resolve (not traced to a flop).
 - `aby_alu` (`narrow`) misses hold at BC by 0.9 ps (TNS -3.3 ps, worst at `wb.data[4]`), because its tree clocks the output flops about 90 ps after the edge against the 210 ps the port timing expects, and the flow repairs hold only up to global routing, whose +12.3 ps the routed hold buffer chains used up (Layout).
 - `aby_simt` (`narrow`) misses hold at BC by 2.4 ps (TNS -32.9 ps, worst at `fault.pc[4]`) for the same reason, with +20.1 ps left after global routing (Layout).
-- No layout passes sign-off. `aby_fetch` (`narrow`) stopped at its 9 GB limit in detailed routing and `aby_div` (`layout`) was killed twice when the machine ran out of memory, both on 96616f5, because detailed routing takes about 0.3 GB per 1,000 cells on a shared 24 GB machine. `aby_sched`, `aby_div` and `aby_ctrl` were routed earlier with 500 ps port delays against the ideal clock, but those figures were read without the sign-off check and their reports are not kept, so they are not re-read and do not count as passing (Layout).
-- The layouts of `aby_fetch` and `aby_div` ran on the RTL before those units' boundary flops, so their setup misses at `dbg.pc`, `ibuf.head` and the divider's `fcsr` ports (-413 to -1,315 ps after global routing) belong to that RTL.
+- `aby_sched` (`layout`) misses hold at BC by 2.5 ps (TNS -35.6 ps, worst at `issue.inst[15]`) for the same reason, with +19.0 ps left after global routing (Layout).
+- `aby_div` (`layout`) misses hold at BC by 1.6 ps (TNS -16.0 ps, worst at `wb.pc[13]`) for the same reason, with +20.0 ps left after global routing (Layout).
+- No layout passes sign-off. `aby_fetch` (`narrow`) stopped at its 9 GB limit in detailed routing on 96616f5, because detailed routing takes about 0.3 GB per 1,000 cells on a shared 24 GB machine. `aby_ctrl` (`narrow`) was routed earlier with 500 ps port delays against the ideal clock, but its figures were read without the sign-off check and its reports are not kept, so it is not re-read and does not count as passing (Layout).
+- The layout of `aby_fetch` ran on the RTL before its boundary flops, so its setup misses at `dbg.pc` and `ibuf.head` (-413 to -922 ps after global routing) belong to that RTL.
 - `aby_mrf` (`layout`) stopped in clock tree synthesis at the repairer's buffer limit with -118.5 ps of hold left, under the earlier port timing against the ideal clock, and has not been run again. Its detailed routing would need about 31 GB.
 - `aby_fpu` (`narrow`) was stopped by its 10 GB limit in detailed routing, because over half of it is its SFU lane and that lane's table of constants, which no parameter makes smaller.
 - `aby_lsu` (`narrow`) has been run through global routing only (setup -2.2 ps), because its detailed routing would need about 43 GB.

@@ -281,12 +281,12 @@ Every unit is routed with no DRC violation and no unrouted net and meets
 setup, but every unit misses hold at BC on a registered output. The worst
 hold paths end at ``wb.data[4]`` (``aby_alu``), ``fault.pc[4]``
 (``aby_simt``), ``issue.inst[15]`` (``aby_sched``) and ``wb.pc[13]``
-(``aby_div``). At BC these flops are clocked 85 to 100 ps after the edge,
-against the 210 ps that the port timing expects, so every registered output
-carries over 100 ps of hold buffers. The flow repairs hold only up to global
-routing, where its metric still gave +12.3 ps (``aby_alu``) and 19.0 to
-20.1 ps (the other three), and the extracted wires of the routed chains took
-all of it and a few picoseconds more.
+(``aby_div``). At BC these flops are clocked 85 to 97 ps after the edge,
+against the 210 ps that the port timing expects, so each registered output
+reaches its port through 60 to 75 ps of hold buffers. The flow repairs hold
+only up to global routing, where its hold metric still gave +12.3 ps
+(``aby_alu``) and +19.0 to +20.1 ps (the other three), and the extracted
+wires of the routed chains took all of it and a few picoseconds more.
 
 Run on 96616f5
 --------------

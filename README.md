@@ -99,15 +99,16 @@ memory limit (`PNR_TIME_LIMIT`, `PNR_MEMORY_GB`) and records in `pnr_status.txt`
 reached, its peak memory and what stopped it. `make pnr` ends with `make pnr-table`, which reads
 a run into one table with a sign-off row for each criterion. Both fail if the setup WNS at WC or
 the hold WNS at BC is negative, if detailed routing leaves a DRC violation or an unrouted net, or
-if any of these figures is missing (Layout, section Sign-off). `make gate-sim` runs the small build's netlist in Icarus
-(Verification, section Gate-level simulation).
+if any of these figures is missing (Layout, section Sign-off). `make gate-sim` runs the small
+build's netlist in Icarus (Verification, section Gate-level simulation).
 
 ## Measured results
 
 Each figure is from the make target beside it, on this tree unless the tree column names the
 commit it was measured on. The synthesis rows predate this tree's boundary budgets in the SDC and
-were timed with 500 ps maximum delays on every unit port, and each layout row names its port timing. Performance and Verification
-give the per-kernel, probe, unit throughput and gate-level tables.
+were timed with 500 ps maximum delays on every unit port, and each layout row names its port
+timing. Performance and Verification give the per-kernel, probe, unit throughput and gate-level
+tables.
 
 | result | figure | make target | tree |
 |---|---|---|---|

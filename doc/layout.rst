@@ -203,10 +203,11 @@ Results
 -------
 
 The runs below were made on tree 17b2d46 with ``PNR_MEMORY_GB=9 NUM_CORES=3
-PNR_TIME_LIMIT=7200 make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`` and
-read with ``make pnr-table``. The cell count beside the configuration is the
-flow's synthesis result. The run time covers synthesis through the finish
-stage, on a machine shared with other jobs.
+PNR_TIME_LIMIT=7200 make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>``
+(``PNR_MEMORY_GB=12 PNR_TIME_LIMIT=9000`` for ``aby_ctrl``, whose detailed
+routing peaks at 10.1 GB) and read with ``make pnr-table``. The cell count
+beside the configuration is the flow's synthesis result. The run time covers
+synthesis through the finish stage, on a machine shared with other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -276,17 +277,32 @@ stage, on a machine shared with other jobs.
      - 854
      - 4.5
      - missed (hold)
+   * - ``aby_ctrl``
+     - ``narrow`` (29,094)
+     - 4,032.8
+     - 30,952
+     - 31.3%
+     - +89.7 / 0
+     - -16.5 / -3,346.5
+     - 0
+     - 0
+     - 3.79 / 5.98
+     - 1,499
+     - 10.1
+     - missed (hold)
 
 Every unit is routed with no DRC violation and no unrouted net and meets
 setup, but every unit misses hold at BC on a registered output. The worst
 hold paths end at ``wb.data[4]`` (``aby_alu``), ``fault.pc[4]``
-(``aby_simt``), ``issue.inst[15]`` (``aby_sched``) and ``wb.pc[13]``
-(``aby_div``). At BC these flops are clocked 85 to 97 ps after the edge,
-against the 210 ps that the port timing expects, so each registered output
-reaches its port through 60 to 75 ps of hold buffers. The flow repairs hold
-only up to global routing, where its hold metric still gave +12.3 ps
-(``aby_alu``) and +19.0 to +20.1 ps (the other three), and the extracted
-wires of the routed chains took all of it and a few picoseconds more.
+(``aby_simt``), ``issue.inst[15]`` (``aby_sched``), ``wb.pc[13]``
+(``aby_div``) and ``ctx.kparam[234]`` (``aby_ctrl``). At BC these flops are
+clocked 85 to 127 ps after the edge, against the 210 ps that the port timing
+expects, so each registered output reaches its port through hold buffers
+(60 to 75 ps in the four smaller units). The flow repairs hold only up to
+global routing, where its hold metric still gave +12.3 ps (``aby_alu``) and
++19.0 to +20.1 ps (the other four). The extracted wires of the routed paths
+took all of it and 1 to 3 ps more in the four smaller units, and 36.5 ps in
+``aby_ctrl``.
 
 Run on 96616f5
 --------------
@@ -343,43 +359,6 @@ in the budget.
 The detailed routing of ``aby_fetch`` needs more than the 9 GB. It reached
 9.1 GB a tenth of the way through its first pass with 40,544 standard
 cells, and ``narrow`` is its smallest configuration.
-
-Earlier run
------------
-
-``aby_ctrl`` below was routed before the per-port budgets and the virtual
-clock, when every unit port had 500 ps of delay against the ideal clock
-edge. Its figures were read with a table that did not check sign-off, and
-its report folder is not kept, so they have not been re-read and the unit is
-not counted as passing. Its slacks are not comparable with the tables above,
-and it must be run again under the current SDC. It ran with 3 threads,
-``PNR_MEMORY_GB=12`` and ``PNR_TIME_LIMIT=9000``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - configuration (cells)
-     - area (um2)
-     - standard cells
-     - utilization
-     - setup WNS / TNS at WC (ps)
-     - hold WNS at BC (ps)
-     - DRC violations
-     - power WC / BC (mW)
-     - run time (s)
-     - peak memory (GB)
-   * - ``aby_ctrl``
-     - ``narrow`` (29,205)
-     - 4,229.5
-     - 33,439
-     - 32.7%
-     - +652.0 / 0
-     - +46.4
-     - 0
-     - 3.89 / 6.15
-     - 3,103
-     - 10.5
 
 Units not laid out
 ------------------

@@ -152,9 +152,8 @@ tables.
 | whole small build's netlist, reset from unknown state in Icarus | passes, the 11 control outputs known from the last reset cycle on for 33 cycles | `make gate-reset` | ced70fa |
 | whole small build's netlist, saxpy in Icarus | passes in 7,115 cycles, as the RTL does, final memory matches the model | `make gate-saxpy` | ced70fa |
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to their Liberty functions, all 185 cells agree in both forms | `make gate-cells` | 0f93c0c |
-| layout of the large build's units, reduced parameters, with the unit port budgets, checked for sign-off | none passes. `aby_alu`, `aby_simt` (`narrow`), `aby_sched` and `aby_div` (`layout`) are routed with no DRC violation or unrouted net and meet setup at WC (+27.2, +47.9, +36.4 and +39.4 ps), but miss hold at BC (-0.9, -2.4, -2.5 and -1.6 ps) (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | 17b2d46 |
+| layout of the large build's units, reduced parameters, with the unit port budgets, checked for sign-off | none passes. `aby_alu`, `aby_simt` (`narrow`), `aby_sched`, `aby_div` (`layout`) and `aby_ctrl` (`narrow`) are routed with no DRC violation or unrouted net and meet setup at WC (+27.2, +47.9, +36.4, +39.4 and +89.7 ps), but miss hold at BC (-0.9, -2.4, -2.5, -1.6 and -16.5 ps) (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | 17b2d46 |
 | layout of the large build's units, reduced parameters, with the unit port budgets | `aby_fetch` (`narrow`) not routed, stopped at its 9 GB limit in detailed routing (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | 96616f5 with the virtual port clock |
-| layout of the large build's units, reduced parameters, 500 ps port delays against the ideal clock | `aby_ctrl` (`narrow`) was routed, but its figures were read without the sign-off check and cannot be re-read, so it is not counted as passing (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | earlier commits |
 | layout of the whole small build | not run on this tree | `make pnr PNR_BUILD=small PNR_TOP=aby_sm` | |
 
 ## Known issues
@@ -186,7 +185,8 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - `aby_simt` (`narrow`) misses hold at BC by 2.4 ps (TNS -32.9 ps, worst at `fault.pc[4]`) for the same reason, with +20.1 ps left after global routing (Layout).
 - `aby_sched` (`layout`) misses hold at BC by 2.5 ps (TNS -35.6 ps, worst at `issue.inst[15]`) for the same reason, with +19.0 ps left after global routing (Layout).
 - `aby_div` (`layout`) misses hold at BC by 1.6 ps (TNS -16.0 ps, worst at `wb.pc[13]`) for the same reason, with +20.0 ps left after global routing (Layout).
-- No layout passes sign-off. `aby_fetch` (`narrow`) stopped at its 9 GB limit in detailed routing on 96616f5, because detailed routing takes about 0.3 GB per 1,000 cells on a shared 24 GB machine. `aby_ctrl` (`narrow`) was routed earlier with 500 ps port delays against the ideal clock, but its figures were read without the sign-off check and its reports are not kept, so it is not re-read and does not count as passing (Layout).
+- `aby_ctrl` (`narrow`) misses hold at BC by 16.5 ps (TNS -3,346.5 ps, worst at `ctx.kparam[234]`) for the same reason, and its routed wires took 36.5 ps from the +20.0 ps left after global routing (Layout).
+- `aby_fetch` (`narrow`) has not been routed, because detailed routing takes about 0.3 GB per 1,000 cells on a shared 24 GB machine and its run on 96616f5 stopped at its 9 GB limit in detailed routing (Layout).
 - The layout of `aby_fetch` ran on the RTL before its boundary flops, so its setup misses at `dbg.pc` and `ibuf.head` (-413 to -922 ps after global routing) belong to that RTL.
 - `aby_mrf` (`layout`) stopped in clock tree synthesis at the repairer's buffer limit with -118.5 ps of hold left, under the earlier port timing against the ideal clock, and has not been run again. Its detailed routing would need about 31 GB.
 - `aby_fpu` (`narrow`) was stopped by its 10 GB limit in detailed routing, because over half of it is its SFU lane and that lane's table of constants, which no parameter makes smaller.

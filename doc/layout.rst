@@ -166,14 +166,153 @@ smallest unit of the small build (``aby_div``, 33,966 cells, about 12 GB by
 the rate above) fits. Every unit is therefore laid out in ``layout`` where
 that fits and in ``narrow`` otherwise.
 
+Sign-off
+--------
+
+``make pnr`` ends with ``make pnr-table``, which prints the run's figures
+followed by a sign-off table, and both fail unless every criterion below is
+met. A figure that is missing counts as a miss, and so does a run that
+stopped before the end of its finish stage. Each miss gets its own FAIL line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - criterion
+     - limit
+     - read from
+   * - setup WNS at WC
+     - 0 ps or more
+     - ``6_corners.rpt``, written by ``syn/pnr_corners.tcl`` after the final report
+   * - hold WNS at BC
+     - 0 ps or more
+     - ``6_corners.rpt``
+   * - DRC violations after detailed routing
+     - 0
+     - the router's ``detailedroute__route__drc_errors`` metric
+   * - unrouted nets
+     - 0
+     - ``syn/pnr_unrouted.tcl`` on ``6_final.odb``
+
+The router publishes no count of unrouted nets, and the flow's own check
+after detailed routing only answers yes or no. We count them on the final
+database by the same rule (a signal net with two or more pins and no wire),
+and a count that disagrees with that check fails the table. A slack that the
+corner report rounds to -0.0 ps is negative and misses.
+
 Results
 -------
 
-The runs below use the SDC with the virtual port clock and the per-port
-budgets. Each was made with ``PNR_MEMORY_GB=9 NUM_CORES=3 make pnr
-PNR_BUILD=<configuration> PNR_TOP=<unit>`` and read with ``make pnr-table``
-under the same settings. The run time covers synthesis through the last
-stage reached, on a machine shared with other jobs.
+The runs below were made on tree 17b2d46 with ``PNR_MEMORY_GB=9 NUM_CORES=3
+PNR_TIME_LIMIT=7200 make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>``
+(``PNR_MEMORY_GB=12 PNR_TIME_LIMIT=9000`` for ``aby_ctrl``, whose detailed
+routing peaks at 10.1 GB) and read with ``make pnr-table``. The cell count
+beside the configuration is the flow's synthesis result. The run time covers
+synthesis through the finish stage, on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - configuration (cells)
+     - area (um2)
+     - standard cells
+     - utilization
+     - setup WNS / TNS at WC (ps)
+     - hold WNS / TNS at BC (ps)
+     - DRC violations
+     - unrouted nets
+     - power WC / BC (mW)
+     - run time (s)
+     - peak memory (GB)
+     - sign-off
+   * - ``aby_alu``
+     - ``narrow`` (12,009)
+     - 1,590.6
+     - 13,951
+     - 32.7%
+     - +27.2 / 0
+     - -0.9 / -3.3
+     - 0
+     - 0
+     - 3.17 / 5.22
+     - 657
+     - 4.9
+     - missed (hold)
+   * - ``aby_simt``
+     - ``narrow`` (11,894)
+     - 1,620.1
+     - 12,720
+     - 31.4%
+     - +47.9 / 0
+     - -2.4 / -32.9
+     - 0
+     - 0
+     - 1.96 / 3.11
+     - 702
+     - 4.7
+     - missed (hold)
+   * - ``aby_sched``
+     - ``layout`` (10,629)
+     - 1,484.7
+     - 12,490
+     - 33.0%
+     - +36.4 / 0
+     - -2.5 / -35.6
+     - 0
+     - 0
+     - 1.29 / 2.06
+     - 1,089
+     - 4.8
+     - missed (hold)
+   * - ``aby_div``
+     - ``layout`` (11,539)
+     - 1,444.0
+     - 12,685
+     - 31.9%
+     - +39.4 / 0
+     - -1.6 / -16.0
+     - 0
+     - 0
+     - 2.88 / 4.62
+     - 854
+     - 4.5
+     - missed (hold)
+   * - ``aby_ctrl``
+     - ``narrow`` (29,094)
+     - 4,032.8
+     - 30,952
+     - 31.3%
+     - +89.7 / 0
+     - -16.5 / -3,346.5
+     - 0
+     - 0
+     - 3.79 / 5.98
+     - 1,499
+     - 10.1
+     - missed (hold)
+
+Every unit is routed with no DRC violation and no unrouted net and meets
+setup, but every unit misses hold at BC on a registered output. The worst
+hold paths end at ``wb.data[4]`` (``aby_alu``), ``fault.pc[4]``
+(``aby_simt``), ``issue.inst[15]`` (``aby_sched``), ``wb.pc[13]``
+(``aby_div``) and ``ctx.kparam[234]`` (``aby_ctrl``). At BC these flops are
+clocked 85 to 127 ps after the edge, against the 210 ps that the port timing
+expects, so each registered output reaches its port through hold buffers
+(60 to 75 ps in the four smaller units). The flow repairs hold only up to
+global routing, where its hold metric still gave +12.3 ps (``aby_alu``) and
++19.0 to +20.1 ps (the other four). The extracted wires of the routed paths
+took all of it and 1 to 3 ps more in the four smaller units, and 36.5 ps in
+``aby_ctrl``.
+
+Run on 96616f5
+--------------
+
+The run below was made on tree 96616f5, with the virtual port clock and the
+per-port budgets but before the boundary flops of ``aby_fetch``. It was not
+routed, so it has no sign-off figure. It was made with ``PNR_MEMORY_GB=9
+NUM_CORES=3 make pnr PNR_BUILD=narrow PNR_TOP=aby_fetch`` and read with
+``make pnr-table``, and the run time covers synthesis through the last stage
+reached.
 
 .. list-table::
    :header-rows: 1
@@ -200,17 +339,6 @@ stage reached, on a machine shared with other jobs.
      - 3,440
      - 9.1
      - stopped at the 9 GB limit 10% into the first detailed routing pass
-   * - ``aby_div``
-     - ``layout`` (11,305)
-     - the small build's smallest unit is 33,966 cells, about 12 GB to route
-     - 1,432.0
-     - 32.6%
-     - -1,319.4 / -3,755.4
-     - +14.1 (flow's metric after global routing)
-     - not routed
-     - 3,208
-     - 4.2
-     - global routing, with two detailed routing attempts ended by the machine running out of memory
 
 The clock tree step of ``aby_fetch`` shows what the virtual clock changes.
 Its hold repair found 1,095 endpoints at up to -101.8 ps, inserted 1,476
@@ -228,107 +356,9 @@ buffer that misses the 200 ps of a registered port by up to 413 ps. Neither
 can be met by layout. Each needs a registered output or a same-cycle entry
 in the budget.
 
-``aby_div`` fails setup on its outputs in the same way. ``wb.ready`` reaches
-``fcsr.flags_valid`` in the same cycle (-1,315.5 ps), ``exec.inst`` reaches
-``fcsr.frm_warp``, and 67 outputs of ``wb.data`` and ``fcsr.flags`` leave
-``fcsr.flags_beat`` through 7 levels of logic and miss by up to 32.2 ps.
-Between flops it keeps +586.9 ps and from inputs +770.7 ps. Its tree is
-faster than the one insertion delay (185 to 206 ps at WC), so the clock tree
-step found 139 hold endpoints on outputs (``wb.pc``, ``wb.data``) at up to
--26.4 ps with the 20 ps margin, and closed them with 735 buffers (3.9% more
-area). The router was killed twice when the machine's memory ran out under other
-jobs, not by the run's own limit. The first time it held 4.2 GB 40% of the
-way through its second pass, and the second time, with detailed routing and
-the finish stage started again on the global routing result (``SYN_REUSE=1
-PNR_STAGES="route finish"``), it held 3.3 GB after 297 s in its first pass.
-The unit has not been routed under the current SDC.
-
 The detailed routing of ``aby_fetch`` needs more than the 9 GB. It reached
 9.1 GB a tenth of the way through its first pass with 40,544 standard
 cells, and ``narrow`` is its smallest configuration.
-
-Earlier runs
-------------
-
-The units below were routed before the per-port budgets and the virtual
-clock, when every unit port had 500 ps of delay against the ideal clock
-edge. Their slacks are not comparable with the table above, and each must
-be run again under the current SDC. Their run time is with 3 threads (2 for
-``aby_div``) and limits of 8 to 12 GB.
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - configuration (cells)
-     - area (um2)
-     - standard cells
-     - utilization
-     - setup WNS / TNS at WC (ps)
-     - hold WNS at BC (ps)
-     - DRC violations
-     - power WC / BC (mW)
-     - run time (s)
-     - peak memory (GB)
-   * - ``aby_sched``
-     - ``layout`` (10,425)
-     - 1,491.9
-     - 12,761
-     - 34.0%
-     - +178.5 / 0
-     - +40.2
-     - 0
-     - 1.27 / 2.02
-     - 3,866
-     - 4.6
-   * - ``aby_simt``
-     - ``narrow`` (11,886)
-     - 1,636.8
-     - 12,959
-     - 31.9%
-     - +524.3 / 0
-     - +45.2
-     - 0
-     - 1.94 / 3.07
-     - 2,808
-     - 4.7
-   * - ``aby_div``
-     - ``layout`` (11,303)
-     - 1,456.9
-     - 13,201
-     - 33.2%
-     - +598.9 / 0
-     - +46.2
-     - 0
-     - 2.87 / 4.60
-     - 2,940
-     - 5.5
-   * - ``aby_alu``
-     - ``narrow`` (11,965)
-     - 1,547.8
-     - 13,435
-     - 32.1%
-     - +682.4 / 0
-     - +31.2
-     - 0
-     - 3.13 / 5.16
-     - 1,638
-     - 4.6
-   * - ``aby_ctrl``
-     - ``narrow`` (29,205)
-     - 4,229.5
-     - 33,439
-     - 32.7%
-     - +652.0 / 0
-     - +46.4
-     - 0
-     - 3.89 / 6.15
-     - 3,103
-     - 10.5
-
-The ``aby_alu`` run was made in two parts, through global routing and then
-detailed routing and the finish stage on its result (``PNR_STAGES="route
-finish"``). ``aby_ctrl`` ran with ``PNR_MEMORY_GB=12 PNR_TIME_LIMIT=9000``.
 
 Units not laid out
 ------------------

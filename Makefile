@@ -7,6 +7,8 @@ YOSYS       ?= yosys
 JOBS        ?= $(shell nproc)
 UNIT_JOBS   ?= $(shell n=$$(( $(JOBS) / 2 )); [ $$n -ge 1 ] && echo $$n || echo 1)
 SEED        ?= 1
+# Seed of the random initial state, by default a checksum of SEED, the build and the test
+RAND_SEED   ?=
 
 UNIT_TESTS  := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/tb.f))))
 UNIT_RUNS   := $(foreach b,$(BUILDS),$(foreach t,$(UNIT_TESTS),unit-run-$(b)-$(t)))
@@ -71,14 +73,20 @@ unit:
 	  --top-module tb_$(TEST) -Mdir $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/obj > $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/build.log 2>&1 || \
 	  { grep -E "%Error" $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/build.log | head -n 20; echo "FAIL unit $(TEST) ($(BUILD)): does not build"; exit 1; }
 	@rm -f $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/coverage.dat
-	@cd $(BUILD_DIR)/$(BUILD)/unit_$(TEST) && ./obj/Vtb_$(TEST) +seed=$(SEED) > sim.log 2>&1 || \
-	  { tail -n 40 sim.log; echo "FAIL unit $(TEST) ($(BUILD))"; exit 1; }
+	@seed=$(RAND_SEED); \
+	[ -n "$$seed" ] || seed=$$(( $$(printf '%s' "$(SEED) $(BUILD) $(TEST)" | cksum | cut -d' ' -f1) % 2147483647 + 1 )); \
+	echo "$$seed" > $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/rand_seed; \
+	cd $(BUILD_DIR)/$(BUILD)/unit_$(TEST) && \
+	{ echo "random initial state, seed $$seed"; \
+	  ./obj/Vtb_$(TEST) +seed=$(SEED) +verilator+rand+reset+2 +verilator+seed+$$seed; } > sim.log 2>&1 || \
+	  { tail -n 40 sim.log; echo "FAIL unit $(TEST) ($(BUILD)) seed $$seed"; exit 1; }
 	@if [ -n "$(COVERAGE_DATA)" ]; then \
 	  cp $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/coverage.dat $(COVERAGE_DATA)/unit_$(BUILD)_$(TEST).dat || \
 	  { echo "FAIL unit $(TEST) ($(BUILD)): no coverage data"; exit 1; }; fi
-	@grep -q "^PASS" $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/sim.log || \
-	  { tail -n 40 $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/sim.log; echo "FAIL unit $(TEST) ($(BUILD)): no PASS line"; exit 1; }
-	@echo "PASS unit $(TEST) ($(BUILD))"
+	@seed=$$(cat $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/rand_seed); \
+	grep -q "^PASS" $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/sim.log || \
+	  { tail -n 40 $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/sim.log; echo "FAIL unit $(TEST) ($(BUILD)) seed $$seed: no PASS line"; exit 1; }; \
+	echo "PASS unit $(TEST) ($(BUILD)) seed $$seed"
 
 test-top:
 	@if [ -f dv/top.mk ]; then $(MAKE) --no-print-directory -f dv/top.mk BUILDS="$(BUILDS)" SEED=$(SEED); \

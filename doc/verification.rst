@@ -35,6 +35,28 @@ Results
    "SFU error, worst over a dense sweep (2 ulp at most)", "FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp", "``make unit TEST=sfu``"
    "L1 ordering model", "504,824 states, no error, no deadlock", "``make model``"
 
+Initial state
+-------------
+
+Every unit and top-level run starts from random initial state, in ``make
+test``, ``make random`` and ``make measure`` alike. The simulators are built
+with ``--x-assign unique --x-initial unique`` and run with
+``+verilator+rand+reset+2``, so every flop, latch and flop-array RAM of the
+RTL, and every testbench variable without an initializer, starts at a random
+value. A control flop without a reset, or a read of a RAM word before its
+first write, can then show up as a failure. The seed of that state is a checksum of ``SEED``, the build and the
+test's name (with the variant in ``make measure``), taken into the range 1 to
+2^31 - 1 that Verilator accepts. Each run prints it on the first line of its
+log and in its result line, for example ``PASS top saxpy (small) seed
+1804832842 [2 s]``. ``RAND_SEED`` sets the seed of every run of one make, so a
+run is repeated exactly by naming it alone with its seed and the same
+``SEED``:
+
+.. code-block:: sh
+
+   make unit BUILD=large TEST=l1d RAND_SEED=1885638947
+   make -f dv/top.mk BUILDS=small TOP_TESTS=saxpy RAND_SEED=1804832842
+
 Top-level tests
 ---------------
 

@@ -2,6 +2,7 @@
 BUILDS      ?= large small
 BUILD_DIR   ?= build
 SEED        ?= 1
+RAND_SEED   ?=
 JOBS        ?= $(shell nproc)
 PYTHON      ?= python3
 MEASURE_TIMEOUT ?= 1800
@@ -18,4 +19,4 @@ measure:
 	  fi; \
 	done
 	@$(PYTHON) scripts/aby_measure.py --dir $(BUILD_DIR) --builds "$(BUILDS)" --jobs $(JOBS) \
-	  --seed $(SEED) --timeout $(MEASURE_TIMEOUT) --cases "$(MEASURE_CASES)"
+	  --seed $(SEED) $(if $(RAND_SEED),--rand-seed $(RAND_SEED)) --timeout $(MEASURE_TIMEOUT) --cases "$(MEASURE_CASES)"

@@ -1,6 +1,8 @@
 # Top-level tests: the reference model on its own, then aby_sm against it
 BUILDS      ?= large small
 SEED        ?= 1
+# Seed of the random initial state, by default a checksum of SEED, the build and the test
+RAND_SEED   ?=
 BUILD_DIR   ?= build
 VERILATOR   ?= verilator
 CC          ?= gcc
@@ -38,7 +40,7 @@ VLT_INCLUDE := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
 # The whole SM is tens of megabytes of C++, so it is compiled at a low optimization level
 SIM_CXX_OPT ?= -O1
 SIM_FLAGS   := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --timescale 1ns/1ps \
-               -j $(JOBS) -O2 -Iinclude -Idv/tb \
+               --x-assign unique --x-initial unique -j $(JOBS) -O2 -Iinclude -Idv/tb \
                -MAKEFLAGS "OPT_FAST=$(SIM_CXX_OPT) OPT_SLOW=-O0" $(SIM_EXTRA)
 
 # Kernels of the suite whose DEAD hints the liveness pass checks
@@ -138,7 +140,7 @@ $(BUILD_DIR)/$(1)/top/results/model_%: prepare-$(1)
 	@$(RUN) model $(1) $$* $(BUILD_DIR)/$(1)/top $(SEED) 0
 
 $(BUILD_DIR)/$(1)/top/results/top_%: sim-$(1)
-	@$(RUN) top $(1) $$* $(BUILD_DIR)/$(1)/top $(SEED) $(TEST_TIMEOUT)
+	@$(RUN) top $(1) $$* $(BUILD_DIR)/$(1)/top $(SEED) $(TEST_TIMEOUT) $(RAND_SEED)
 endef
 $(foreach b,$(BUILDS),$(eval $(call build_rules,$(b))))
 

@@ -82,16 +82,28 @@ def known_failures():
     return known
 
 
-def run(top, case, variant, plusargs, seed, timeout, rerun):
+def initial_seed(seed, build, name):
+    """The same checksum as dv/tests/run_case, in Verilator's range of 1 to 2^31 - 1"""
+    checksum = subprocess.run(["cksum"], input=f"{seed} {build} {name}", capture_output=True,
+                              text=True, check=True).stdout.split()[0]
+    return int(checksum) % 2147483647 + 1
+
+
+def run(top, case, variant, plusargs, seed, rand_seed, timeout, rerun):
     log = top.parent / "measure" / f"{case}.{variant}.log"
+    if not rand_seed:
+        rand_seed = initial_seed(seed, top.parent.name, f"{case}.{variant}")
     command = ["./obj/Vtb_aby_sm", f"+case=../measure/{case}.cfg", f"+elf=../measure/{case}.elf",
-               f"+name={case}", f"+seed={seed}"] + L2_OPTS + plusargs
+               f"+name={case}", f"+seed={seed}", "+verilator+rand+reset+2",
+               f"+verilator+seed+{rand_seed}"] + L2_OPTS + plusargs
     start = time.time()
     status = 0
     if not rerun and not log.exists():
-        return case, variant, False, None, log, 0, {}
+        return case, variant, False, None, log, 0, {}, rand_seed
     if rerun:
         with open(log, "w") as out:
+            out.write(f"random initial state, seed {rand_seed}\n")
+            out.flush()
             try:
                 status = subprocess.run(command, cwd=top, stdout=out, stderr=subprocess.STDOUT,
                                         timeout=timeout).returncode
@@ -105,7 +117,7 @@ def run(top, case, variant, plusargs, seed, timeout, rerun):
         if match:
             figures = [int(v) for v in match.groups()[2:]]
     passed = status == 0 and any(line.startswith("PASS") for line in text.splitlines())
-    return case, variant, passed, figures, log, int(time.time() - start), parse_probes(text)
+    return case, variant, passed, figures, log, int(time.time() - start), parse_probes(text), rand_seed
 
 
 def fall(bypassed, cached):
@@ -224,6 +236,8 @@ def main():
     parser.add_argument("--builds", default="large small")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--rand-seed", type=int, default=0,
+                        help="seed of the random initial state of every run, by default one per run")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--cases", default="")
     parser.add_argument("--table-only", action="store_true",
@@ -262,19 +276,20 @@ def main():
                     variants = variants[:1]
                 for variant, plusargs in variants:
                     jobs.append((build, pool.submit(run, top, case, variant, plusargs, args.seed,
-                                                    args.timeout, not args.table_only)))
+                                                    args.rand_seed, args.timeout, not args.table_only)))
         for build, job in jobs:
-            case, variant, passed, figures, log, took, found = job.result()
+            case, variant, passed, figures, log, took, found, rand_seed = job.result()
             reason = known.get((case, build))
             if passed and figures:
                 results[(case, build, variant)] = figures
                 probes[(case, build, variant)] = found
-                print(f"{'XPASS' if reason is not None else 'PASS'} measure {case} {variant} ({build}) [{took} s]")
+                print(f"{'XPASS' if reason is not None else 'PASS'} measure {case} {variant} ({build}) "
+                      f"seed {rand_seed} [{took} s]")
             elif reason is not None:
-                print(f"XFAIL measure {case} {variant} ({build}): {reason} [{took} s]")
+                print(f"XFAIL measure {case} {variant} ({build}) seed {rand_seed}: {reason} [{took} s]")
             else:
                 why = "no measure line" if passed else "failed"
-                errors.append(f"FAIL measure {case} {variant} ({build}): {why}, see {log}")
+                errors.append(f"FAIL measure {case} {variant} ({build}) seed {rand_seed}: {why}, see {log}")
                 print(errors[-1])
 
     # One row per kernel and build, then the suite total of each build

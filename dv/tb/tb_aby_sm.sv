@@ -17,8 +17,9 @@ module tb_aby_sm;
     if (cycle % 20000 == 0 && cycle > 0) tb_progress();
   end
 
-  // No AXI transfer is started or accepted while reset is asserted
-  assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid)
+  // No AXI transfer is started or accepted while reset is asserted. The SM's valids are flops
+  // with a synchronous reset, so they are checked from the edge after the first one in reset.
+  assert property (@(posedge clk) !rst_n |=> !arvalid && !awvalid && !wvalid)
   else tb_error("AXI request during reset");
   assert property (@(posedge clk) !rst_n |-> !(s_awvalid && s_awready) && !(s_arvalid && s_arready) &&
                                             !(s_wvalid && s_wready))

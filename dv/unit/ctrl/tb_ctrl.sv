@@ -1779,7 +1779,7 @@ module tb_ctrl;
   endtask
 
   // Reset must keep every port quiet
-  logic rst_q;
+  logic rst_q = 1'b1;
 
   always @(posedge clk) begin
     rst_q <= rst_n;

@@ -298,6 +298,7 @@ module tb_fpu;
     launch.warp  = warp;
     @(negedge clk);
     launch.valid = 1'b0;
+    launched[warp] = 1'b1;
     for (int thread = 0; thread < THREADS; thread++) begin
       model_frm[warp][thread]   = '0;
       model_flags[warp][thread] = '0;
@@ -308,7 +309,9 @@ module tb_fpu;
   // Divider flag pulses and frm lookups, both checked against the model. The
   // frm of a warp is registered, so each negedge checks the warp given at the
   // one before. The lookup check pauses while an fcsr write is between the
-  // model and the DUT and for the cycle after it.
+  // model and the DUT and for the cycle after it. A warp's fcsr is defined
+  // from its first launch on, and reset leaves it as it was.
+  logic [WARPS-1:0] launched = '0;
   logic  div_traffic;
   logic  csr_in_flight;
   logic  csr_settling;
@@ -321,7 +324,7 @@ module tb_fpu;
 
   always @(negedge clk) begin
     for (int thread = 0; thread < THREADS; thread++) begin
-      if (rst_n && !csr_in_flight && !csr_settling
+      if (rst_n && !csr_in_flight && !csr_settling && launched[frm_warp_taken]
           && fcsr.frm[thread] !== model_frm[frm_warp_taken][thread]) begin
         $display("ERROR: divider frm of warp %0d thread %0d is %0d, expected %0d", frm_warp_taken,
                  thread, fcsr.frm[thread], model_frm[frm_warp_taken][thread]);

@@ -163,6 +163,13 @@ module tb_l1d;
 
   aby_exec_if exec ();
   aby_wb_if wb ();
+
+  // Write-back stand-in: a long-latency completion comes back the cycle after its handshake
+  always @(posedge clk) begin
+    wb.retire_long <= rst_n && wb.valid && wb.ready && wb.last && wb.long_done;
+    wb.retire_warp <= wb.warp;
+  end
+
   aby_mrfwr_if mrfwr ();
   aby_lsu_sched_if sched ();
   aby_fault_if lsu_fault ();

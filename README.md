@@ -88,6 +88,10 @@ make gate-sim                                        # synthesized small build: 
 make lane-timing                                     # slow-corner timing of the FP lane modules at 2.5 ns
 ```
 
+Every unit and top-level run starts from random initial state (`+verilator+rand+reset+2`) and
+prints its seed in its log and its result line. `RAND_SEED=<seed>` repeats a run with that seed, for
+example `make unit BUILD=large TEST=l1d RAND_SEED=1885638947` (Verification, section Initial state).
+
 `make synth` and `make pnr` use the stock OpenROAD flow from one configuration and one SDC
 (`syn/config.mk`, `syn/constraints.sdc`) with a 2,500 ps clock and separate minimum and maximum
 delays on every port. Synthesis takes the small build whole and the large build unit by unit at

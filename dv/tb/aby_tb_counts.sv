@@ -217,9 +217,9 @@ module aby_tb_counts
              stores_at_read);
     $display("counters tb: mrf ram reads %0d writes %0d, fp issued %0d, fma issued %0d", macro_reads,
              macro_writes, fp_issued, fma_issued);
-    $display({"counters tb: smem replays %0d to %0d, demotions %0d to %0d, registers dead in every lane %0d, ",
-              "registers of issued DEADs %0d"},
-             smem_retired, smem_issued, left_active, left_active + left_halting + left_ending,
+    $display("counters tb: smem replays %0d to %0d, demotions %0d to %0d", smem_retired, smem_issued,
+             left_active, left_active + left_halting + left_ending);
+    $display("counters tb: registers dead in every lane %0d, registers of issued DEADs %0d",
              tb_dead_registers(), tb_dead_hints());
   endfunction
 

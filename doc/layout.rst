@@ -304,6 +304,14 @@ global routing, where its hold metric still gave +12.3 ps (``aby_alu``) and
 took all of it and 1 to 3 ps more in the four smaller units, and 36.5 ps in
 ``aby_ctrl``.
 
+A second run of ``aby_alu`` with twice the hold margin
+(``HOLD_SLACK_MARGIN=40 make pnr PNR_BUILD=narrow PNR_TOP=aby_alu``, then
+``make pnr-table``, on 17b2d46) ended at -0.8 ps (TNS -2.4 ps) with setup at
++19.9 ps, no DRC violation and no unrouted net. A larger margin therefore
+does not close these outputs. They need a port timing that follows each
+unit's own tree, or a hold repair after detailed routing, which the flow here
+does not run.
+
 Run on 96616f5
 --------------
 

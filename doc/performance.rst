@@ -29,7 +29,8 @@ left out of the suite sums.
 Targets
 -------
 
-The figures below are from ``make measure`` on this tree (both builds).
+The figures below are from ``make measure`` (both builds) on commit 96616f5,
+before the unit boundary flops. The suite has not been measured since.
 The suite rows are taken over the sums of the six suite kernels.
 
 .. csv-table::

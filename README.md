@@ -163,13 +163,13 @@ tables.
 ## Known issues
 
 Each line is a missed target, a feature not yet built or a weakness found by a test, a probe or by
-reading, with its reason. Failing top-level tests go in `dv/tests/known_failures.txt` (none now).
+reading, with its reason. Failing top-level tests go in `dv/tests/known_failures.txt` (`div_fp_issue` on both builds).
 
 - Target 1 misses writes in both builds and reads in the small build, because SGEMM's FMA accumulators, written around the RFC by rule 1 of the register path, and its demotion flushes decide the suite sums, and a read miss filling the RFC from the collector is not built (Performance, section Target 1).
 - Target 2 is missed by every kernel of both builds, because the memory-bound limit holds memory work in flight and `mhistogram` waits on two chains of exclusive atomics behind the in-order global queue (Performance, section Target 2).
 - Target 3 is missed, because four collectors held about three cycles an allocation cannot feed dual issue in the large build, and in the small build two-row source reads and two-cycle warp FMAs hold it under 50% (Performance, section Target 3).
 - Memory-bound work (a memory instruction until its address check and the instructions issued behind it) is limited to three instructions in flight, counted from their pick, so that one collector and the dispatch registers always stay with other work (Design review, rows C1 and C2). It costs the large build up to 11 points of target 2 and 3.5 of target 3, and a dispatch register for memory instructions (row C5) or a release at acceptance, which would shorten what is counted, is not built.
-- Divides can hold the collectors and dispatch registers the same way, because the divider takes one warp instruction at a time (radix 2, about 142 cycles a full warp in the large build), so several warps with divides could stop every warp of the small build for over 64 cycles. No case measures it.
+- Divides can hold the collectors and dispatch registers the same way, because the divider takes one warp instruction at a time (radix 2, about 142 cycles a full warp in the large build), so several warps with divides could stop every warp of the small build for over 64 cycles. `div_fp_issue` shows it on both builds, where FP issue stops for 1,221 (large) and 1,055 (small) cycles while divides of four warps wait for the divider in collectors, and it is a listed known failure.
 - The load-store unit reserves a global-queue place and a return tag for every instruction it takes, so global atomics that hold the L1 also hold back other warps' shared accesses at acceptance (Design review, row Q4). The delay has not been measured.
 - Global atomics of one line take one exclusive round trip each, so a histogram whose bins fit in two lines has at most two sequences in flight.
 - The L1 takes a long stream of store lines at one line every 5 cycles (four W beats and one issuer cycle), so scattered per-thread stores are slow, and random programs keep a 1,000,000-cycle watchdog and `regs_max` a 400,000-cycle one.
@@ -185,11 +185,7 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - The flattened synthesis pass runs with `-nofsm`, because Yosys 0.69 crashes in `fsm_extract` on the flat small SM.
 - `make gate-saxpy` runs in Icarus at about 2 cycles a second (about an hour for saxpy), because Verilator's first pass would need about 16 GB for the whole SM.
 - The gate-level saxpy starts from zero, because from unknown state the netlist ran 11,000 cycles without finishing the kernel, which we take to be unknowns the gates cannot resolve (not traced to a flop).
-- `aby_alu` (`narrow`) misses hold at BC by 0.9 ps (TNS -3.3 ps, worst at `wb.data[4]`), because its tree clocks the output flops about 90 ps after the edge against the 210 ps the port timing expects, and the flow repairs hold only up to global routing, whose +12.3 ps the routed hold buffer chains used up (Layout).
-- `aby_simt` (`narrow`) misses hold at BC by 2.4 ps (TNS -32.9 ps, worst at `fault.pc[4]`) for the same reason, with +20.1 ps left after global routing (Layout).
-- `aby_sched` (`layout`) misses hold at BC by 2.5 ps (TNS -35.6 ps, worst at `issue.inst[15]`) for the same reason, with +19.0 ps left after global routing (Layout).
-- `aby_div` (`layout`) misses hold at BC by 1.6 ps (TNS -16.0 ps, worst at `wb.pc[13]`) for the same reason, with +20.0 ps left after global routing (Layout).
-- `aby_ctrl` (`narrow`) misses hold at BC by 16.5 ps (TNS -3,346.5 ps, worst at `ctx.kparam[234]`) for the same reason, and its routed wires took 36.5 ps from the +20.0 ps left after global routing (Layout).
+- No unit layout passes sign-off. `aby_alu`, `aby_simt` (`narrow`), `aby_sched`, `aby_div` (`layout`) and `aby_ctrl` (`narrow`) are routed with no DRC violation or unrouted net and meet setup, but miss hold at BC by 0.9, 2.4, 2.5, 1.6 and 16.5 ps at registered outputs (worst at `wb.data[4]`, `fault.pc[4]`, `issue.inst[15]`, `wb.pc[13]`, `ctx.kparam[234]`), because their trees clock the output flops 85 to 127 ps after the edge at BC against the 210 ps the port timing expects, and the flow repairs hold only up to global routing, whose 12 to 20 ps of margin the routed wires used up. A second attempt with `HOLD_SLACK_MARGIN=40` left `aby_alu` at -0.8 ps, the best figure, so the repair does not reach these ports (Layout).
 - `aby_fetch` (`narrow`) has not been routed, because detailed routing takes about 0.3 GB per 1,000 cells on a shared 24 GB machine and its run on 96616f5 stopped at its 9 GB limit in detailed routing (Layout).
 - The layout of `aby_fetch` ran on the RTL before its boundary flops, so its setup misses at `dbg.pc` and `ibuf.head` (-413 to -922 ps after global routing) belong to that RTL.
 - `aby_mrf` (`layout`) stopped in clock tree synthesis at the repairer's buffer limit with -118.5 ps of hold left, under the earlier port timing against the ideal clock, and has not been run again. Its detailed routing would need about 31 GB.
@@ -202,6 +198,7 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - Register coherence is proved on this tree for the MRF half only (`mrfpath`, unbounded). The RFC half (`rfcpath:facts` and `rfcpath:prove`) was proved unbounded on the RTL before this tree's RFC input buffers and credit ports, and on this tree only its control facts are proved unbounded (`rfcpath:facts`), while the value proof's induction step fails on an unreachable state that no written invariant excludes yet, so `make formal` checks the values by `rfcpath:bmc` to depth 6 with ten reach tasks, and `regpath:bmc`'s 7 cycles hold no read of a value written by a unit (Verification, section Formal proofs).
 - The `make formal` scheduler harness has one issue slot, so the large build's second greedy slot is covered only by the checker's one-hot assertion in simulation.
 - The counter cross-check holds the MRF write count against the MRF's RAM writes only as a range (one to 32 for each counted write), so a missed count is caught only where a case leaves no room, and producers other than the load-store unit are covered only by their own checkers. Elided writes have only an upper bound, because an RFC entry that holds some threads of a register is elided on its own.
+- After a halt request is withdrawn, a forced or barrier demotion can pick a warp whose halt flush is already running, and counter 8 then counts a demotion for it (found by reading). The testbench's demotion range allows it.
 - Counters 2, 3, 6 and 13 count discarded instructions, up to two past each faulting memory instruction and up to two for each warp of a killed CTA after the kill, because the pickers work from registered ready bits. The interface document states the window and every top-level test checks the counters against the model within it (Design review, row E2).
 - In random programs with a fault, a store of the killed CTA in flight at the kill is checked only to leave its own or an older value, and words touched by an atomic in flight are left out of the final memory comparison, because the kill's timing decides them.
 - A misaligned-JAL fault can reach SIMT control before the JAL's link write-back when write-back stalls for two or more cycles (found by reading), so the discarded link write could differ from the model's. `misaligned_jal` passes on both builds, but no probe has confirmed that its link write was still waiting.

@@ -68,10 +68,13 @@ FP issue, held loads under flushes, kills and exits, and loads of the small
 build's second beat (``fp_issue_*``, ``held_flush*``, ``held_many*``,
 ``held_kill_exit*``, ``load_upper_beat*``, ``bypass_load_upper_beat``,
 ``load_line_split``), as well as ``load_high_lanes`` and
-``bypass_load_high_lanes``. The cases and their options are described in
-Test cases.
+``bypass_load_high_lanes``. Four ``withdraw_*`` cases write CTRL.HALT and
+withdraw it before STATUS.HALTED again and again across the drain and the
+flush, and ten ``bus_lane_*`` cases check the lane that a bus error on a load
+or atomic records, with PRED, shared lanes, the held load and both beats of
+the small build. The cases and their options are described in Test cases.
 
-Every top-level test has a cycle watchdog and a 900 s wall-clock limit.
+Every top-level test has a cycle watchdog and a 1,800 s wall-clock limit.
 Random programs keep a 1,000,000-cycle watchdog and ``regs_max`` a
 400,000-cycle one. The random generator (``dv/gen/aby_randgen.py``) weights
 nested divergence, loops with per-lane trip counts, PRED, JALR groups,

@@ -21,15 +21,15 @@ Results
 .. csv-table::
    :header: "check", "figure", "make target"
 
-   "unit testbenches, both builds", "22 of 22 pass (11 units)", "``make test``"
-   "top-level runs of the SM against the model, both builds", "199 of 199 pass (100 large, 99 small)", "``make -f dv/top.mk`` (in ``make test``)"
-   "reference model alone, both builds", "214 of 214 runs pass", "``make -f dv/top.mk`` (in ``make test``)"
-   "top-level tests listed as known failures", "none", "``dv/tests/known_failures.txt``"
+   "unit testbenches, both builds, from random initial state", "22 of 22 pass (11 units)", "``make test``"
+   "top-level runs of the SM against the model, both builds, from random initial state", "233 of 235 pass (117 of 118 large, 116 of 117 small)", "``make -f dv/top.mk`` (in ``make test``)"
+   "reference model alone, both builds", "250 of 250 runs pass", "``make -f dv/top.mk`` (in ``make test``)"
+   "top-level tests listed as known failures", "``div_fp_issue`` on both builds, which fails", "``dv/tests/known_failures.txt``"
    "single-thread kernels against ``qemu-riscv32``", "6 of 6 programs agree register by register", "``make isa-check`` (in ``make test``)"
    "random programs outside CI, seeds 9 to 16", "16 of 16 runs of the SM pass", "``make random SEEDS=9-16``"
    "random programs outside CI, seeds 57 to 88", "64 of 64 runs of the SM pass, and the model alone 64 of 64", "``make random SEEDS=57-72``, ``make random SEEDS=73-88``"
-   "line coverage of ``rtl/``, both builds", "98.7% (lowest unit ``aby_fetch``, 97.0%), one exclusion", "``make test``"
-   "branch coverage of ``rtl/``, both builds", "99.6%", "``make test``"
+   "line coverage of ``rtl/``, both builds", "98.8% (lowest unit ``aby_fetch``, 97.0%), one exclusion", "``make test``"
+   "branch coverage of ``rtl/``, both builds", "99.8%", "``make test``"
    "cover points", "16 of 16 hit", "``make test``"
    "deliberate test bugs", "29 of 30 killed, M18 waived as equivalent", "``make mutants``"
    "SFU error, worst over a dense sweep (2 ulp at most)", "FRCP 0.877, FRSQRT 0.562, FLOG2 0.542, FEXP2 0.989 ulp", "``make unit TEST=sfu``"

@@ -116,13 +116,13 @@ tables.
 
 | result | figure | make target | tree |
 |---|---|---|---|
-| unit testbenches, both builds | 22 of 22 pass (11 units) | `make test` | this tree |
-| top-level runs of the SM against the reference model, both builds | 205 of 207 pass (104 large, 103 small) and the 2 others are `div_fp_issue`, listed as a known failure; the model alone passes 222 of 222 | `make -f dv/top.mk` (in `make test`) | this tree |
+| unit testbenches, both builds, from random initial state | 22 of 22 pass (11 units) | `make test` | this tree |
+| top-level runs of the SM against the reference model, both builds, from random initial state | 233 of 235 pass (117 of 118 large, 116 of 117 small) and the 2 others are `div_fp_issue`, listed as a known failure; the model alone passes 250 of 250 | `make -f dv/top.mk` (in `make test`) | this tree |
 | random programs outside CI, seeds 9 to 16 | 16 of 16 runs of the SM pass | `make random SEEDS=9-16` | 96616f5 |
 | random programs outside CI, seeds 57 to 88 | 64 of 64 runs of the SM pass | `make random SEEDS=57-72`, `make random SEEDS=73-88` | 96616f5 |
 | single-thread kernels against `qemu-riscv32` | 6 of 6 agree register by register | `make isa-check` (in `make test`) | this tree |
-| line coverage of `rtl/`, both builds | 98.7% (lowest unit `aby_fetch` 97.0%), one exclusion | `make test` | this tree |
-| branch coverage of `rtl/`, both builds | 99.7% | `make test` | this tree |
+| line coverage of `rtl/`, both builds | 98.8% (lowest unit `aby_fetch` 97.0%), one exclusion | `make test` | this tree |
+| branch coverage of `rtl/`, both builds | 99.8% | `make test` | this tree |
 | cover points | 16 of 16 hit | `make test` | this tree |
 | deliberate test bugs | 29 of 30 killed, M18 waived as equivalent | `make mutants` | this tree |
 | pool conservation, issue bound, promotion bound at 4 warps and 2 lanes | proved unbounded (k-induction) | `make formal` | this tree |

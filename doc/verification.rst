@@ -356,11 +356,10 @@ Continuous integration
 ``.ci/run`` installs the packages and runs ``make lint elab``, then
 ``make test`` with ``make formal`` beside it, then ``make mutants``, with as
 many jobs as ``nproc`` gives. On a clean clone of this tree's code on 8
-cores, with a synthesis of the whole small build and other proof work running
-beside it, it passed in 2,275 s. Lint and elaboration took 203 s, ``make
-test`` took 1,524 s with ``make formal`` beside it (both done at 1,727 s), and
-``make mutants`` took the rest (29 of 30 killed, M18 waived). It has not been
-timed on a 2-core machine.
+cores with an empty HOME and nothing else running, it passed in 996 s. Lint
+and elaboration took 76 s, ``make test`` took 661 s with ``make formal``
+beside it (both done at 737 s), and ``make mutants`` took the rest (29 of 30
+killed, M18 waived). It has not been timed on a 2-core machine.
 
 Where things are
 ----------------

@@ -72,8 +72,8 @@ make formal     # SymbiYosys proofs at 4 warps and 2 lanes (rtl/cfg/formal), run
 make mutants    # the deliberate test bugs of dv/mutants/table.tsv, each on a copy
 ```
 
-On a clean clone of this tree's code on 8 cores, `.ci/run` passed in 2,275 s with a synthesis run
-beside it (Verification, section Continuous integration). `make coverage` reports the coverage data of the last `make test` again. Outside CI:
+On a clean clone of this tree's code on 8 cores with an empty HOME, `.ci/run` passed in 996 s
+(Verification, section Continuous integration). `make coverage` reports the coverage data of the last `make test` again. Outside CI:
 
 ```
 make unit BUILD=large TEST=regpath                   # one unit testbench

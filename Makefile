@@ -74,7 +74,7 @@ unit:
 	  { grep -E "%Error" $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/build.log | head -n 20; echo "FAIL unit $(TEST) ($(BUILD)): does not build"; exit 1; }
 	@rm -f $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/coverage.dat
 	@seed=$(RAND_SEED); \
-	[ -n "$$seed" ] || seed=$$(( $$(printf '%s' "$(SEED) $(BUILD) $(TEST)" | cksum | cut -d' ' -f1) % 2147483647 + 1 )); \
+	[ -n "$$seed" ] || seed=$$(dv/tests/rand_seed $(SEED) $(BUILD) $(TEST)); \
 	echo "$$seed" > $(BUILD_DIR)/$(BUILD)/unit_$(TEST)/rand_seed; \
 	cd $(BUILD_DIR)/$(BUILD)/unit_$(TEST) && \
 	{ echo "random initial state, seed $$seed"; \

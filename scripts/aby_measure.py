@@ -83,10 +83,10 @@ def known_failures():
 
 
 def initial_seed(seed, build, name):
-    """The same checksum as dv/tests/run_case, in Verilator's range of 1 to 2^31 - 1"""
-    checksum = subprocess.run(["cksum"], input=f"{seed} {build} {name}", capture_output=True,
-                              text=True, check=True).stdout.split()[0]
-    return int(checksum) % 2147483647 + 1
+    """The seed dv/tests/rand_seed gives, as every other run takes it"""
+    script = pathlib.Path(__file__).resolve().parents[1] / "dv" / "tests" / "rand_seed"
+    return int(subprocess.run([str(script), str(seed), build, name], capture_output=True, text=True,
+                              check=True).stdout)
 
 
 def run(top, case, variant, plusargs, seed, rand_seed, timeout, rerun):

@@ -17,19 +17,28 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-styl
                        --x-assign unique --x-initial unique -j $(JOBS) -O2 -Iinclude \
                        -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" $(SIM_EXTRA)
 
-.PHONY: all lint elab test test-unit test-top isa-check random measure unit model mutants lane-timing formal \
+.PHONY: all lint lint-reset-guard elab test test-unit test-top isa-check random measure unit model mutants lane-timing formal \
         coverage synth synth-table pnr pnr-table gate-sim gate-cells gate-check-inputs gate-saxpy \
         gate-saxpy-icarus gate-saxpy-verilator \
         gate-reset gate-cost clean
 
 all: lint elab test
 
-# Lint: Verilator -Wall and slang on each build
-lint: $(addprefix lint-,$(BUILDS))
+# Lint: Verilator -Wall and slang on each build, then the reset guard of the assertions once
+lint: $(addprefix lint-,$(BUILDS)) lint-reset-guard
 
 lint-%:
 	$(VERILATOR) --lint-only -Wall rtl/lint_waivers.vlt -f rtl/aby_$*.f -f rtl/aby_checkers.f --top-module aby_sm
 	$(SLANG) -q -f rtl/aby_$*.f -f rtl/aby_checkers.f --top aby_sm
+
+# An assertion that looks back before its first edge must also be disabled by rst_q, the
+# registered rst_n, so that it never reads state from a reset edge. The script checks its
+# own fixtures first.
+RESET_GUARD_FILES := $(wildcard dv/tb/*.sv dv/tb/*.svh)
+
+lint-reset-guard:
+	python3 scripts/aby_reset_guard.py --self-test scripts/test/reset_guard
+	python3 scripts/aby_reset_guard.py -f rtl/aby_checkers.f $(RESET_GUARD_FILES)
 
 # Elaboration: Yosys reads each build and rejects latches, loops and bad nets
 elab: $(addprefix elab-,$(BUILDS))

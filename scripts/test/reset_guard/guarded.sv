@@ -65,4 +65,17 @@ module aby_fixture_guarded #(
     if (rst_n && rst_q && push) assert ($changed(tag) || $past(grant));
   end
 
+  always_ff @(posedge clk) begin
+    if (rst_n && rst_q) begin
+      unique case (tag[1:0])
+        2'd0: assert ($stable(busy));
+        2'd1, 2'd2: begin : g_middle
+          assert (!$rose(push) || grant)
+          else $error("push rose without a grant");
+        end
+        default: ;
+      endcase
+    end
+  end
+
 endmodule

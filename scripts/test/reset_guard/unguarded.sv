@@ -42,4 +42,14 @@ module aby_fixture_unguarded #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (rst_q) begin
+    end else begin
+      case (tag[0])
+        1'b1: assert ($fell(push));  // expect unguarded
+        default: ;
+      endcase
+    end
+  end
+
 endmodule

@@ -534,12 +534,67 @@ module tb_alu;
     end
   end
 
+  // One-edge resets at chosen pipeline states
+  typedef enum int unsigned {
+    RESET_STAGES_FULL,
+    RESET_SKID_HELD,
+    RESET_SKID_FILLING,
+    RESET_SKID_DRAINING,
+    RESET_OUTCOME_DUE,
+    RESET_LAST_BEAT_TAKEN,
+    RESET_POINTS
+  } reset_point_e;
+
+  localparam int unsigned SHORT_RESETS_PER_PHASE = 3;
+  localparam int unsigned FIRST_SHORT_RESET_PHASE = 1;
+  localparam int unsigned LAST_SHORT_RESET_PHASE = 4;
+  localparam int unsigned SHORT_RESETS =
+      SHORT_RESETS_PER_PHASE * (LAST_SHORT_RESET_PHASE - FIRST_SHORT_RESET_PHASE + 1);
+
+  int unsigned short_resets;
+  int unsigned point_resets [RESET_POINTS];
+
+  // Sampled at the falling edge, so these are the values the reset edge sees
+  function automatic logic at_reset_point(reset_point_e point);
+    case (point)
+      RESET_STAGES_FULL: return u_dut.stage1_valid && u_dut.stage2_valid && !wb.ready;
+      RESET_SKID_HELD: return u_dut.skid_valid && u_dut.stage1_valid;
+      RESET_SKID_FILLING: return u_dut.stage1_to_skid;
+      RESET_SKID_DRAINING: return u_dut.skid_to_out;
+      RESET_OUTCOME_DUE: return u_dut.branch_valid;
+      default: return wb.valid && wb.ready && wb.last;
+    endcase
+  endfunction
+
+  // rst_n goes low at a falling edge and high at the next one, so exactly one
+  // rising edge sees it. The driver holds a fresh beat through that edge.
+  task automatic reset_one_edge(reset_point_e point);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    short_resets++;
+    point_resets[point]++;
+    expected.delete();
+    outcomes.delete();
+    ctrl_written = branches_checked;
+    #1;
+    if (wb.valid) fail($sformatf("write-back valid right after reset at %s", point.name()));
+    if (branch.valid) fail($sformatf("branch outcome right after reset at %s", point.name()));
+    if (!(exec.valid && exec.ready)) begin
+      fail($sformatf("beat not taken in the first cycle after reset at %s", point.name()));
+    end
+  endtask
+
   // Sequence of phases
   initial begin
     int unsigned seed;
     int unsigned cycles;
+    int unsigned phase_resets;
+    int unsigned next_reset_beats;
     logic reset_done;
-    reset_done = 1'b0;
+    reset_done   = 1'b0;
+    short_resets = 0;
+    foreach (point_resets[i]) point_resets[i] = 0;
     if ($value$plusargs("seed=%d", seed)) begin
       void'($urandom(seed));
     end
@@ -601,10 +656,23 @@ module tb_alu;
         end
       endcase
       cycles = 0;
+      phase_resets = 0;
+      next_reset_beats = phase * BEATS_PER_PHASE + BEATS_PER_PHASE / 5 + $urandom_range(300);
       while ((beats_sent < (phase + 1) * BEATS_PER_PHASE || expected.size() != 0 || exec.valid)
              && cycles < TIMEOUT_CYCLES) begin
         @(posedge clk);
         cycles++;
+        if (phase >= FIRST_SHORT_RESET_PHASE && phase <= LAST_SHORT_RESET_PHASE
+            && phase_resets < SHORT_RESETS_PER_PHASE && beats_sent >= next_reset_beats) begin
+          reset_point_e point;
+          point = reset_point_e'(short_resets % RESET_POINTS);
+          @(negedge clk);
+          if (at_reset_point(point)) begin
+            reset_one_edge(point);
+            phase_resets++;
+            next_reset_beats = beats_sent + BEATS_PER_PHASE / 5 + $urandom_range(300);
+          end
+        end
         // Reset in mid-traffic once, with both stages full, then carry on from scratch
         if (phase == 4 && !reset_done && beats_sent >= phase * BEATS_PER_PHASE + BEATS_PER_PHASE / 2
             && rst_n && u_dut.stage2_valid && u_dut.stage1_valid && !wb.ready) begin
@@ -635,6 +703,9 @@ module tb_alu;
     end
     if (beats_checked < PHASES * BEATS_PER_PHASE / 2) fail("too few beats checked");
     if (!reset_done) fail("reset under traffic never happened");
+    if (short_resets != SHORT_RESETS) begin
+      fail($sformatf("%0d of %0d one-edge resets happened", short_resets, SHORT_RESETS));
+    end
     if (idle_lane_beats == 0 || gated_pulses == 0) fail("lane clock gating never exercised");
     if (skid_cycles == 0) fail("write-back skid never used");
     for (int op = 0; op <= ALU_NOP; op++) begin
@@ -644,6 +715,9 @@ module tb_alu;
     end
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
     $display("lane stage 1 clock pulses %0d, idle lane beats %0d", gated_pulses, idle_lane_beats);
+    for (int point = 0; point < RESET_POINTS; point++) begin
+      $display("one-edge resets at %s: %0d", reset_point_e'(point), point_resets[point]);
+    end
     $display("PASS alu: %0d beats, %0d lane results, %0d control beats checked", beats_checked,
              lanes_checked, branches_checked);
     $finish;

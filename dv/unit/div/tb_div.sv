@@ -400,6 +400,59 @@ module tb_div;
     end
   end
 
+  // One-edge resets at chosen points of an instruction
+  typedef enum int unsigned {
+    RESET_TAKING_IN,
+    RESET_DIVIDING,
+    RESET_PASS_END,
+    RESET_SEND_STALLED,
+    RESET_BEAT_TAKEN,
+    RESET_FLAGS_DUE,
+    RESET_POINTS
+  } reset_point_e;
+
+  localparam int unsigned SHORT_RESETS = 2 * RESET_POINTS;
+  localparam int unsigned SHORT_RESET_FIRST_CASE = 60;
+  localparam int unsigned SHORT_RESET_SPACING = 80;
+
+  int unsigned short_resets;
+  int unsigned point_resets[RESET_POINTS];
+  logic [5:0] reset_step;
+
+  // Sampled at the falling edge, so these are the values the reset edge sees.
+  // With one beat per instruction there is no partly collected case, so the
+  // FP rounding-mode cycle stands in for it.
+  function automatic logic at_reset_point(reset_point_e point);
+    case (point)
+      RESET_TAKING_IN: begin
+        if (BEATS > 1) return u_dut.state == u_dut.STATE_COLLECT && beat_index != 0;
+        return u_dut.state == u_dut.STATE_ROUNDING;
+      end
+      RESET_DIVIDING: return u_dut.state == u_dut.STATE_STEP && u_dut.steps_left == reset_step;
+      RESET_PASS_END: return u_dut.state inside {u_dut.STATE_FINISH, u_dut.STATE_WRITE};
+      RESET_SEND_STALLED: return wb.valid && !wb.ready;
+      RESET_BEAT_TAKEN: return wb.valid && wb.ready && u_dut.is_fp;
+      default: return fcsr.flags_valid;
+    endcase
+  endfunction
+
+  // rst_n goes low at a falling edge and high at the next one, so exactly one
+  // rising edge sees it. The driver gives the waiting case again through that edge.
+  task automatic reset_one_edge(reset_point_e point);
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    short_resets++;
+    point_resets[point]++;
+    reset_step = 6'($urandom_range(1, 25));
+    #1;
+    if (wb.valid) fail($sformatf("write-back valid right after reset at %s", point.name()));
+    if (fcsr.flags_valid) fail($sformatf("flags valid right after reset at %s", point.name()));
+    if (!(exec.valid && exec.ready)) begin
+      fail($sformatf("beat not taken in the first cycle after reset at %s", point.name()));
+    end
+  endtask
+
   // Sequence
   string required[] = '{
       "DIV_DIV by zero",
@@ -455,9 +508,12 @@ module tb_div;
     errors = 0;
     traffic_on = 1'b0;
     ready_percent = 100;
+    short_resets = 0;
     exec.valid = 1'b0;
     wb.ready = 1'b1;
     for (int w = 0; w < WARPS; w++) frm_table[w] = '0;
+    foreach (point_resets[i]) point_resets[i] = 0;
+    reset_step = 6'd20;
     build_int_cases();
     load_fp_cases();
     if (case_count <= INT_INSTRUCTIONS) $fatal(1, "FAIL no FP vectors loaded");
@@ -485,13 +541,26 @@ module tb_div;
       @(posedge clk);
       cycles++;
       if (cycles % 5000 == 0) ready_percent = (ready_percent == 100) ? 30 : 100;
+      if (short_resets < SHORT_RESETS
+          && next_case >= SHORT_RESET_FIRST_CASE + short_resets * SHORT_RESET_SPACING) begin
+        reset_point_e point;
+        point = reset_point_e'(short_resets % RESET_POINTS);
+        @(negedge clk);
+        if (at_reset_point(point)) reset_one_edge(point);
+      end
     end
     if (cycles >= TIMEOUT_CYCLES) fail("timed out");
+    if (short_resets != SHORT_RESETS) begin
+      fail($sformatf("%0d of %0d one-edge resets happened", short_resets, SHORT_RESETS));
+    end
     foreach (required[i]) begin
       if (!seen.exists(required[i])) fail($sformatf("no checked lane with %s", required[i]));
     end
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
     foreach (seen[name]) $display("checked %6d lanes: %s", seen[name], name);
+    for (int point = 0; point < RESET_POINTS; point++) begin
+      $display("one-edge resets at %s: %0d", reset_point_e'(point), point_resets[point]);
+    end
     $display("PASS div: %0d cases, %0d beats, %0d lane results, %0d lane flags checked",
              case_count, beats_checked, lanes_checked, flags_checked);
     $finish;

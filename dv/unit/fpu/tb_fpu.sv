@@ -347,6 +347,59 @@ module tb_fpu;
     fcsr.frm_warp = warp_t'($urandom % TEST_WARPS);
   end
 
+  // First work after a reset: an instruction of the warp that stayed idle
+  // across it, taken from the first cycle on, then a launch of every other
+  // warp. Nothing issued before the reset may come out.
+  task automatic resume_after_reset();
+    int completed_before;
+    int start_cycle;
+    completed_before = checked_instructions;
+    start_cycle = cycle;
+    send_vector(($urandom % 64) * THREADS, warp_t'(TEST_WARPS - 1), '1);
+    if (cycle - start_cycle != BEATS) begin
+      $display("ERROR: first instruction after reset took %0d cycles, expected %0d",
+               cycle - start_cycle, BEATS);
+      errors++;
+    end
+    for (int w = 0; w < TEST_WARPS - 1; w++) launch_warp(warp_t'(w));
+    wait_idle();
+    read_and_clear_flags(warp_t'(TEST_WARPS - 1));
+    wait_idle();
+    if (checked_instructions != completed_before + 2) begin
+      $display("ERROR: %0d instructions completed after reset, expected 2",
+               checked_instructions - completed_before);
+      errors++;
+    end
+  endtask
+
+  // One-edge resets at chosen pipeline states
+  typedef enum int unsigned {
+    RESET_LANES_FULL,
+    RESET_SKID_HELD,
+    RESET_SFU_RESULT_HELD,
+    RESET_SFU_STALLED,
+    RESET_SFU_TAKE,
+    RESET_SFU_QUEUED,
+    RESET_POINTS
+  } reset_point_e;
+
+  localparam int unsigned RESET_WAIT_LIMIT = 4000;
+
+  function automatic logic sfu_point(reset_point_e point);
+    return point inside {RESET_SFU_RESULT_HELD, RESET_SFU_STALLED, RESET_SFU_TAKE, RESET_SFU_QUEUED};
+  endfunction
+
+  function automatic logic at_reset_point(reset_point_e point);
+    case (point)
+      RESET_LANES_FULL: return u_dut.stage_valid == '1 && !wb.ready;
+      RESET_SKID_HELD: return u_dut.skid_valid;
+      RESET_SFU_RESULT_HELD: return u_dut.out_is_sfu && wb.valid && !wb.ready;
+      RESET_SFU_STALLED: return !u_dut.u_sfu.advance;
+      RESET_SFU_TAKE: return u_dut.sfu_take;
+      default: return u_dut.u_sfu.in_valid == '1;
+    endcase
+  endfunction
+
   initial begin
     int seed;
     int vectors_done;
@@ -489,7 +542,6 @@ module tb_fpu;
     // beat in the first cycle after reset. Nothing issued earlier may come out.
     // The last warp stays idle across the reset, so its fcsr model holds.
     for (int round = 0; round < 6; round++) begin
-      int completed_before;
       ready_percent = 30;
       fork
         begin
@@ -517,19 +569,63 @@ module tb_fpu;
       end
       expected.delete();
       rst_n = 1'b1;
-      completed_before = checked_instructions;
-      send_vector(($urandom % 64) * THREADS, warp_t'(TEST_WARPS - 1), '1);
-      for (int w = 0; w < TEST_WARPS - 1; w++) launch_warp(warp_t'(w));
-      wait_idle();
-      read_and_clear_flags(warp_t'(TEST_WARPS - 1));
-      wait_idle();
-      if (checked_instructions != completed_before + 2) begin
-        $display("ERROR: %0d instructions completed after reset, expected 2",
-                 checked_instructions - completed_before);
-        errors++;
-      end
+      resume_after_reset();
     end
     $display("reset under traffic: 6 rounds");
+
+    // rst_n low for exactly one rising edge, taken at a falling edge once the
+    // pipeline is in the chosen state, so the reset edge sees that state
+    for (int round = 0; round < 2 * RESET_POINTS; round++) begin
+      reset_point_e point;
+      int waited;
+      logic reached;
+      point = reset_point_e'(round % RESET_POINTS);
+      ready_percent = 10 + 10 * (round % 3);
+      fork
+        begin
+          for (int pass = 0; pass < 4; pass++) begin
+            for (int i = 0; i < TEST_WARPS - 1; i++) begin
+              if (sfu_point(point)) begin
+                send_sfu(($urandom % (sfu_count / THREADS)) * THREADS, warp_t'(i), '1);
+              end else begin
+                send_vector(($urandom % 64) * THREADS, warp_t'(i), '1);
+              end
+            end
+          end
+        end
+      join_none
+      waited  = 0;
+      reached = 1'b0;
+      while (!reached && waited < RESET_WAIT_LIMIT) begin
+        @(negedge clk);
+        #3;
+        waited++;
+        reached = at_reset_point(point);
+      end
+      disable fork;
+      if (!reached) begin
+        $display("ERROR: reset point %s never reached", point.name());
+        errors++;
+      end
+      rst_n = 1'b0;
+      exec.valid = 1'b0;
+      ready_percent = 100;
+      @(negedge clk);
+      #1;
+      if (exec.ready || wb.valid) begin
+        $display("ERROR: exec ready or wb valid during reset at %s", point.name());
+        errors++;
+      end
+      expected.delete();
+      rst_n = 1'b1;
+      #1;
+      if (!exec.ready || wb.valid) begin
+        $display("ERROR: exec not ready or wb valid right after reset at %s", point.name());
+        errors++;
+      end
+      resume_after_reset();
+    end
+    $display("one-edge resets: %0d rounds", 2 * RESET_POINTS);
 
     ready_percent = 100;
     repeat (4) @(negedge clk);

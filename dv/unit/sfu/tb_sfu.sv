@@ -7,6 +7,7 @@ module tb_sfu;
   localparam int unsigned FUNCS = 4;
   localparam real ULP_LIMIT = 2.0;
   localparam int unsigned THROUGHPUT_BEATS = 64;
+  localparam int unsigned UNIT_BEATS = 4;
   // Pipeline fill and drain of the last beat
   localparam int unsigned THROUGHPUT_SLACK = 16;
   localparam real TWO_TO_128 = 340282366920938463463374607431768211456.0;
@@ -28,7 +29,9 @@ module tb_sfu;
   lane_data_t results;
   lane_flags_t flags;
 
-  aby_fpu_sfu u_dut (
+  aby_fpu_sfu #(
+      .MAX_BEATS(UNIT_BEATS)
+  ) u_dut (
       .clk     (clk),
       .rst_n   (rst_n),
       .start   (start),
@@ -204,6 +207,65 @@ module tb_sfu;
     end
   endtask
 
+  // One-edge resets at chosen states of the unit
+  typedef enum int unsigned {
+    RESET_OPERANDS_QUEUED,
+    RESET_MID_BEAT,
+    RESET_LANES_STALLED,
+    RESET_RESULT_TAKEN,
+    RESET_RESULT_LEAVING,
+    RESET_UNIT_FULL,
+    RESET_POINTS
+  } reset_point_e;
+
+  localparam int unsigned RESET_WAIT_LIMIT = 4000;
+  localparam int unsigned RESET_QUEUE = 40;
+
+  function automatic logic at_reset_point(reset_point_e point);
+    case (point)
+      RESET_OPERANDS_QUEUED: return u_dut.in_valid == '1;
+      RESET_MID_BEAT: return u_dut.stage_valid != '0 && u_dut.issue_pass != '0;
+      RESET_LANES_STALLED: return !u_dut.advance;
+      RESET_RESULT_TAKEN: return take;
+      RESET_RESULT_LEAVING: return u_dut.leave && u_dut.stage_last[$bits(u_dut.stage_last)-1];
+      default: return 32'(u_dut.held) == UNIT_BEATS;
+    endcase
+  endfunction
+
+  task automatic queue_random_beat();
+    int index[LANES];
+    logic [1:0] which;
+    which = 2'($urandom % FUNCS);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int pick;
+      pick = $urandom % case_count;
+      while (case_func[pick] != which) pick = $urandom % case_count;
+      index[lane] = pick;
+    end
+    queue_beat(which, index, ($urandom % 4 == 0) ? lane_mask_t'({$urandom, $urandom}) : '1);
+  endtask
+
+  // Called after the start and take processes of a falling edge. rst_n is low
+  // for the next rising edge only and high again before the falling edge
+  // after it, where a queued beat must start.
+  task automatic reset_one_edge(reset_point_e point);
+    rst_n = 1'b0;
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    in_unit.delete();
+    @(negedge clk);
+    #1;
+    if (!ready || done) begin
+      $display("ERROR: ready %b done %b right after reset at %s", ready, done, point.name());
+      errors++;
+    end
+    if (!start) begin
+      $display("ERROR: no beat started in the first cycle after reset at %s", point.name());
+      errors++;
+    end
+  endtask
+
   initial begin
     int seed;
     errors = 0;
@@ -275,6 +337,32 @@ module tb_sfu;
         errors++;
       end
     end
+
+    // Resets between the unit's own states, with results checked after each
+    for (int round = 0; round < 2 * RESET_POINTS; round++) begin
+      reset_point_e point;
+      int waited;
+      logic reached;
+      point = reset_point_e'(round % RESET_POINTS);
+      take_percent = (point inside {RESET_LANES_STALLED, RESET_UNIT_FULL}) ? 5 : 40;
+      waited = 0;
+      reached = 1'b0;
+      while (!reached && waited < RESET_WAIT_LIMIT) begin
+        while (to_send.size() < RESET_QUEUE) queue_random_beat();
+        @(negedge clk);
+        #2;
+        waited++;
+        reached = at_reset_point(point);
+      end
+      if (!reached) begin
+        $display("ERROR: reset point %s never reached", point.name());
+        errors++;
+      end
+      reset_one_edge(point);
+    end
+    take_percent = 100;
+    drain();
+    $display("one-edge resets: %0d rounds", 2 * RESET_POINTS);
 
     for (int f = 0; f < FUNCS; f++) begin
       $display("%-7s %6d cases, worst error %.3f ulp at input %08h", names[f], checked[f],

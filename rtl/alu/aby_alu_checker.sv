@@ -53,6 +53,13 @@ module aby_alu_checker
     end
   end
 
+  // One cycle behind rst_n, so that no $past attempt reads the reset edge
+  logic rst_q;
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst_n;
+  end
+
   // Write-back handshake
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_valid && !wb_ready |=> wb_valid && $stable(
@@ -86,7 +93,7 @@ module aby_alu_checker
   assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> wb_valid)
   else $error("skid holds a beat while write-back is empty");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) !$past(
       skid_valid
   ) && skid_valid |-> $past(
       wb_valid && !wb_ready
@@ -98,7 +105,7 @@ module aby_alu_checker
   else $error("exec beat out of order");
 
   // Control outcome goes out in the cycle after its beat is accepted
-  assert property (@(posedge clk) disable iff (!rst_n) branch_valid |-> $past(exec_fire))
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) branch_valid |-> $past(exec_fire))
   else $error("branch outcome without a beat accepted in the cycle before");
 
 endmodule

@@ -51,6 +51,13 @@ module aby_div_checker
     end
   end
 
+  // One cycle behind rst_n, so that no $past attempt reads the reset edge
+  logic rst_q;
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst_n;
+  end
+
   // Write-back handshake
   assert property (@(posedge clk) disable iff (!rst_n)
       wb_valid && !wb_ready |=> wb_valid && $stable(
@@ -82,7 +89,7 @@ module aby_div_checker
   else $error("exec beat out of order");
 
   // Flags follow their beat by a cycle
-  assert property (@(posedge clk) disable iff (!rst_n) flags_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) flags_valid |-> $past(
       wb_fire
   ) && flags_beat == $past(
       wb_beat

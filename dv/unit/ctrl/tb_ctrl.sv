@@ -161,7 +161,13 @@ module tb_ctrl;
     bit          check_data;
     logic [1:0]  expected_resp;
     logic [31:0] expected_data;
+    int unsigned epoch;
   } host_req_t;
+
+  // Requests still queued when a reset begins are dropped by the host
+  int unsigned reset_epoch;
+  bit          host_writing;
+  bit          host_reading;
 
   host_req_t   host_queue[$];
   int unsigned host_posted;
@@ -180,6 +186,7 @@ module tb_ctrl;
     req.check_data = 0;
     req.expected_resp = OKAY;
     req.expected_data = '0;
+    req.epoch = reset_epoch;
     host_queue.push_back(req);
     host_posted++;
     return host_posted - 1;
@@ -198,6 +205,7 @@ module tb_ctrl;
     req.check_data = check_data;
     req.expected_resp = expected_resp;
     req.expected_data = expected_data;
+    req.epoch = reset_epoch;
     host_queue.push_back(req);
     host_posted++;
     return host_posted - 1;
@@ -250,6 +258,7 @@ module tb_ctrl;
     waited = $urandom_range(resp_delay_max);
     while (waited != 0) begin
       @(posedge clk);
+      if (!rst_n) return;
       waited--;
     end
     s_axil_bready <= 1'b1;
@@ -294,6 +303,7 @@ module tb_ctrl;
     waited = $urandom_range(resp_delay_max);
     while (waited != 0) begin
       @(posedge clk);
+      if (!rst_n) return;
       waited--;
     end
     s_axil_rready <= 1'b1;
@@ -321,8 +331,18 @@ module tb_ctrl;
     logic [1:0] resp;
     host_posted = 0;
     host_completed = 0;
+    reset_epoch = 0;
+    host_writing = 0;
+    host_reading = 0;
     forever begin
       wait (host_queue.size() != 0);
+      if (host_queue[0].epoch != reset_epoch) begin
+        void'(host_queue.pop_front());
+        host_rdata[host_completed] = 'x;
+        host_resp[host_completed] = 2'bxx;
+        host_completed++;
+        continue;
+      end
       if (!rst_n) begin
         wait (rst_n);
         @(posedge clk);
@@ -330,9 +350,13 @@ module tb_ctrl;
       req = host_queue.pop_front();
       data = '0;
       if (req.write) begin
+        host_writing = 1;
         axil_write(req.addr, req.data, req.strb, resp);
+        host_writing = 0;
       end else begin
+        host_reading = 1;
         axil_read(req.addr, data, resp);
+        host_reading = 0;
       end
       if (req.check_resp && rst_n) begin
         check_eq($sformatf("%s 0x%03h response", req.write ? "write of" : "read of", req.addr),
@@ -1017,6 +1041,7 @@ module tb_ctrl;
   endtask
 
   task automatic do_reset(input int unsigned cycles);
+    reset_epoch++;
     rst_n <= 1'b0;
     s_axil_awvalid <= 1'b0;
     s_axil_wvalid <= 1'b0;
@@ -1770,6 +1795,61 @@ module tb_ctrl;
     wait_done_count(1);
   endtask
 
+  // Resets that hold rst_n low for one edge while the host has reads and
+  // writes in flight and a kernel is being dispatched. Each is followed by a
+  // read in the first cycle, the reset values and a whole kernel.
+  localparam int unsigned ONE_EDGE_RESETS = 8;
+
+  task automatic test_one_edge_resets();
+    desc_t d;
+    int unsigned writes;
+    int unsigned reads;
+    int unsigned dispatching;
+    $display("[%0d] one-edge resets in mid-traffic", cycle);
+    writes = 0;
+    reads = 0;
+    dispatching = 0;
+    for (int i = 0; i < ONE_EDGE_RESETS; i++) begin
+      ready_percent = 30;
+      hold_warps = 1;
+      d = default_desc(32'h9200 + 32'(i) * 32'h100);
+      d.cta_x = 32 * WARPS / 2;
+      d.grid_x = 4;
+      launch_kernel(d);
+      wait_cycles($urandom_range(0, 40));
+
+      // Host traffic of reads and staging writes, cut at a random point
+      for (int n = 0; n < 6; n++) begin
+        if ($urandom_range(0, 1) == 0) begin
+          void'(host_post(0, (n % 2 == 0) ? REG_STATUS : REG_K_DONE, 0));
+        end else begin
+          void'(host_post(1, REG_K_ARG, $urandom));
+        end
+      end
+      wait_cycles($urandom_range(1, 24));
+      writes += host_writing;
+      reads += host_reading;
+      dispatching += (live_warps != 0 || hidden_wr.valid) ? 1 : 0;
+      $display("[%0d] reset: write %0d, read %0d, %0d live warps, %0d requests queued", cycle + 1,
+               host_writing, host_reading, live_warps, host_queue.size());
+      do_reset(1);
+      wait (host_completed == host_posted);
+      first_cycle_read();
+      ready_percent = 70;
+      hold_warps = 0;
+      check_eq("no warp valid after reset", ctx.warp_valid, 0);
+      check_eq("halt released by reset", ctx.halt_req, 0);
+      test_registers_brief();
+      launch_kernel(default_desc(32'h9100));
+      wait_done_count(1);
+    end
+    $display("[%0d] one-edge resets %0d: %0d during a write, %0d during a read, %0d during dispatch",
+             cycle, ONE_EDGE_RESETS, writes, reads, dispatching);
+    if (writes == 0 || reads == 0 || dispatching == 0) begin
+      fail("a one-edge reset case was never reached");
+    end
+  endtask
+
   task automatic test_registers_brief();
     reg_entry_t regs[$];
     register_table(regs);
@@ -1832,6 +1912,7 @@ module tb_ctrl;
     test_counters();
     test_counter_snapshot();
     test_reset_mid_traffic();
+    test_one_edge_resets();
 
     wait_cycles(20);
     if (errors != 0) begin

@@ -546,6 +546,71 @@ module tb_fetch;
     launch.valid = 1'b0;
   endtask
 
+  // Reset with rst_n low at exactly one rising edge, set and released just
+  // after an edge so that the negedge models see it for a whole cycle. Warp 0
+  // launches in the first cycle after it, then the others.
+  int resets;
+  int reset_fills;
+  int reset_beats;
+  int reset_resolutions;
+
+  task automatic one_edge_reset();
+    bit resolving;
+    @(posedge clk);
+    #1;
+    resolving = 1'b0;
+    for (int w = 0; w < WARPS; w++) begin
+      resolving |= pending[w];
+    end
+    resets++;
+    reset_fills += (fill_state != FILL_IDLE) ? 1 : 0;
+    reset_beats += (fill_state == FILL_BEATS) ? 1 : 0;
+    reset_resolutions += resolving ? 1 : 0;
+    $display("reset at cycle %0d: fill %s, %0d fills in the table, resolution pending %0d", cycle,
+             fill_state.name(), u_dut.u_icache.fill_count, resolving);
+    rst_n = 1'b0;
+    sched_on = 1'b0;
+    redirects_on = 1'b0;
+    forced_q.delete();
+    forget_warps();
+    @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    if (!ctx.icache_idle || u_dut.u_icache.fill_count != '0) begin
+      fail("fill table not empty after reset");
+    end
+    if (ibuf.head_valid != '0) begin
+      fail("instruction buffer not empty after reset");
+    end
+    launch.valid = 1'b1;
+    launch.warp = '0;
+    launch.pc = CODE_BASE;
+    exp_pc[0] = CODE_BASE;
+    started[0] = 1'b1;
+    ctx.warp_valid[0] = 1'b1;
+    ibuf.active[0] = 1'b1;
+    launch_all('0);
+    sched_on = 1'b1;
+    redirects_on = 1'b1;
+  endtask
+
+  // Wait for a fill in its latency, a fill in its beats or a pending
+  // resolution, in turn, for a while at most
+  task automatic wait_reset_moment(int kind);
+    for (int i = 0; i < 2000; i++) begin
+      bit resolving;
+      resolving = 1'b0;
+      for (int w = 0; w < WARPS; w++) begin
+        resolving |= pending[w];
+      end
+      if ((kind == 0 && fill_state == FILL_LATENCY) || (kind == 1 && fill_state == FILL_BEATS)
+          || (kind == 2 && resolving)) begin
+        return;
+      end
+      @(negedge clk);
+    end
+  endtask
+
   task automatic wait_resolved();
     bit any;
     do begin
@@ -759,6 +824,23 @@ module tb_fetch;
     sched_on = 1'b1;
     redirects_on = 1'b1;
     run(6000, 80);
+
+    // One-edge resets at varied points of the traffic
+    resets = 0;
+    reset_fills = 0;
+    reset_beats = 0;
+    reset_resolutions = 0;
+    for (int i = 0; i < 9; i++) begin
+      run($urandom_range(30, 600), 80);
+      wait_reset_moment(i % 3);
+      one_edge_reset();
+    end
+    run(6000, 80);
+    $display("phase one-edge resets: %0d resets, %0d with a fill outstanding (%0d in its beats), %0d with a resolution pending",
+             resets, reset_fills, reset_beats, reset_resolutions);
+    if (reset_fills == 0 || reset_beats == 0 || reset_resolutions == 0) begin
+      fail("a one-edge reset case was never reached");
+    end
 
     // Evict lines while other warps fetch from them: four warps loop in four
     // lines of one set and a fifth walks through the set's other lines

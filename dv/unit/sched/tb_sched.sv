@@ -11,6 +11,7 @@ module tb_sched;
   localparam int unsigned SPIN_RELEASE = 20;
   localparam int unsigned BEHIND_LIMIT = 2;
   localparam int unsigned MEM_BOUND_LIMIT = COLLECTORS - 1;
+  localparam int unsigned RESET_COUNT = 8;
 
   typedef enum logic [2:0] {
     T_FREE,
@@ -1170,6 +1171,125 @@ module tb_sched;
     end
   endtask
 
+  // One-edge resets. The stimulus arms one, rst_n is then low at exactly one
+  // rising edge, and the model forgets all it held right after that edge.
+  logic reset_armed;
+  logic reset_pulsing;
+  int   resets_left;
+  int   reset_next;
+  int   stat_resets;
+  int   stat_reset_inflight;
+  int   stat_reset_branches;
+  int   stat_reset_flushes;
+
+  task automatic reset_model();
+    // CTAs lost to the reset run again
+    for (int c = 0; c < n_ctas; c++) begin
+      logic used;
+      used = 1'b0;
+      for (int w = 0; w < n_warps; w++) begin
+        if (tstate[w] != T_FREE && tstate[w] != T_ENDED && cta_of_warp[w] == c) used = 1'b1;
+      end
+      foreach (launch_queue_cta[i]) if (launch_queue_cta[i] == c) used = 1'b1;
+      if (used) ctas_left++;
+    end
+
+    for (int w = 0; w < n_warps; w++) begin
+      tstate[w] = T_FREE;
+      cta_of_warp[w] = -1;
+      head_present[w] = 1'b0;
+      popped_stale[w] = 1'b0;
+      head_delay[w] = 0;
+      busy[w] = '0;
+      ctrl_wait[w] = 1'b0;
+      check_wait[w] = 1'b0;
+      stopped[w] = 1'b0;
+      behind[w] = 0;
+      fence_open[w] = 0;
+      csr_open[w] = 0;
+      wq_hold[w] = 0;
+      warp_slot[w] = -1;
+      bar_waiting[w] = 1'b0;
+      serial_quiet[w] = 3;
+      idle_demoting[w] = 0;
+    end
+    for (int s = 0; s < ISSUE_W; s++) last_pick_valid[s] = 1'b0;
+    for (int s = 0; s < n_slots; s++) begin
+      slot_owner[s] = -1;
+      slot_flushing[s] = 1'b0;
+    end
+    for (int c = 0; c < n_ctas; c++) begin
+      bar_arrived[c] = 0;
+      bar_live[c] = 0;
+    end
+    outstanding.delete();
+    resolve_queue.delete();
+    exit_queue.delete();
+    flush_queue.delete();
+    flush_queue_slot.delete();
+    launch_queue.delete();
+    launch_queue_cta.delete();
+    fault_kills.delete();
+    kill_request = -1;
+    kill_driven = -1;
+    long_due = 1'b0;
+    halt_on = 1'b0;
+    halt_seen = 1'b0;
+    barrier_stall = 0;
+    since_demand = 1000;
+
+    // A CTA in the first cycle after the reset
+    if (ctas_left > 0) begin
+      queue_cta(0, cta_warps);
+      ctas_left--;
+    end
+  endtask
+
+  // Reset values, seen in the first cycle with rst_n high
+  task automatic check_after_reset();
+    for (int w = 0; w < n_warps; w++) begin
+      if (dut.pool[w] != '0) fail($sformatf("warp %0d in pool %0d after reset", w, dut.pool[w]));
+      if (dut.inflight[w] != '0) fail($sformatf("warp %0d counts work in flight after reset", w));
+      if (ibuf.active[w]) fail($sformatf("warp %0d active after reset", w));
+    end
+    if (issue.valid != '0) fail("issue valid after reset");
+    if (slot.flush_valid) fail("slot flush requested after reset");
+    if (dut.mem_count + dut.mem_recent != 0) fail("memory-bound work counted after reset");
+  endtask
+
+  // Arm a reset while work is in flight. Every third waits for an unresolved
+  // branch and every third for a slot flush, for a while at most.
+  function automatic logic reset_moment();
+    logic branch;
+    logic flushing;
+    if (outstanding.size() == 0) return 1'b0;
+    if (now > reset_next + 2000) return 1'b1;
+    branch = 1'b0;
+    for (int w = 0; w < n_warps; w++) if (ctrl_wait[w]) branch = 1'b1;
+    flushing = flush_queue.size() != 0;
+    case (stat_resets % 3)
+      1: return branch;
+      2: return flushing;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  task automatic arm_reset();
+    if (resets_left == 0 || now < reset_next || reset_armed || reset_pulsing || !reset_moment())
+    begin
+      return;
+    end
+    stat_resets++;
+    stat_reset_inflight += outstanding.size();
+    for (int w = 0; w < n_warps; w++) stat_reset_branches += ctrl_wait[w] ? 1 : 0;
+    stat_reset_flushes += flush_queue.size();
+    $display("reset at cycle %0d: %0d in flight, %0d slot flushes", now + 1, outstanding.size(),
+             flush_queue.size());
+    reset_armed = 1'b1;
+    resets_left--;
+    reset_next = now + $urandom_range(20, 900);
+  endtask
+
   // One process runs every cycle so that the model tasks are elaborated once
   logic running;
 
@@ -1178,12 +1298,22 @@ module tb_sched;
     wait (running);
     forever begin
       #1;
+      if (reset_armed) begin
+        rst_n = 1'b0;
+        reset_armed = 1'b0;
+        reset_pulsing = 1'b1;
+      end else if (reset_pulsing) begin
+        rst_n = 1'b1;
+        reset_pulsing = 1'b0;
+        check_after_reset();
+      end
       drive_inputs();
       @(negedge clk);
       sample ();
       @(posedge clk);
       now++;
       after_edge();
+      if (reset_pulsing) reset_model();
     end
   end
 
@@ -1252,6 +1382,7 @@ module tb_sched;
       end
       if (now == halt_at) halt_on = 1'b1;
       if (withdraw_mode) drive_withdrawal();
+      arm_reset();
       if (halt_seen && $urandom_range(0, 199) == 0) begin
         halt_on   = 1'b0;
         halt_seen = 1'b0;
@@ -1559,6 +1690,14 @@ module tb_sched;
     launch.mask = '0;
     ctx.active_limit = ACTIVE_LIMIT_W'(aby_cfg_pkg::ACTIVE_DEFAULT);
     ctx.rfc_bypass = 1'b0;
+    reset_armed = 1'b0;
+    reset_pulsing = 1'b0;
+    resets_left = 0;
+    reset_next = 0;
+    stat_resets = 0;
+    stat_reset_inflight = 0;
+    stat_reset_branches = 0;
+    stat_reset_flushes = 0;
     rst_n = 1'b0;
     running = 1'b1;
     repeat (5) @(posedge clk);
@@ -1569,6 +1708,19 @@ module tb_sched;
     run_phase("default", int'(aby_cfg_pkg::ACTIVE_DEFAULT), 1'b0, 3 * CTAS, WARPS_PER_CTA, 1'b1,
               1'b1);
     run_phase("limit2", 2, 1'b0, CTAS, WARPS_PER_CTA, 1'b0, 1'b0);
+
+    // Resets that hold rst_n low for one edge while issues, checks, branch
+    // resolutions and slot flushes are in flight, with kills going on
+    resets_left = RESET_COUNT;
+    reset_next = now + $urandom_range(20, 300);
+    run_phase("reset", int'(aby_cfg_pkg::ACTIVE_DEFAULT), 1'b0, 3 * CTAS, WARPS_PER_CTA, 1'b0,
+              1'b1);
+    $display("one-edge resets %0d with %0d instructions, %0d branches and %0d slot flushes in flight",
+             stat_resets, stat_reset_inflight, stat_reset_branches, stat_reset_flushes);
+    if (stat_resets != RESET_COUNT) fail($sformatf("only %0d of %0d resets", stat_resets, RESET_COUNT));
+    if (stat_reset_branches == 0) fail("no reset met an unresolved branch");
+    if (stat_reset_flushes == 0) fail("no reset met a slot flush");
+    resets_left = 0;
     run_phase("all", WARPS, 1'b0, 2 * CTAS, WARPS_PER_CTA, 1'b0, 1'b0);
     run_phase("bypass", int'(aby_cfg_pkg::ACTIVE_DEFAULT), 1'b1, CTAS, WARPS_PER_CTA, 1'b0, 1'b0);
 

@@ -309,6 +309,60 @@ module tb_simt;
     ctx.kill_valid = 1'b0;
   endtask
 
+  // One-edge resets: rst_n is set low just after an edge and high again just
+  // after the next one, and the model forgets every warp. The DUT must then
+  // be empty and silent, which the monitor checks against the cleared model.
+  localparam int unsigned RESET_COUNT = 12;
+
+  int resets_left;
+  int unsigned reset_next;
+  int reset_beat;
+  int stat_resets;
+  int stat_reset_busy;
+  int stat_reset_queued;
+  int stat_reset_beats;
+
+  task automatic reset_edge();
+    int busy;
+    busy = 0;
+    for (int w = 0; w < WARPS; w++) busy += (state[w] == W_BUSY) ? 1 : 0;
+    stat_resets++;
+    stat_reset_busy += (busy != 0) ? 1 : 0;
+    stat_reset_queued += (dut.queue_count != '0) ? 1 : 0;
+    $display("reset at cycle %0d: %0d warps awaiting an outcome, %0d outcomes queued, beat %0d",
+             negedges, busy, dut.queue_count, reset_beat);
+    rst_n = 1'b0;
+    reset_beat = -1;
+    @(posedge clk);
+    #1;
+    idle_inputs();
+    rst_n = 1'b1;
+    for (int w = 0; w < WARPS; w++) begin
+      state[w] = W_FREE;
+      m_depth[w] = 0;
+      busy_cycles[w] = 0;
+      exp_redirect[w] = 1'b0;
+      exp_resolve[w] = 1'b0;
+      exp_exit[w] = 1'b0;
+      exp_fault[w] = 1'b0;
+      faulted[w] = 1'b0;
+      mode[w] = MODE_RANDOM;
+      if (dut.depth[w] != '0 || dut.alive[w]) begin
+        fail($sformatf("warp %0d alive %0d depth %0d after reset", w, dut.alive[w], dut.depth[w]));
+      end
+    end
+    for (int c = 0; c < CTAS; c++) begin
+      kill_timer[c] = 0;
+      cta_dead[c] = 1'b1;
+      bar_arrived[c] = 0;
+      bar_live[c] = 0;
+    end
+    ctx.warp_killed = '0;
+    if (dut.queue_count != '0) fail("outcome queue not empty after reset");
+    resets_left--;
+    reset_next = negedges + $urandom_range(10, 400);
+  endtask
+
   task automatic send_op(int w, alu_op_e op, logic [31:0] pc, logic [31:0] imm, mask_t taken,
                          logic [31:0] targets[THREADS]);
     mask_t mask;
@@ -325,6 +379,11 @@ module tb_simt;
       for (int lane = 0; lane < LANES; lane++) begin
         branch.taken[lane]  = taken[b*LANES+lane] && mask[b*LANES+lane];
         branch.target[lane] = (op == ALU_JALR) ? targets[b*LANES+lane] : pc + imm;
+      end
+      if (b == reset_beat) begin
+        stat_reset_beats++;
+        reset_edge();
+        return;
       end
       @(posedge clk);
       #1;
@@ -735,6 +794,13 @@ module tb_simt;
     stat_cascades = 0;
     max_backlog = 0;
     for (int i = 0; i < 32; i++) stat_ops[i] = 0;
+    resets_left = 0;
+    reset_next = 0;
+    reset_beat = -1;
+    stat_resets = 0;
+    stat_reset_busy = 0;
+    stat_reset_queued = 0;
+    stat_reset_beats = 0;
     rst_n = 1'b0;
     ctx.kparam = '0;
     ctx.kparam.warps_per_cta = 6'(WARPS_PER_CTA);
@@ -778,6 +844,8 @@ module tb_simt;
     for (int c = 0; c < USED_CTAS; c++) launch_cta(c);
     directed_misaligned();
     directed_faults = misaligned_faults;
+    resets_left = RESET_COUNT;
+    reset_next = negedges + $urandom_range(RANDOM_CYCLES / 8, RANDOM_CYCLES / 4);
 
     for (int cycle = 0; cycle < RANDOM_CYCLES; cycle++) begin
       int unsigned start;
@@ -819,6 +887,29 @@ module tb_simt;
           launch_cta(relaunch);
           continue;
         end
+      end
+
+      // One-edge resets in turn with an outcome awaited, with outcomes
+      // queued and in the middle of an instruction's beats
+      if (resets_left > 0 && negedges >= reset_next && reset_beat < 0) begin
+        logic busy;
+        busy = 1'b0;
+        for (int v = 0; v < WARPS; v++) if (state[v] == W_BUSY) busy = 1'b1;
+        case (resets_left % 3)
+          0: begin
+            if (busy) begin
+              reset_edge();
+              continue;
+            end
+          end
+          1: begin
+            if (dut.queue_count != '0 || negedges > reset_next + 2000) begin
+              reset_edge();
+              continue;
+            end
+          end
+          default: reset_beat = $urandom_range(0, BEATS - 1);
+        endcase
       end
 
       // Issue one control instruction of an idle warp
@@ -881,6 +972,12 @@ module tb_simt;
     if (redirect_latency_min != REDIRECT_LATENCY || redirect_at_min == 0) begin
       fail($sformatf("shortest outcome to redirect %0d cycles, expected %0d",
                      redirect_latency_min, REDIRECT_LATENCY));
+    end
+    $display("one-edge resets %0d: %0d with an outcome awaited, %0d with outcomes queued, %0d between beats",
+             stat_resets, stat_reset_busy, stat_reset_queued, stat_reset_beats);
+    if (stat_resets != RESET_COUNT || stat_reset_busy == 0 || stat_reset_queued == 0
+        || stat_reset_beats == 0) begin
+      fail("a one-edge reset case was never reached");
     end
     if (stat_cascades == 0) fail("no pop went through an empty entry");
     if (loops_done < LOOP_RUNS) fail($sformatf("only %0d divergent loops ran", loops_done));

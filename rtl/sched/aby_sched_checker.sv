@@ -298,8 +298,12 @@ module aby_sched_checker
   end
 
   always_ff @(posedge clk) begin
-    for (int w = 0; w < WARPS; w++) begin
-      was_pending[w] <= pool[w] == PENDING;
+    if (!rst_n) begin
+      was_pending <= '0;
+    end else begin
+      for (int w = 0; w < WARPS; w++) begin
+        was_pending[w] <= pool[w] == PENDING;
+      end
     end
   end
 

@@ -339,7 +339,7 @@ module tb_ctrl;
       if (host_queue[0].epoch != reset_epoch) begin
         void'(host_queue.pop_front());
         host_rdata[host_completed] = 'x;
-        host_resp[host_completed] = 2'bxx;
+        host_resp[host_completed]  = 2'bxx;
         host_completed++;
         continue;
       end
@@ -1843,8 +1843,9 @@ module tb_ctrl;
       launch_kernel(default_desc(32'h9100));
       wait_done_count(1);
     end
-    $display("[%0d] one-edge resets %0d: %0d during a write, %0d during a read, %0d during dispatch",
-             cycle, ONE_EDGE_RESETS, writes, reads, dispatching);
+    $display(
+        "[%0d] one-edge resets %0d: %0d during a write, %0d during a read, %0d during dispatch",
+        cycle, ONE_EDGE_RESETS, writes, reads, dispatching);
     if (writes == 0 || reads == 0 || dispatching == 0) begin
       fail("a one-edge reset case was never reached");
     end

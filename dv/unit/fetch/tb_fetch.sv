@@ -566,8 +566,8 @@ module tb_fetch;
     reset_fills += (fill_state != FILL_IDLE) ? 1 : 0;
     reset_beats += (fill_state == FILL_BEATS) ? 1 : 0;
     reset_resolutions += resolving ? 1 : 0;
-    $display("reset at cycle %0d: fill %s, %0d fills in the table, resolution pending %0d", cycle,
-             fill_state.name(), u_dut.u_icache.fill_count, resolving);
+    $display("reset at cycle %0d: fill %s, %0d fills in the table, resolution pending %0d",
+             cycle + 1, fill_state.name(), u_dut.u_icache.fill_count, resolving);
     rst_n = 1'b0;
     sched_on = 1'b0;
     redirects_on = 1'b0;
@@ -836,8 +836,9 @@ module tb_fetch;
       one_edge_reset();
     end
     run(6000, 80);
-    $display("phase one-edge resets: %0d resets, %0d with a fill outstanding (%0d in its beats), %0d with a resolution pending",
-             resets, reset_fills, reset_beats, reset_resolutions);
+    $display(
+        "phase one-edge resets: %0d resets, %0d with a fill outstanding (%0d in its beats), %0d with a resolution pending",
+        resets, reset_fills, reset_beats, reset_resolutions);
     if (reset_fills == 0 || reset_beats == 0 || reset_resolutions == 0) begin
       fail("a one-edge reset case was never reached");
     end

@@ -1183,6 +1183,9 @@ module tb_sched;
   int   stat_reset_flushes;
 
   task automatic reset_model();
+    $display("reset at cycle %0d: %0d in flight, %0d slot flushes", now, outstanding.size(),
+             flush_queue.size());
+
     // CTAs lost to the reset run again
     for (int c = 0; c < n_ctas; c++) begin
       logic used;
@@ -1283,8 +1286,6 @@ module tb_sched;
     stat_reset_inflight += outstanding.size();
     for (int w = 0; w < n_warps; w++) stat_reset_branches += ctrl_wait[w] ? 1 : 0;
     stat_reset_flushes += flush_queue.size();
-    $display("reset at cycle %0d: %0d in flight, %0d slot flushes", now + 1, outstanding.size(),
-             flush_queue.size());
     reset_armed = 1'b1;
     resets_left--;
     reset_next = now + $urandom_range(20, 900);
@@ -1712,12 +1713,14 @@ module tb_sched;
     // Resets that hold rst_n low for one edge while issues, checks, branch
     // resolutions and slot flushes are in flight, with kills going on
     resets_left = RESET_COUNT;
-    reset_next = now + $urandom_range(20, 300);
+    reset_next  = now + $urandom_range(20, 300);
     run_phase("reset", int'(aby_cfg_pkg::ACTIVE_DEFAULT), 1'b0, 3 * CTAS, WARPS_PER_CTA, 1'b0,
               1'b1);
-    $display("one-edge resets %0d with %0d instructions, %0d branches and %0d slot flushes in flight",
-             stat_resets, stat_reset_inflight, stat_reset_branches, stat_reset_flushes);
-    if (stat_resets != RESET_COUNT) fail($sformatf("only %0d of %0d resets", stat_resets, RESET_COUNT));
+    $display(
+        "one-edge resets %0d with %0d instructions, %0d branches and %0d slot flushes in flight",
+        stat_resets, stat_reset_inflight, stat_reset_branches, stat_reset_flushes);
+    if (stat_resets != RESET_COUNT)
+      fail($sformatf("only %0d of %0d resets", stat_resets, RESET_COUNT));
     if (stat_reset_branches == 0) fail("no reset met an unresolved branch");
     if (stat_reset_flushes == 0) fail("no reset met a slot flush");
     resets_left = 0;

@@ -973,8 +973,9 @@ module tb_simt;
       fail($sformatf("shortest outcome to redirect %0d cycles, expected %0d",
                      redirect_latency_min, REDIRECT_LATENCY));
     end
-    $display("one-edge resets %0d: %0d with an outcome awaited, %0d with outcomes queued, %0d between beats",
-             stat_resets, stat_reset_busy, stat_reset_queued, stat_reset_beats);
+    $display(
+        "one-edge resets %0d: %0d with an outcome awaited, %0d with outcomes queued, %0d between beats",
+        stat_resets, stat_reset_busy, stat_reset_queued, stat_reset_beats);
     if (stat_resets != RESET_COUNT || stat_reset_busy == 0 || stat_reset_queued == 0
         || stat_reset_beats == 0) begin
       fail("a one-edge reset case was never reached");

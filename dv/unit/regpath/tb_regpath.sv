@@ -2615,6 +2615,149 @@ module tb_regpath;
     dead_hints = 0;
   endtask
 
+  // One-edge resets under traffic. Each waits for its own kind of work in
+  // flight at a falling edge and pulls rst_n low there, so that the next
+  // rising edge is the only one that sees it.
+  localparam int R_GRANT = 0;
+  localparam int R_PUSH = 1;
+  localparam int R_READ = 2;
+  localparam int R_WRITE_BACK = 3;
+  localparam int R_FLUSH = 4;
+  localparam int R_ALL = 5;
+
+  function automatic string pulse_name(int kind);
+    case (kind)
+      R_GRANT: return "write-queue grant";
+      R_PUSH: return "write-queue push";
+      R_READ: return "MRF read";
+      R_WRITE_BACK: return "RFC write-back";
+      R_FLUSH: return "slot flush";
+      default: return "grant, read and write-back";
+    endcase
+  endfunction
+
+  function automatic bit pulse_due(int kind);
+    bit grant;
+    bit push;
+    bit read;
+    bit write_back;
+    grant = u_rfc.wr_valid != '0;
+    push = u_rfc.push_valid != '0 || (mrfwr_lsu.valid && mrfwr_lsu.ready);
+    read = u_mrf.read_grant != '0 || u_mrf.ret_valid != '0;
+    write_back = u_rfc.w_accept != '0;
+    case (kind)
+      R_GRANT: return grant;
+      R_PUSH: return push;
+      R_READ: return read;
+      R_WRITE_BACK: return write_back;
+      R_FLUSH: return u_rfc.flush_busy;
+      default: return grant && read && write_back;
+    endcase
+  endfunction
+
+  // Register path state in the first cycle after a reset
+  task automatic check_reset_state(string what);
+    if (u_rfc.owner_valid != '0 || u_rfc.valid != '0 || u_rfc.pending != '0 || u_rfc.flush_busy ||
+        u_rfc.push_valid != '0)
+      fail($sformatf("%s: RFC not at its reset state", what));
+    if (u_mrf.hold_valid != '0 || u_mrf.wq_count != '0 || u_mrf.wq_entry_valid != '0 ||
+        u_mrf.written != '0 || wq.busy != '0)
+      fail($sformatf("%s: MRF not at its reset state", what));
+    if (done.valid != '0 || operand.valid != '0 || slot.flush_done || dbg.rd_valid)
+      fail($sformatf("%s: register path outputs valid after the reset", what));
+    if (exec_alu.valid || exec_fpu.valid || exec_div.valid || exec_lsu.valid)
+      fail($sformatf("%s: a unit offered a beat after the reset", what));
+  endtask
+
+  task automatic debug_read(string what, int w, int r, int t, bit [31:0] expected);
+    int wait_cycles;
+    dbg.sel_warp <= warp_t'(w);
+    dbg.sel_reg  <= reg_t'(r);
+    dbg.sel_lane <= 5'(t);
+    dbg.rd_req   <= 1'b1;
+    @(posedge clk);
+    dbg.rd_req <= 1'b0;
+    wait_cycles = 0;
+    while (!dbg.rd_valid && wait_cycles < 200) begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (!dbg.rd_valid) fail($sformatf("%s: debug read of warp %0d x%0d not answered", what, w, r));
+    else if (dbg.rd_data != expected)
+      fail($sformatf("%s: warp %0d x%0d thread %0d read %08x expected %08x", what, w, r, t,
+                     dbg.rd_data, expected));
+  endtask
+
+  // Reset for exactly one rising edge once the chosen work is in flight, then
+  // a debug read and a control write presented in the first cycle after it
+  task automatic pulse_reset(int kind);
+    string what;
+    int waited;
+    int w;
+    int r;
+    int t;
+    int write_warp;
+    int write_lane;
+    lane_data_t data;
+    what = $sformatf("reset at a %s", pulse_name(kind));
+    repeat (20 + $urandom % 1500) @(posedge clk);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!pulse_due(kind) && waited < 20_000);
+    if (!pulse_due(kind)) fail($sformatf("%s: no such cycle in %0d cycles", what, waited));
+    gen_random  = 1'b0;
+    allow_churn = 1'b0;
+    $display("%s: rst_n low at the edge after cycle %0d", what, cycle);
+    rst_n = 1'b0;
+    @(posedge clk);
+    clear_tb_state();
+    rst_n <= 1'b1;
+
+    // First cycle after the reset
+    @(negedge clk);
+    check_reset_state(what);
+    w = int'($urandom % TW);
+    r = 1 + int'($urandom % (NREG - 1));
+    t = int'($urandom % THREADS);
+    write_warp = (w + 1) % TW;
+    write_lane = int'($urandom % LANES);
+    for (int l = 0; l < n_lanes; l++) data[l] = mix(32'(cycle * 977 + l));
+    dbg.sel_warp = warp_t'(w);
+    dbg.sel_reg = reg_t'(r);
+    dbg.sel_lane = 5'(t);
+    dbg.rd_req = 1'b1;
+    mrfwr_ctrl.warp = warp_t'(write_warp);
+    mrfwr_ctrl.rd = reg_t'(r);
+    mrfwr_ctrl.beat = '0;
+    mrfwr_ctrl.mask = '1;
+    mrfwr_ctrl.seq = '0;
+    mrfwr_ctrl.data = data;
+    mrfwr_ctrl.valid = 1'b1;
+    #1;
+    if (!mrfwr_ctrl.ready) fail($sformatf("%s: control write refused in the first cycle", what));
+    @(posedge clk);
+    mrfwr_ctrl.valid <= 1'b0;
+    dbg.rd_req <= 1'b0;
+    for (int l = 0; l < n_lanes; l++) begin
+      ref_value[write_warp][r][l] = data[l];
+      ref_def[write_warp][r][l] = 1'b1;
+    end
+
+    // A register reads as zero after the reset, and the control write lands
+    waited = 0;
+    while (!dbg.rd_valid && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!dbg.rd_valid) fail($sformatf("%s: first-cycle debug read not answered", what));
+    else if (dbg.rd_data != '0)
+      fail($sformatf("%s: warp %0d x%0d thread %0d read %08x after the reset", what, w, r, t,
+                     dbg.rd_data));
+    debug_read(what, write_warp, r, write_lane, data[write_lane]);
+  endtask
+
   int unsigned digest_cache[TW];
   longint reads_cache, writes_cache;
   int per_warp;
@@ -2783,6 +2926,29 @@ module tb_regpath;
     flush_all();
     check_mrf();
     report_counters("reset");
+
+    // Resets of one edge at chosen points of the traffic, each followed by a
+    // whole run. The last two run with the cache bypassed.
+    for (int n = 0; n < 8; n++) begin
+      int kind;
+      kind = (n < 6) ? n : (n == 6) ? R_GRANT : R_ALL;
+      clear_counters();
+      ctx.rfc_bypass = n >= 6;
+      launch_all();
+      allow_churn = 1'b1;
+      for (int w = 0; w < n_warps; w++) budget[w] = per_warp;
+      gen_random = 1'b1;
+      pulse_reset(kind);
+      clear_counters();
+      launch_all();
+      allow_churn = 1'b1;
+      run_random(per_warp / 4);
+      allow_churn = 1'b0;
+      flush_all();
+      check_mrf();
+      report_counters($sformatf("pulse %0d", n));
+    end
+    ctx.rfc_bypass = 1'b0;
 
     $display("cycles with a register queued twice %0d, with a read waiting on the queue %0d",
              cover_pairs, cover_blocked);

@@ -129,6 +129,14 @@ module aby_mrf_wq_checker
     end
   end
 
+  // The $past property below also skips the first edge after a reset, where
+  // $past still returns the cycle that the reset cleared
+  logic rst_q;
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst_n;
+  end
+
   // An RFC push gets its data in the cycle after, never later, and a late
   // entry is exactly a push of the cycle before
   for (genvar e = 0; e < DEPTH; e++) begin : g_late
@@ -143,7 +151,7 @@ module aby_mrf_wq_checker
       end
     end
 
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       entry_late[e] |-> entry_valid[e] && !$past(entry_late[e]))
     else $error("aby_mrf_wq: entry %0d waited more than one cycle for its data", e);
 

@@ -103,13 +103,22 @@ module aby_rfc_checker
     end
   end
 
+  // The second property below also skips the first edge after a reset,
+  // where $past still returns the cycle that the reset cleared. The first
+  // needs no guard, because its $past reads the edge its attempt starts at.
+  logic rst_q;
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst_n;
+  end
+
   // Completion reaches the scheduler from a register, one cycle after W
   for (genvar p = 0; p < PORTS; p++) begin : g_done
     assert property (@(posedge clk) disable iff (!rst_n)
       w_accept[p] && w_last[p] |=> done_valid[p] && done_warp[p] == $past(w_warp[p]) &&
         done_rd[p] == $past(w_rd[p]))
     else $error("aby_rfc: completion of port %0d did not follow its last beat", p);
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       done_valid[p] |-> $past(w_accept[p] && w_last[p]))
     else $error("aby_rfc: completion of port %0d without a last beat", p);
   end

@@ -19,8 +19,16 @@ module aby_rfc_flush_checker
     end
   end
 
+  // The $past property below also skips the first edge after a reset, where
+  // $past still returns the cycle that the reset cleared
+  logic rst_q;
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst_n;
+  end
+
   // A flush ends with one done pulse
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
     flush_done |-> !flush_busy && $past(flush_busy))
   else $error("aby_rfc: flush done without a flush");
 

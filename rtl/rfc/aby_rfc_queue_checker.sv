@@ -21,7 +21,15 @@ module aby_rfc_queue_checker
   assert property (@(posedge clk) disable iff (!rst_n) port_valid == push_valid)
   else $error("aby_rfc: write-queue port valid not from the push register");
 
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid == $past(wr_valid))
+  // The $past property below also skips the first edge after a reset, where
+  // $past still returns the cycle that the reset cleared
+  logic rst_q;
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst_n;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) push_valid == $past(wr_valid))
   else $error("aby_rfc: push stage out of step with the grants");
 
 endmodule

@@ -2627,12 +2627,12 @@ module tb_regpath;
 
   function automatic string pulse_name(int kind);
     case (kind)
-      R_GRANT: return "write-queue grant";
-      R_PUSH: return "write-queue push";
-      R_READ: return "MRF read";
-      R_WRITE_BACK: return "RFC write-back";
-      R_FLUSH: return "slot flush";
-      default: return "grant, read and write-back";
+      R_GRANT: return "a write-queue grant";
+      R_PUSH: return "a write-queue push";
+      R_READ: return "an MRF read";
+      R_WRITE_BACK: return "an RFC write-back";
+      R_FLUSH: return "a slot flush";
+      default: return "a grant, a read and a write-back";
     endcase
   endfunction
 
@@ -2699,7 +2699,7 @@ module tb_regpath;
     int write_warp;
     int write_lane;
     lane_data_t data;
-    what = $sformatf("reset at a %s", pulse_name(kind));
+    what = $sformatf("reset at %s", pulse_name(kind));
     repeat (20 + $urandom % 1500) @(posedge clk);
     waited = 0;
     do begin

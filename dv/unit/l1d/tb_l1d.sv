@@ -1036,6 +1036,151 @@ module tb_l1d;
   endtask
 
   // ---------------------------------------------------------------------
+  // Instruction fills, one at a time as the icache sends them
+  // ---------------------------------------------------------------------
+  bit ifill_enable;
+  bit ifill_open;
+  logic [LINE_ADDR_W-1:0] ifill_line;
+  logic [1:0] ifill_next;
+  int unsigned ifill_lines;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ifill.req_valid <= 1'b0;
+      ifill_open = 1'b0;
+      ifill_next = '0;
+    end else begin
+      if (ifill.resp_valid) begin
+        logic [AXI_DATA_W-1:0] want;
+        for (int w = 0; w < n_beat_words; w++) begin
+          want[w*32+:32] = l2_read({ifill_line, LINE_OFF_W'(0)} + int'(ifill.resp_beat) * 32 + w * 4);
+        end
+        if (!ifill_open) fail("instruction fill beat with no fill open");
+        if (ifill.resp_beat != ifill_next) fail($sformatf("instruction fill beat %0d, expected %0d", ifill.resp_beat, ifill_next));
+        if (ifill.resp_data !== want) fail($sformatf("instruction fill of line %h beat %0d has wrong data", ifill_line, ifill.resp_beat));
+        if (ifill.resp_err) fail("instruction fill error");
+        if (ifill.resp_last != (ifill.resp_beat == 2'(AXI_BEATS_PER_LINE - 1))) fail("instruction fill last flag");
+        ifill_next = ifill.resp_beat + 1'b1;
+        if (ifill.resp_last) begin
+          ifill_open = 1'b0;
+          ifill_next = '0;
+          ifill_lines++;
+        end
+      end
+      if (ifill.req_valid && ifill.req_ready) begin
+        ifill.req_valid <= 1'b0;
+        ifill_open = 1'b1;
+      end else if (!ifill.req_valid && !ifill_open && ifill_enable && $urandom_range(9) == 0) begin
+        ifill_line = BASE_LINE + LINE_ADDR_W'(61440 + $urandom_range(1023));
+        ifill.req_valid <= 1'b1;
+        ifill.req_line <= ifill_line;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Resets of a single edge under traffic
+  // ---------------------------------------------------------------------
+  localparam int unsigned SHORT_TARGETS = 8;
+  localparam int unsigned FAR_LINE = 36864;
+
+  bit traffic_stop;
+  bit traffic_bursts;
+  bit traffic_running;
+  int unsigned first_cycle_requests;
+
+  // Loads, stores and atomics of the same-line pool, with misses and stores to lines far apart
+  task automatic traffic();
+    traffic_running = 1'b1;
+    while (!traffic_stop) begin
+      int unsigned pick;
+      pick = $urandom_range(99);
+      if (traffic_bursts) begin
+        // More lines than fill buffers, then hitting reads that hold the array port
+        for (int i = 0; i < BURST_LINES; i++) full_line_load(BASE_LINE + LINE_ADDR_W'(FAR_LINE + $urandom_range(4095)));
+        for (int i = 0; i < 16; i++) load_word(pool_line(0), i);
+      end else if (pick < 50) begin
+        random_request(12);
+      end else if (pick < 85) begin
+        full_line_load(BASE_LINE + LINE_ADDR_W'(FAR_LINE + $urandom_range(4095)));
+      end else begin
+        store_word(BASE_LINE + LINE_ADDR_W'(FAR_LINE + $urandom_range(4095)), $urandom_range(LINE_WORDS - 1),
+                   $urandom());
+      end
+    end
+    traffic_running = 1'b0;
+  endtask
+
+  function automatic string target_name(int unsigned target);
+    case (target)
+      0: return "load miss taken";
+      1: return "line fill part way";
+      2: return "store on the bus";
+      3: return "store taken";
+      4: return "atomic in its slot";
+      5: return "response refused";
+      6: return "instruction fill part way";
+      default: return "beats in the direct queue";
+    endcase
+  endfunction
+
+  // Looked at between edges. A handshake target resets one edge later, so
+  // that what it handed over is inside the L1 at the reset edge.
+  function automatic bit target_seen(int unsigned target);
+    case (target)
+      0: return dut.accept_alloc;
+      1: return rvalid && rready && !rlast;
+      2: return dut.wq_pending && (awvalid || wvalid);
+      3: return dut.accept_store;
+      4: return dut.atomic_busy;
+      5: return dmem.resp_valid && !dmem.resp_ready;
+      6: return ifill.resp_valid && !ifill.resp_last;
+      default: return dut.u_fill.direct_valid != '0;
+    endcase
+  endfunction
+
+  // rst_n low at exactly one rising edge. The scoreboard forgets what the
+  // reset drops and takes the L2 as the reference.
+  task automatic short_reset(int unsigned target);
+    longint unsigned start;
+    start = cycle;
+    @(negedge clk);
+    while (!target_seen(target)) begin
+      @(negedge clk);
+      if (cycle - start > 20000) begin
+        fail($sformatf("one-edge reset: no %s in 20000 cycles", target_name(target)));
+        break;
+      end
+    end
+    if (target == 0 || target == 3) @(negedge clk);
+    $display("one-edge reset at %0d: %s, %0d reads outstanding, write queue %0d, atomic %0d, response %0d", cycle + 1,
+             target_name(target), reads_outstanding, dut.wq_pending, dut.atomic_busy, dmem.resp_valid);
+    rst_n = 1'b0;
+    @(posedge clk);
+    foreach (tags[i]) tags[i].busy = 1'b0;
+    outstanding = 0;
+    ref_mem = l2_mem;
+    rst_n <= 1'b1;
+
+    // Reset values in the first cycle
+    @(negedge clk);
+    if (dut.mshr_valid != '0 || dut.u_mshr.tag_valid != '0 || dut.wq_pending || dut.atomic_busy
+        || dut.u_fill.direct_valid != '0) begin
+      fail("one-edge reset: MSHRs, tags, write queue, atomic slots or direct queue not cleared");
+    end
+    if (dmem.resp_valid || dmem.miss_valid || ctx.l1_writes_pending || fault.valid || ifill.resp_valid
+        || count.l1_hits != 0 || count.l1_misses != 0) begin
+      fail("one-edge reset: a report or response in the first cycle");
+    end
+    if (arvalid || awvalid || wvalid) fail("one-edge reset: AXI request in the first cycle");
+    if (tbd.req_valid) first_cycle_requests++;
+
+    // A request presented in the first cycle is taken at the next edge
+    @(negedge clk);
+    if (!dmem.req_ready) fail("one-edge reset: intake not ready in the second cycle");
+  endtask
+
+  // ---------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------
   initial begin
@@ -1049,6 +1194,9 @@ module tb_l1d;
     rst_n = 1'b0;
     tbd.req_valid = 1'b0;
     ifill.req_valid = 1'b0;
+    ifill_enable = 1'b0;
+    traffic_running = 1'b0;
+    traffic_bursts = 1'b0;
     ctx.kernel_start = 1'b0;
     ctx.warp_killed = '0;
     ctx.kparam = '0;
@@ -1513,6 +1661,40 @@ module tb_l1d;
     for (int i = 0; i < 300; i++) random_request(12);
     drain(20000);
     compare_memory("after reset");
+
+    // Resets of one edge with misses, fills, stores, atomics, responses and
+    // instruction fills in flight, each followed by the same checks
+    ifill_enable = 1'b1;
+    ifill_lines = 0;
+    first_cycle_requests = 0;
+    for (int k = 0; k < 2 * SHORT_TARGETS; k++) begin
+      traffic_bursts = k % SHORT_TARGETS == SHORT_TARGETS - 1;
+      if (traffic_bursts) set_slave(40, 40, 100, 100);
+      else if (k % 2 == 0) set_slave(100, 400, 90, 90);
+      else set_slave(20, 200, 70, 70);
+      traffic_stop = 1'b0;
+      fork
+        traffic();
+      join_none
+      repeat ($urandom_range(600, 20)) @(posedge clk);
+      short_reset(k % SHORT_TARGETS);
+      traffic_stop = 1'b1;
+      wait (!traffic_running);
+      set_slave(1, 40, 80, 80);
+      load_line(pool_line(0));
+      store_word(pool_line(0), 2, 32'hBEEF_0100 + k);
+      load_word(pool_line(0), 2);
+      for (int i = 0; i < 100; i++) random_request(12);
+      drain(20000);
+      compare_memory($sformatf("after one-edge reset %0d", k));
+    end
+    ifill_enable = 1'b0;
+    traffic_bursts = 1'b0;
+    while (ifill_open || ifill.req_valid) @(posedge clk);
+    $display("one-edge resets: %0d with a request in the first cycle, %0d instruction fills", first_cycle_requests,
+             ifill_lines);
+    if (first_cycle_requests == 0) fail("no one-edge reset had a request in its first cycle");
+    if (ifill_lines == 0) fail("no instruction fill completed");
 
     $display("hits %0d misses %0d, most reads outstanding %0d", hits, misses, max_outstanding);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);

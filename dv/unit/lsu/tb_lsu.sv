@@ -693,9 +693,14 @@ module tb_lsu;
   bit wb_stall;
   bit wb_always;
 
+  // Like the L1's intake, the model takes nothing while rst_n is low
+  logic model_ready;
+
+  assign dmem.req_ready = rst_n && model_ready;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      dmem.req_ready <= 1'b0;
+      model_ready <= 1'b0;
       dmem.resp_valid <= 1'b0;
       dmem.miss_valid <= 1'b0;
       responses.delete();
@@ -754,7 +759,7 @@ module tb_lsu;
           dmem.miss_tag <= dmem.req_tag;
         end
       end
-      dmem.req_ready <= !dmem_stall && ($urandom_range(3) != 0);
+      model_ready <= !dmem_stall && ($urandom_range(3) != 0);
 
       if (dmem.resp_valid && dmem.resp_ready) begin
         dmem.resp_valid <= 1'b0;
@@ -1030,6 +1035,138 @@ module tb_lsu;
     return in_check && in_shared && in_global && in_result && in_return;
   endfunction
 
+  // Shared memory of both CTAs from the model's contents
+  task automatic fill_shared();
+    for (int w = 0; w < TB_WARPS; w += 4) begin
+      for (int a = 0; a < SMEM_SIZE; a += 4 * THREADS) begin
+        int unsigned base;
+        add(LSU_SW, w, '1, unit_stride(a));
+        base = cta_base(cta_of(w)) + a;
+        for (int l = 0; l < THREADS; l++) begin
+          recs[new_key].b[l] = {ref_smem[base+4*l+3], ref_smem[base+4*l+2], ref_smem[base+4*l+1], ref_smem[base+4*l]};
+        end
+      end
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Resets of a single edge under traffic
+  // ---------------------------------------------------------------------
+  localparam int unsigned SHORT_TARGETS = 9;
+
+  lsu_op_e traffic_ops[] = '{LSU_LW, LSU_LB, LSU_LHU, LSU_SW, LSU_SB, LSU_SH, LSU_AMOADD, LSU_AMOSWAP, LSU_AMOCAS,
+                             LSU_AMOMAX, LSU_LW, LSU_SW, LSU_AMOADD, LSU_LW};
+  bit traffic_stop;
+  bit traffic_running;
+
+  function automatic int unsigned open_instructions();
+    int unsigned n;
+    n = 0;
+    foreach (recs[k]) if (recs[k].completions == 0) n++;
+    return n;
+  endfunction
+
+  // Mixed shared and global instructions and loads of one line, a few queued
+  // ahead of the driver and a bounded number open
+  task automatic traffic();
+    traffic_running = 1'b1;
+    while (!traffic_stop) begin
+      lsu_op_e op;
+      if (to_send.size() > 2 || open_instructions() > 24) begin
+        @(posedge clk);
+        continue;
+      end
+      op = traffic_ops[$urandom_range(traffic_ops.size() - 1)];
+      if ($urandom_range(4) == 0) begin
+        add(LSU_LW, $urandom_range(TB_WARPS - 1), '1, line_words($urandom_range(40), 0, 4));
+      end else begin
+        add(op, $urandom_range(TB_WARPS - 1), {$urandom(), $urandom()} | 1, random_space($urandom_range(2), op_size(op)));
+      end
+    end
+    traffic_running = 1'b0;
+  endtask
+
+  function automatic string target_name(int unsigned target);
+    case (target)
+      0: return "global load outstanding";
+      1: return "line request refused";
+      2: return "response taken";
+      3: return "MRF write refused";
+      4: return "write-back refused";
+      5: return "held result";
+      6: return "atomic taken";
+      7: return "store taken";
+      default: return "shared replay";
+    endcase
+  endfunction
+
+  // Looked at between edges. A handshake target resets one edge later, so
+  // that what it handed over is inside the unit at the reset edge.
+  function automatic bit target_seen(int unsigned target);
+    case (target)
+      0: return dut.tags_used != '0 && responses.size() != 0;
+      1: return dmem.req_valid && !dmem.req_ready;
+      2: return dmem.resp_valid && dmem.resp_ready;
+      3: return mrfwr.valid && !mrfwr.ready;
+      4: return wb.valid && !wb.ready;
+      5: return dut.u_return.held_busy;
+      6: return dmem.req_valid && dmem.req_ready && dmem.req_kind == DMEM_ATOMIC;
+      7: return dmem.req_valid && dmem.req_ready && dmem.req_kind == DMEM_STORE;
+      default: return dut.u_smem.replaying;
+    endcase
+  endfunction
+
+  function automatic bit target_is_handshake(int unsigned target);
+    return target == 2 || target == 6 || target == 7;
+  endfunction
+
+  // rst_n low at exactly one rising edge. The scoreboard forgets every
+  // instruction and takes the L1 model as the global reference.
+  task automatic short_reset(int unsigned target);
+    longint unsigned start;
+    start = cycle;
+    @(negedge clk);
+    while (!target_seen(target)) begin
+      @(negedge clk);
+      if (cycle - start > 20000) begin
+        fail($sformatf("one-edge reset: no %s in 20000 cycles", target_name(target)));
+        break;
+      end
+    end
+    if (target_is_handshake(target)) @(negedge clk);
+    $display("one-edge reset at %0d: %s, %0d tags, %0d responses due, %0d instructions open", cycle + 1,
+             target_name(target), dut.tags_used, responses.size(), recs.size());
+    rst_n = 1'b0;
+    @(posedge clk);
+    recs.delete();
+    accepted.delete();
+    to_send.delete();
+    exp_reqs.delete();
+    exp_replays = 0;
+    bus_due.delete();
+    bus_lanes.delete();
+    kill_delay_cta.delete();
+    kill_delay_at.delete();
+    foreach (cta_faulted[c]) cta_faulted[c] = 0;
+    want_wb.delete();
+    want_mrf.delete();
+    want_registers.delete();
+    path_check = 0;
+    ref_glob = l1_glob;
+    rst_n <= 1'b1;
+
+    // Reset values in the first cycle, with an instruction able to enter
+    @(negedge clk);
+    if (dut.tags_used != '0 || dut.shared_count != '0 || dut.global_count != '0 || dut.u_return.held_busy
+        || dut.u_smem.replaying) begin
+      fail("one-edge reset: tags, queues, held result or replay not cleared");
+    end
+    if (dmem.req_valid || wb.valid || mrfwr.valid || sched.check_valid || sched.done_long || fault.valid) begin
+      fail("one-edge reset: a request, completion or report in the first cycle");
+    end
+    if (!exec.ready) fail("one-edge reset: instruction refused in the first cycle");
+  endtask
+
   // ---------------------------------------------------------------------
   // Tests
   // ---------------------------------------------------------------------
@@ -1057,6 +1194,7 @@ module tb_lsu;
     kill_on_fault = 0;
     manual_kill = 0;
     revive = 0;
+    traffic_running = 0;
     resp_delay = 20;
     resp_min_delay = 0;
     ctx.kparam = '0;
@@ -1077,16 +1215,7 @@ module tb_lsu;
     @(posedge clk);
 
     // Shared memory of both CTAs starts from known contents
-    for (int w = 0; w < TB_WARPS; w += 4) begin
-      for (int a = 0; a < SMEM_SIZE; a += 4 * THREADS) begin
-        int unsigned base;
-        add(LSU_SW, w, '1, unit_stride(a));
-        base = cta_base(cta_of(w)) + a;
-        for (int l = 0; l < THREADS; l++) begin
-          recs[new_key].b[l] = {ref_smem[base+4*l+3], ref_smem[base+4*l+2], ref_smem[base+4*l+1], ref_smem[base+4*l]};
-        end
-      end
-    end
+    fill_shared();
     drain("fill");
 
     // A stream of conflict-free shared loads at one instruction a cycle, or one every two
@@ -1508,6 +1637,32 @@ module tb_lsu;
     // Shared memory of both CTAs read back against the model
     read_back_shared();
     drain("read back");
+
+    // Resets of one edge with global loads, stores, atomics, responses,
+    // write-back and MRF writes in flight, each followed by the checks made
+    // after the first reset: shared memory filled, mixed traffic and a read-back
+    for (int k = 0; k < 2 * SHORT_TARGETS; k++) begin
+      resp_min_delay = (k % 2 == 0) ? 0 : 100;
+      traffic_stop = 1'b0;
+      fork
+        traffic();
+      join_none
+      repeat ($urandom_range(300, 20)) @(posedge clk);
+      short_reset(k % SHORT_TARGETS);
+      traffic_stop = 1'b1;
+      wait (!traffic_running);
+      resp_min_delay = 0;
+      fill_shared();
+      drain($sformatf("fill after one-edge reset %0d", k));
+      for (int i = 0; i < 60; i++) begin
+        lsu_op_e op;
+        op = mix_ops[$urandom_range(mix_ops.size() - 1)];
+        add(op, $urandom_range(TB_WARPS - 1), {$urandom(), $urandom()} | 1, random_space($urandom_range(2), op_size(op)));
+      end
+      drain($sformatf("mixed after one-edge reset %0d", k));
+      read_back_shared();
+      drain($sformatf("read back after one-edge reset %0d", k));
+    end
 
     $display("requests %0d, MRF writes %0d, result beats %0d", requests, mrf_writes, wb_data_beats);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);

@@ -28,24 +28,31 @@ module aby_l1d_report_checker
     end
   end
 
+  // Reset seen at the last edge, for the $past properties below
+  logic rst_q;
+
+  always_ff @(posedge clk) begin
+    rst_q <= rst_n;
+  end
+
   // A miss report follows an accepted miss by exactly one cycle
-  assert property (@(posedge clk) disable iff (!rst_n) miss_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) miss_valid == $past(
       accept && (((req_kind == DMEM_LOAD) && !req_hit) || (req_kind == DMEM_ATOMIC))
   ))
   else $error("miss report not one cycle after its request");
 
   // Fill beats reach fetch one cycle after the R channel, in order
-  assert property (@(posedge clk) disable iff (!rst_n) ifill_valid == $past(fill_beat))
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) ifill_valid == $past(fill_beat))
   else $error("instruction fill beat not one cycle after the R channel");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q)
       ifill_valid |-> ifill_beat == beat_expected && ifill_last == $past(
       fill_last
   ))
   else $error("instruction fill beats out of order");
 
   // Control never sees the write path drained while it still holds a write
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_q) $past(
       wq_pending || atomic_busy
   ) |-> writes_pending)
   else $error("pending writes not reported");

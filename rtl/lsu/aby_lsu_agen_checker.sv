@@ -31,6 +31,8 @@ module aby_lsu_agen_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_beat <= '0;
+      beat_warp <= '0;
+      beat_seq  <= '0;
     end else if (exec_valid && exec_ready) begin
       next_beat <= (exec_beat == beat_t'(BEATS - 1)) ? '0 : exec_beat + 1'b1;
       beat_warp <= exec_warp;

@@ -39,9 +39,15 @@ module aby_tb_counts
                                                                 FPU_FNMADD};
   endfunction
 
+  // The RAM wrappers have no reset, and at a reset edge their counting processes run in any
+  // order with this one. So the RAM counts are cleared at the falling edge after every edge in
+  // reset, which also drops the RAM accesses of a one-edge reset that the SM's counters never see.
+  logic reset_edge;
+  always_ff @(posedge clk) reset_edge <= !rst_n;
+  always @(negedge clk) if (reset_edge) aby_tb_count_pkg::clear();
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      aby_tb_count_pkg::clear();
       for (int n = 0; n < COUNTERS; n++) count[n] <= 0;
       fma_issued <= 0;
       fp_issued <= 0;

@@ -93,6 +93,9 @@ module aby_tb_l2
   int read_count;
   int write_count;
   int max_outstanding;
+  int dropped_reads;
+  int dropped_writes;
+  bit running;
   int holding;
   bit read_busy;
   bit write_busy;
@@ -193,7 +196,12 @@ module aby_tb_l2
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      // reset drops everything in flight
+      // reset drops everything in flight, which is kept for the log at the first edge in reset
+      if (running) begin
+        dropped_reads  = reads.size();
+        dropped_writes = outstanding_writes();
+      end
+      running = 0;
       reads.delete();
       writes.delete();
       responses.delete();
@@ -209,6 +217,7 @@ module aby_tb_l2
       bvalid  <= 0;
       rlast   <= 0;
     end else begin
+      running = 1;
       now = now + 1;
 
       // read address
@@ -341,6 +350,11 @@ module aby_tb_l2
 
   function automatic int outstanding_reads();
     return reads.size();
+  endfunction
+
+  // Write bursts taken on AW whose B response has not been taken
+  function automatic int outstanding_writes();
+    return writes.size() + responses.size() + int'(bvalid);
   endfunction
 
 endmodule

@@ -53,6 +53,10 @@ module aby_tb_mrf_probe
   // Last write cause of every thread of every warp register, CAUSES when never written
   byte last_cause[WARPS][REGS][THREADS];
 
+  // RFC write-back on either RFC port this cycle, for the testbench's choice of reset points
+  logic rfc_push;
+  assign rfc_push = push[0] || push[1];
+
   longint write_beats[CAUSES];
   longint read_threads[READ_CLASSES];
   longint read_beats;

@@ -29,7 +29,7 @@ module tb_aby_sm;
   string build_name;
 
   // The host offers a read and a write during reset, which must not be taken
-  task automatic apply_reset();
+  task automatic apply_reset(input int edges);
     rst_n <= 0;
     @(posedge clk);
     u_host.arvalid <= 1;
@@ -38,11 +38,263 @@ module tb_aby_sm;
     u_host.awaddr  <= REG_IRQ_ENABLE;
     u_host.wvalid  <= 1;
     u_host.wdata   <= '0;
-    repeat (5 + $urandom_range(0, 15)) @(posedge clk);
+    repeat (edges - 1) @(posedge clk);
     u_host.arvalid <= 0;
     u_host.awvalid <= 0;
     u_host.wvalid <= 0;
     rst_n <= 1;
+  endtask
+
+  // Host write handshakes, for the withdrawal and reset logs
+  longint launch_cycle;
+  longint ctrl_cycle;
+  always_ff @(posedge clk) begin
+    if (s_awvalid && s_awready && s_awaddr == REG_K_LAUNCH) launch_cycle <= cycle;
+    if (s_awvalid && s_awready && s_awaddr == REG_CTRL) ctrl_cycle <= cycle;
+  end
+
+  // Resets in mid-traffic
+  localparam logic [11:0] RESET_REGS[28] = '{
+      REG_ID,
+      REG_BUILD,
+      REG_CTRL,
+      REG_STATUS,
+      REG_IRQ_STATUS,
+      REG_IRQ_ENABLE,
+      REG_ACTIVE_LIMIT,
+      REG_CONFIG,
+      REG_K_PC,
+      REG_K_ARG,
+      REG_K_GRID_X,
+      REG_K_GRID_Y,
+      REG_K_GRID_Z,
+      REG_K_CTA_X,
+      REG_K_CTA_Y,
+      REG_K_CTA_Z,
+      REG_K_REGS,
+      REG_K_SMEM,
+      REG_K_GLOB_BASE,
+      REG_K_GLOB_LIMIT,
+      REG_K_LAUNCH,
+      REG_K_LAUNCH_STATUS,
+      REG_K_DONE,
+      REG_FAULT_CAUSE,
+      REG_FAULT_PC,
+      REG_FAULT_WHERE,
+      REG_FAULT_COUNT,
+      REG_DBG_SEL
+  };
+  localparam logic [11:0] DEBUG_REGS[4] = '{REG_DBG_DATA, REG_DBG_PC, REG_DBG_ACTIVE, REG_DBG_LIVE};
+  localparam logic [11:0] FIRST_READS[7] = '{
+      REG_ID,
+      REG_BUILD,
+      REG_ACTIVE_LIMIT,
+      REG_STATUS,
+      REG_K_DONE,
+      REG_FAULT_CAUSE,
+      REG_IRQ_STATUS
+  };
+  localparam logic [11:0] FIRST_WRITES[5] = '{
+      REG_DBG_SEL,
+      REG_K_PC,
+      REG_K_ARG,
+      REG_K_GLOB_BASE,
+      REG_K_GLOB_LIMIT
+  };
+
+  function automatic logic [31:0] reset_value(input logic [11:0] addr);
+    case (addr)
+      REG_ID: return 32'h4142_5931;
+      REG_BUILD: return LANES == 32 ? 32'h0210_3020 : 32'h0108_1010;
+      REG_ACTIVE_LIMIT: return LANES == 32 ? 32'd8 : 32'd4;
+      default: return '0;
+    endcase
+  endfunction
+
+  // Host read handshakes, for the cycle counter after a reset
+  longint read_cycle;
+  always_ff @(posedge clk) if (s_arvalid && s_arready) read_cycle <= cycle;
+
+  int resets_with_push;
+
+  // Last cycle with irq high, for the check after a reset
+  longint irq_cycle;
+  always_ff @(posedge clk) if (rst_n && irq) irq_cycle <= cycle;
+
+  // The host offers a read and a write from the first edge in reset and holds them. Both must
+  // be taken at the first edge with rst_n high, and the read must return the reset value.
+  task automatic reset_with_access(input int number, input int edges, input logic [11:0] read_addr,
+                                   input logic [11:0] write_addr, input logic [31:0] write_data,
+                                   output longint first);
+    longint read_at;
+    longint address_at;
+    longint data_at;
+    logic [31:0] read_data;
+    logic [1:0] read_resp;
+    logic [1:0] write_resp;
+    bit read_done;
+    bit write_done;
+    bit push_before;
+    int waited;
+
+    push_before = u_dut.u_mrf.u_tb_mrf_probe.rfc_push;
+    rst_n <= 0;
+    u_host.arvalid <= 1;
+    u_host.araddr  <= read_addr;
+    u_host.awvalid <= 1;
+    u_host.awaddr  <= write_addr;
+    u_host.wvalid  <= 1;
+    u_host.wdata   <= write_data;
+    u_host.wstrb   <= 4'hF;
+    @(posedge clk);
+    $display("reset %0d at cycle %0d (launch + %0d), rst_n low for %0d %s", number, cycle,
+             cycle - launch_cycle, edges, edges == 1 ? string'("edge") : string'("edges"));
+    repeat (edges - 1) @(posedge clk);
+    rst_n <= 1;
+    first = cycle + 1;
+
+    // Handshakes and responses of the two transfers
+    read_at = -1;
+    address_at = -1;
+    data_at = -1;
+    read_done = 0;
+    write_done = 0;
+    waited = 0;
+    while (!(read_done && write_done) && waited < 100) begin
+      @(posedge clk);
+      waited++;
+      if (u_host.arvalid && s_arready) begin
+        read_at = cycle;
+        u_host.arvalid <= 0;
+        u_host.rready  <= 1;
+      end else if (u_host.rready && s_rvalid) begin
+        read_data = s_rdata;
+        read_resp = s_rresp;
+        u_host.rready <= 0;
+        read_done = 1;
+      end
+      if (u_host.awvalid && s_awready) begin
+        address_at = cycle;
+        u_host.awvalid <= 0;
+      end
+      if (u_host.wvalid && s_wready) begin
+        data_at = cycle;
+        u_host.wvalid <= 0;
+      end
+      if (address_at >= 0 && data_at >= 0 && !write_done) begin
+        if (u_host.bready && s_bvalid) begin
+          write_resp = s_bresp;
+          u_host.bready <= 0;
+          write_done = 1;
+        end else begin
+          u_host.bready <= 1;
+        end
+      end
+    end
+
+    $display("reset %0d: %0d reads and %0d writes outstanding at the L2, %s RFC write-queue push in the cycle before",
+             number, u_l2.dropped_reads, u_l2.dropped_writes, push_before ? "an" : "no");
+    $display("reset %0d: rst_n high from cycle %0d, read of 0x%03x taken at cycle %0d, write of 0x%03x taken at cycles %0d and %0d",
+             number, first, read_addr, read_at, write_addr, address_at, data_at);
+    if (!read_done || !write_done) begin
+      tb_error($sformatf("reset %0d: the read or the write of the first cycle was not answered in 100 cycles",
+                         number));
+    end else begin
+      if (read_at != first || address_at != first || data_at != first)
+        tb_error($sformatf("reset %0d: transfers presented in the first cycle (%0d) were taken at cycles %0d (AR), %0d (AW) and %0d (W)",
+                           number, first, read_at, address_at, data_at));
+      if (read_resp != 2'b00 || read_data != reset_value(read_addr))
+        tb_error($sformatf("reset %0d: first-cycle read of 0x%03x returned 0x%08x with response %0d, expected 0x%08x",
+                           number, read_addr, read_data, read_resp, reset_value(read_addr)));
+      if (write_resp != 2'b00)
+        tb_error($sformatf("reset %0d: first-cycle write of 0x%03x answered %0d", number, write_addr,
+                           write_resp));
+    end
+    if (u_l2.dropped_reads == 0 || u_l2.dropped_writes == 0)
+      tb_error($sformatf("reset %0d was taken without both reads and writes outstanding", number));
+    resets_with_push += int'(push_before);
+  endtask
+
+  // Every register with a reset value, from the host port. The register written in the first
+  // cycle holds the written value instead, which shows that the write took effect.
+  task automatic check_reset_state(input int number, input longint first, input logic [11:0] written,
+                                   input logic [31:0] written_value);
+    logic [31:0] value;
+    logic [ 1:0] resp;
+    int wrong;
+    wrong = 0;
+    foreach (RESET_REGS[i]) begin
+      logic [31:0] expected;
+      expected = RESET_REGS[i] == written ? written_value : reset_value(RESET_REGS[i]);
+      u_host.read(RESET_REGS[i], value, resp);
+      if (resp != 2'b00 || value != expected) begin
+        tb_error($sformatf("reset %0d: register 0x%03x reads 0x%08x with response %0d, expected 0x%08x",
+                           number, RESET_REGS[i], value, resp, expected));
+        wrong++;
+      end
+    end
+
+    // not halted, so the debug registers answer SLVERR with zero data
+    foreach (DEBUG_REGS[i]) begin
+      u_host.read(DEBUG_REGS[i], value, resp);
+      if (resp != 2'b10 || value != 0) begin
+        tb_error($sformatf("reset %0d: debug register 0x%03x reads 0x%08x with response %0d, expected SLVERR",
+                           number, DEBUG_REGS[i], value, resp));
+        wrong++;
+      end
+    end
+
+    // Counters: the captured high word before any low-word read, then low and high. Only the
+    // cycle and idle-slot counters move while the SM is idle, and they are compared with the
+    // cycles from the first one with rst_n high to the handshake, give or take two.
+    for (int n = 0; n < COUNTERS; n++) begin
+      logic [31:0] low;
+      logic [31:0] high;
+      longint since;
+      longint expected;
+      longint slack;
+      u_host.read_ok(REG_CNT_BASE + 12'(8 * n + 4), value);
+      u_host.read_ok(REG_CNT_BASE + 12'(8 * n), low);
+      since = read_cycle - first + 1;
+      u_host.read_ok(REG_CNT_BASE + 12'(8 * n + 4), high);
+      expected = 0;
+      slack = 0;
+      if (n == CNT_CYCLES) begin
+        expected = since;
+        slack = 2;
+      end else if (n == CNT_ISSUE_IDLE) begin
+        expected = since * longint'(ISSUE_W);
+        slack = 2 * longint'(ISSUE_W);
+      end
+      if (value != 0 || high != 0 || longint'(low) < expected - slack ||
+          longint'(low) > expected + slack) begin
+        tb_error($sformatf("reset %0d: counter %0d reads 0x%08x_%08x (captured high word 0x%08x before), expected %0d",
+                           number, n, high, low, value, expected));
+        wrong++;
+      end
+    end
+    if (irq_cycle >= first)
+      tb_error($sformatf("reset %0d: irq high at cycle %0d, the first cycle with rst_n high is %0d",
+                         number, irq_cycle, first));
+    $display("reset %0d: %0d registers, %0d debug registers and %0d counters checked, %0d wrong",
+             number, $size(RESET_REGS), $size(DEBUG_REGS), COUNTERS, wrong);
+  endtask
+
+  // A reset point: reads and writes outstanding at the L2, and preferably an RFC write-back on
+  // its way to the MRF write queue, looked for in the 1,500 cycles after the aim
+  task automatic wait_reset_point(input int number, input longint aim);
+    bit found;
+    found = 0;
+    while (cycle + 1 < aim) @(posedge clk);
+    for (int waited = 0; waited < 4000 && !found; waited++) begin
+      if (u_l2.outstanding_reads() > 0 && u_l2.outstanding_writes() > 0 &&
+          (u_dut.u_mrf.u_tb_mrf_probe.rfc_push || waited >= 1500))
+        found = 1;
+      else @(posedge clk);
+    end
+    if (!found)
+      tb_error($sformatf("reset %0d: no cycle with reads and writes outstanding in 4,000 cycles from %0d",
+                         number, aim));
   endtask
 
   // ID and BUILD read in the first cycle after reset
@@ -153,14 +405,6 @@ module tb_aby_sm;
     $display("debug: %0d halts done", halts);
   endtask
 
-  // Host write handshakes, for the withdrawal log
-  longint launch_cycle;
-  longint ctrl_cycle;
-  always_ff @(posedge clk) begin
-    if (s_awvalid && s_awready && s_awaddr == REG_K_LAUNCH) launch_cycle <= cycle;
-    if (s_awvalid && s_awready && s_awaddr == REG_CTRL) ctrl_cycle <= cycle;
-  end
-
   // Halt requests withdrawn without waiting for HALTED
   task automatic withdrawn_halts(input int count, input int first, input int step,
                                  input int after_min, input int after_max);
@@ -223,6 +467,11 @@ module tb_aby_sm;
     int expect_fault;
     int expect_fault_lane;
     int reset_at;
+    int reset_edges;
+    int resets;
+    int reset_after_min;
+    int reset_after_max;
+    string reset_after;
     int halts;
     int halt_at;
     int halt_every;
@@ -245,6 +494,19 @@ module tb_aby_sm;
     reset_at = 0;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("reset_at=%d", reset_at));
+    reset_edges = 0;
+    resets = 0;
+    reset_after_min = 20;
+    reset_after_max = 3000;
+    void'($value$plusargs("reset_edges=%d", reset_edges));
+    void'($value$plusargs("resets=%d", resets));
+    if ($value$plusargs("reset_after=%s", reset_after) &&
+        $sscanf(reset_after, "%d:%d", reset_after_min, reset_after_max) != 2)
+      $fatal(1, "+reset_after=%s is not LOW:HIGH", reset_after);
+    if (reset_after_min < 0 || reset_after_max < reset_after_min)
+      $fatal(1, "+reset_after=%0d:%0d is not a range", reset_after_min, reset_after_max);
+    if (reset_edges < 0 || resets < 0 || resets > 0 && reset_at > 0)
+      $fatal(1, "+resets, +reset_edges and +reset_at do not fit together");
     halts = 0;
     halt_at = 500;
     halt_every = 2000;
@@ -278,7 +540,7 @@ module tb_aby_sm;
     void'($value$plusargs("rfc_bypass=%d", rfc_bypass));
     if (active_limit == 0) active_limit = int'(aby_cfg_pkg::ACTIVE_DEFAULT);
 
-    apply_reset();
+    apply_reset(6 + $urandom_range(0, 15));
 
     // Reset in mid-traffic: launch, wait until reads are outstanding, reset, then start over
     if (reset_at > 0) begin
@@ -286,10 +548,42 @@ module tb_aby_sm;
       launch_all(launches, accepted);
       repeat (reset_at) @(posedge clk);
       for (int i = 0; i < 20000 && u_l2.outstanding_reads() < L1_MSHRS; i++) @(posedge clk);
-      $display("reset with %0d reads outstanding", u_l2.outstanding_reads());
-      apply_reset();
+      $display("reset at cycle %0d with %0d reads and %0d writes outstanding", cycle + 1,
+               u_l2.outstanding_reads(), u_l2.outstanding_writes());
+      apply_reset(reset_edges > 0 ? reset_edges : 6 + $urandom_range(0, 15));
       if (tb_case_load(cfg, elf) < 0) $fatal(1, "case %s does not reload", cfg);
     end
+
+    // Several resets, each at a random point after the launch with traffic in flight. Every one
+    // is followed by a first-cycle read and write and a check of the reset values.
+    resets_with_push = 0;
+    for (int number = 0; number < resets; number++) begin
+      longint first;
+      logic [11:0] read_addr;
+      logic [11:0] write_addr;
+      logic [31:0] write_data;
+      check_identity();
+      u_host.write_ok(REG_ACTIVE_LIMIT, active_limit);
+      if (rfc_bypass > 0) u_host.write_ok(REG_CONFIG, 1);
+      u_host.write_ok(REG_IRQ_ENABLE, 32'hF);
+      launch_all(launches, accepted);
+      wait_reset_point(number, launch_cycle + longint'($urandom_range(reset_after_min,
+                                                                      reset_after_max)));
+
+      // Every eighth reset reads the register it writes, which must return the old value
+      write_addr = FIRST_WRITES[number%$size(FIRST_WRITES)];
+      read_addr = number % 8 == 7 ? write_addr : FIRST_READS[number%$size(FIRST_READS)];
+      write_data = write_addr == REG_DBG_SEL ?
+          32'(number % WARPS) | 32'(number % 64) << 8 | 32'(number % 32) << 16 :
+          32'h1000_0000 + 32'(number) * 32'h104;
+      reset_with_access(number, reset_edges > 0 ? reset_edges : 6 + $urandom_range(0, 15),
+                        read_addr, write_addr, write_data, first);
+      if (tb_case_load(cfg, elf) < 0) $fatal(1, "case %s does not reload", cfg);
+      check_reset_state(number, first, write_addr, write_data);
+    end
+    if (resets > 0)
+      $display("resets: %0d taken, %0d of them with an RFC write-queue push in the cycle before",
+               resets, resets_with_push);
 
     check_identity();
     u_host.write_ok(REG_ACTIVE_LIMIT, active_limit);

@@ -175,12 +175,22 @@ $(D)/fp_vectors.txt: dv/model/fp_vectors.py
 	$(PYTHON) dv/model/fp_vectors.py 400 > $@.tmp
 	mv $@.tmp $@
 
-# A case file may name its program, otherwise the program has the case's name
-$(D)/cases/%.elf: $(CASE_DIR)/%.cfg $(wildcard $(CASE_DIR)/*.S) $(CASE_DIR)/simt.inc $(CASE_DIR)/kernel.ld
+# A case file may name its program, otherwise the program has the case's name. A case with a
+# random line takes the generator's program and case file for those options instead, and adds
+# its own sim, max_cycles and builds lines.
+$(D)/cases/%.elf: $(CASE_DIR)/%.cfg $(wildcard $(CASE_DIR)/*.S) $(CASE_DIR)/simt.inc $(CASE_DIR)/kernel.ld \
+                  dv/gen/aby_randgen.py
 	@mkdir -p $(D)/cases
-	cp $< $(D)/cases/$*.cfg
-	prog=$$(sed -n 's/^program[[:space:]]*//p' $<); prog=$${prog:-$*}; \
-	$(RV_CC) $(RV_FLAGS) -o $@ $(CASE_DIR)/$$prog.S
+	random=$$(sed -n 's/^random[[:space:]]*//p' $<); \
+	if [ -n "$$random" ]; then \
+	  $(PYTHON) dv/gen/aby_randgen.py $$random --name $* --out $(D)/cases && \
+	  grep -E '^(sim|max_cycles|builds)[[:space:]]' $< >> $(D)/cases/$*.cfg && \
+	  $(RV_CC) $(RV_FLAGS) -o $@ $(D)/cases/$*.S; \
+	else \
+	  cp $< $(D)/cases/$*.cfg && \
+	  prog=$$(sed -n 's/^program[[:space:]]*//p' $<) && prog=$${prog:-$*} && \
+	  $(RV_CC) $(RV_FLAGS) -o $@ $(CASE_DIR)/$$prog.S; \
+	fi
 
 # The generator options are kept in a file, so that changing them rebuilds the programs
 $(D)/cases/randgen.flags: FORCE

@@ -57,6 +57,39 @@ run is repeated exactly by naming it alone with its seed and the same
    make unit BUILD=large TEST=l1d RAND_SEED=1885638947
    make -f dv/top.mk BUILDS=small TOP_TESTS=saxpy RAND_SEED=1804832842
 
+Resets
+------
+
+The Interface document gives a reset no minimum length, so a reset that
+holds ``rst_n`` low at one rising edge is a whole reset, and the testbenches
+take such resets in mid-traffic as well as longer ones. Each unit testbench
+waits for the work it wants in flight (a fill part way through its beats, a
+store on the bus, a write-queue grant, a divide running, a slot flush, a
+stalled write-back), resets for one edge, checks the reset state and an
+access in the first cycle with ``rst_n`` high, and runs its random traffic
+again. The counts are 8 (``regpath``, ``sched``, ``ctrl``), 9 (``fetch``),
+12 (``alu``, ``div``, ``fpu``, ``sfu``, ``simt``), 16 (``l1d``) and 18
+(``lsu``) a run. At the top level ``reset_lanes`` and ``reset_random`` reset
+the SM 16 and 6 times with reads, writes and RFC write-backs in flight, check
+every register's reset value and a read and a write taken in the first cycle,
+and then run the kernel to the end against the model (Test cases, section
+Reset options).
+
+A property that compares with an edge before its own first edge (``$past``,
+``$rose``, ``$fell``, ``$stable`` or ``$changed`` in the antecedent, or with
+no implication) would read, at the first edge after a one-edge reset, the
+values sampled at the reset edge, before the reset cleared them. Each checker
+with such a property keeps ``rst_q``, a copy of ``rst_n`` one edge late with
+no reset of its own, and disables the property with ``!rst_n || !rst_q``. A
+look-back that stays inside the attempt, as in ``a |=> $stable(b)``, keeps the
+plain ``!rst_n``, because Verilator drops an attempt when ``rst_n`` is low at
+any of its edges. Checker registers that copy design state are cleared by the
+same reset as that state. ``make lint`` runs ``scripts/aby_reset_guard.py``
+over every checker and testbench file, and it fails on a look-back without
+the guard, on an ``rst_q`` that is anything but that copy, and on an
+assertion it cannot parse. It checks its own fixtures in
+``scripts/test/reset_guard`` first. It does not check checker registers.
+
 Top-level tests
 ---------------
 

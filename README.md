@@ -65,7 +65,8 @@ an RV32IMF implementation written independently of this project, stands in for i
 installs the packages and runs these targets with as many jobs as `nproc` gives:
 
 ```
-make lint elab  # Verilator -Wall and slang, and Yosys elaboration (no latch, loop, undriven or multiply driven net), both builds
+make lint elab  # Verilator -Wall and slang, and Yosys elaboration (no latch, loop, undriven or multiply driven net), both builds,
+                # and the reset guard of every assertion that looks back across an edge (scripts/aby_reset_guard.py)
 make test       # unit testbenches and top-level tests of both builds, each simulator built once with coverage,
                 # then the qemu cross-check and the coverage report of those same runs
 make formal     # SymbiYosys proofs at 4 warps and 2 lanes (rtl/cfg/formal), run beside make test

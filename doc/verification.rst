@@ -24,7 +24,7 @@ Results
    "unit testbenches, both builds, from random initial state", "22 of 22 pass (11 units)", "``make test``"
    "top-level runs of the SM against the model, both builds, from random initial state", "233 of 235 pass (117 of 118 large, 116 of 117 small)", "``make -f dv/top.mk`` (in ``make test``)"
    "reference model alone, both builds", "250 of 250 runs pass", "``make -f dv/top.mk`` (in ``make test``)"
-   "top-level tests listed as known failures", "``div_fp_issue`` on both builds, which fails", "``dv/tests/known_failures.txt``"
+   "top-level tests listed as known failures", "``div_fp_issue`` and ``seq_alias`` on both builds, which fail", "``dv/tests/known_failures.txt``"
    "single-thread kernels against ``qemu-riscv32``", "6 of 6 programs agree register by register", "``make isa-check`` (in ``make test``)"
    "random programs outside CI, seeds 9 to 16", "16 of 16 runs of the SM pass", "``make random SEEDS=9-16``"
    "random programs outside CI, seeds 57 to 88", "64 of 64 runs of the SM pass, and the model alone 64 of 64", "``make random SEEDS=57-72``, ``make random SEEDS=73-88``"

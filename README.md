@@ -73,7 +73,7 @@ make formal     # SymbiYosys proofs at 4 warps and 2 lanes (rtl/cfg/formal), run
 make mutants    # the deliberate test bugs of dv/mutants/table.tsv, each on a copy
 ```
 
-On a clean clone of this tree's code on 8 cores with an empty HOME, `.ci/run` passed in 996 s
+On a clean clone of this tree's code on 8 cores with an empty HOME, `.ci/run` passed in 1,652 s
 (Verification, section Continuous integration). `make coverage` reports the coverage data of the last `make test` again. Outside CI:
 
 ```
@@ -118,7 +118,7 @@ tables.
 | result | figure | make target | tree |
 |---|---|---|---|
 | unit testbenches, both builds, from random initial state | 22 of 22 pass (11 units) | `make test` | this tree |
-| top-level runs of the SM against the reference model, both builds, from random initial state | 233 of 235 pass (117 of 118 large, 116 of 117 small) and the 2 others are `div_fp_issue`, listed as a known failure; the model alone passes 250 of 250 | `make -f dv/top.mk` (in `make test`) | this tree |
+| top-level runs of the SM against the reference model, both builds, from random initial state | 237 of 241 pass (119 of 121 large, 118 of 120 small) and the 4 others are `div_fp_issue` and `seq_alias`, listed as known failures; the model alone passes 256 of 256 | `make -f dv/top.mk` (in `make test`) | this tree |
 | random programs outside CI, seeds 9 to 16 | 16 of 16 runs of the SM pass | `make random SEEDS=9-16` | 96616f5 |
 | random programs outside CI, seeds 57 to 88 | 64 of 64 runs of the SM pass | `make random SEEDS=57-72`, `make random SEEDS=73-88` | 96616f5 |
 | single-thread kernels against `qemu-riscv32` | 6 of 6 agree register by register | `make isa-check` (in `make test`) | this tree |

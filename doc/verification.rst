@@ -24,7 +24,7 @@ Results
    "unit testbenches, both builds, from random initial state", "22 of 22 pass (11 units)", "``make test``"
    "top-level runs of the SM against the model, both builds, from random initial state", "237 of 241 pass (119 of 121 large, 118 of 120 small)", "``make -f dv/top.mk`` (in ``make test``)"
    "reference model alone, both builds", "256 of 256 runs pass", "``make -f dv/top.mk`` (in ``make test``)"
-   "top-level tests listed as known failures", "``div_fp_issue`` and ``seq_alias`` on both builds, which fail", "``dv/tests/known_failures.txt``"
+   "top-level tests listed as known failures", "``div_fp_issue`` on both builds, which fails", "``dv/tests/known_failures.txt``"
    "single-thread kernels against ``qemu-riscv32``", "6 of 6 programs agree register by register", "``make isa-check`` (in ``make test``)"
    "random programs outside CI, seeds 9 to 16", "16 of 16 runs of the SM pass", "``make random SEEDS=9-16``"
    "random programs outside CI, seeds 57 to 88", "64 of 64 runs of the SM pass, and the model alone 64 of 64", "``make random SEEDS=57-72``, ``make random SEEDS=73-88``"
@@ -113,6 +113,13 @@ Random programs keep a 1,000,000-cycle watchdog and ``regs_max`` a
 nested divergence, loops with per-lane trip counts, PRED, JALR groups,
 barriers, shared and global atomics, FCSR traffic, DEAD hints, injected
 faults and bus errors (Test cases, section Random programs). The monitor
+keeps each warp's outstanding instructions in issue order under a full issue
+count, because the 8-bit sequence number wraps while a load, atomic or divide
+of the warp can still be waiting. A write-back or LSU register write goes to
+the oldest outstanding instruction of its warp with its sequence number whose
+PC, destination and unit agree. That is exact for register writers, and the
+summary line counts the ambiguous matches, where two instances of one
+instruction without a destination were outstanding together. The monitor
 rejects a third instruction issued past a warp's own fault. In random
 programs with a fault, a store of the killed CTA still in flight at the kill
 is checked only to leave its own or an older value, words touched by an

@@ -12,13 +12,22 @@
 typedef struct {
   int valid;
   int killed;
-  int port;
+  uint64_t number;
+  int seq;
   uint32_t pc;
+  uint32_t insn;
   uint32_t mask;
+  int unit;
+  int rd_en;
+  int rd;
+  int rd_fp;
   aby_result_t expect;
   uint32_t seen_mask;
   uint32_t seen[ABY_THREADS];
   uint64_t issue_cycle;
+  int retired;
+  uint64_t retired_cycle;
+  uint64_t next_same;
   int smem_replays[2];
 } entry_t;
 
@@ -27,7 +36,34 @@ static aby_mem_t *l2_mem;
 static aby_mem_t *model_mem;
 static aby_mem_t *initial_mem;
 static aby_model_t model;
-static entry_t entry[ABY_MAX_WARPS][SEQS];
+
+/* Outstanding instructions of each warp in issue order. Each has a full issue number that never
+   wraps, and an entry sits at that number modulo the ring size. The 8-bit sequence number wraps
+   while an instruction can still wait for the L2 or the divider, so it only picks the chain of
+   same-seq instructions that a completion is matched in. Chain links are issue numbers plus
+   one, so that zero ends a chain and a ring can grow without relinking. */
+typedef struct {
+  entry_t *ring;
+  uint64_t size;
+  uint64_t next;
+  uint64_t oldest;
+  int outstanding;
+  uint64_t head[SEQS];
+  uint64_t tail[SEQS];
+} flight_t;
+static flight_t flight[ABY_MAX_WARPS];
+static uint64_t ambiguous_matches;
+static uint64_t widest_span;
+
+/* Retirements of the current cycle. A probe that runs after the monitor in the same clock edge
+   still finds the instruction it completed. */
+#define RECENT 16
+static struct {
+  int warp;
+  uint64_t number;
+} recent[RECENT];
+static int recent_count;
+static uint64_t recent_cycle;
 static uint64_t cycle;
 static int errors;
 static uint64_t issued;
@@ -78,6 +114,7 @@ static int warp_after_kill[ABY_MAX_WARPS];
 #define GLOBAL_QUEUE 64
 enum { DMEM_LOAD = 0, DMEM_STORE = 1, DMEM_ATOMIC = 2, DMEM_FENCE = 3 };
 typedef struct {
+  uint64_t number;
   int seq;
   int kind;
   int lines;
@@ -106,7 +143,7 @@ static void global_clear(int warp, int untracked) {
   global_untracked[warp] = untracked;
 }
 
-static void global_push(int warp, int seq, const aby_result_t *x) {
+static void global_push(int warp, uint64_t number, int seq, const aby_result_t *x) {
   int kind = -1;
   int lines = 0;
   if ((x->insn & 0x7F) == 0x0F) {
@@ -128,6 +165,7 @@ static void global_push(int warp, int seq, const aby_result_t *x) {
     return;
   }
   global_access_t *a = &global_queue[warp][(global_head[warp] + global_count[warp]) % GLOBAL_QUEUE];
+  a->number = number;
   a->seq = seq;
   a->kind = kind;
   a->lines = lines;
@@ -234,6 +272,176 @@ static void take_kill_view(void) {
   kill_view_valid = 1;
 }
 
+/* Write-back ports are numbered like the units */
+enum { UNIT_ALU = 0, UNIT_FPU = 1, UNIT_DIV = 2, UNIT_LSU = 3 };
+#define NO_NUMBER UINT64_MAX
+
+static entry_t *slot_of(const flight_t *f, uint64_t number) {
+  return &f->ring[number & (f->size - 1)];
+}
+
+static entry_t *by_number(int warp, uint64_t number) {
+  const flight_t *f = &flight[warp];
+  if (!f->ring || number >= f->next) return NULL;
+  entry_t *e = slot_of(f, number);
+  return e->number == number ? e : NULL;
+}
+
+static int retired_at(const entry_t *e, uint64_t now) { return e->retired && e->retired_cycle == now; }
+
+static void flight_clear(void) {
+  for (int w = 0; w < ABY_MAX_WARPS; w++) free(flight[w].ring);
+  memset(flight, 0, sizeof(flight));
+  recent_count = 0;
+  ambiguous_matches = 0;
+  widest_span = 0;
+}
+
+static void ring_grow(flight_t *f) {
+  uint64_t size = f->size ? 2 * f->size : SEQS;
+  while (f->next - f->oldest >= size) size *= 2;
+  entry_t *ring = calloc(size, sizeof(*ring));
+  if (!ring) {
+    fprintf(stderr, "out of memory for %llu outstanding instructions\n", (unsigned long long)size);
+    exit(2);
+  }
+  for (uint64_t i = 0; i < size; i++) ring[i].number = NO_NUMBER;
+  for (uint64_t n = f->oldest; n < f->next; n++) ring[n & (size - 1)] = *slot_of(f, n);
+  free(f->ring);
+  f->ring = ring;
+  f->size = size;
+}
+
+/* A new outstanding instruction, at the young end of its warp and of its seq chain. Entries
+   retired in this cycle stay in the ring until the next one. */
+static entry_t *flight_push(int warp, int seq) {
+  flight_t *f = &flight[warp];
+  while (f->oldest < f->next) {
+    const entry_t *o = slot_of(f, f->oldest);
+    if (o->valid || retired_at(o, cycle)) break;
+    f->oldest++;
+  }
+  if (!f->ring || f->next - f->oldest >= f->size) ring_grow(f);
+  uint64_t number = f->next++;
+  if (number - f->oldest + 1 > widest_span) widest_span = number - f->oldest + 1;
+  entry_t *e = slot_of(f, number);
+  memset(e, 0, sizeof(*e));
+  e->valid = 1;
+  e->number = number;
+  e->seq = seq & (SEQS - 1);
+  if (f->tail[e->seq]) slot_of(f, f->tail[e->seq] - 1)->next_same = number + 1;
+  else f->head[e->seq] = number + 1;
+  f->tail[e->seq] = number + 1;
+  f->outstanding++;
+  return e;
+}
+
+static void retire(int warp, entry_t *e) {
+  flight_t *f = &flight[warp];
+  uint64_t link = e->number + 1;
+  uint64_t previous = 0;
+  uint64_t n = f->head[e->seq];
+  while (n && n != link) {
+    previous = n;
+    n = slot_of(f, n - 1)->next_same;
+  }
+  if (n) {
+    if (previous) slot_of(f, previous - 1)->next_same = e->next_same;
+    else f->head[e->seq] = e->next_same;
+    if (f->tail[e->seq] == link) f->tail[e->seq] = previous;
+  }
+  e->valid = 0;
+  e->retired = 1;
+  e->retired_cycle = cycle;
+  f->outstanding--;
+  if (recent_cycle != cycle) {
+    recent_cycle = cycle;
+    recent_count = 0;
+  }
+  if (recent_count < RECENT) {
+    recent[recent_count].warp = warp;
+    recent[recent_count].number = e->number;
+    recent_count++;
+  }
+}
+
+/* What a completion carries of the instruction's decoded fields */
+typedef struct {
+  int unit;
+  int pc_known;
+  uint32_t pc;
+  int rd_en;
+  int rd;
+  int rd_fp_known;
+  int rd_fp;
+} header_t;
+
+static int header_agrees(const entry_t *e, const header_t *h) {
+  if (e->unit != h->unit || e->rd_en != h->rd_en) return 0;
+  if (h->pc_known && e->pc != h->pc) return 0;
+  if (h->rd_en && (e->rd != h->rd || (h->rd_fp_known && e->rd_fp != h->rd_fp))) return 0;
+  return 1;
+}
+
+static uint32_t beat_lanes(uint32_t mask, int beat, int lanes) {
+  return lanes >= 32 ? mask : (mask >> (beat * lanes)) & ((1u << lanes) - 1);
+}
+
+/* A write-back (beat < 0) carries the issued mask, or a divergent JALR's jumping lanes. An LSU
+   register write stays within its beat of the issued mask. */
+static int mask_agrees(const entry_t *e, uint32_t mask, int beat, int lanes) {
+  if (beat < 0) {
+    int jalr = (e->insn & 0x7F) == 0x67;
+    return jalr ? (mask & ~e->mask) == 0 : mask == e->mask;
+  }
+  return (mask & ~beat_lanes(e->mask, beat, lanes)) == 0;
+}
+
+typedef struct {
+  entry_t *oldest;
+  entry_t *agree;
+  entry_t *agree_mask;
+  int agreeing;
+} candidates_t;
+
+static void consider(candidates_t *c, entry_t *e, const header_t *h, uint32_t mask, int beat,
+                     int lanes) {
+  if (!c->oldest || e->number < c->oldest->number) c->oldest = e;
+  if (!header_agrees(e, h)) return;
+  c->agreeing++;
+  if (!c->agree || e->number < c->agree->number) c->agree = e;
+  if (mask_agrees(e, mask, beat, lanes) && (!c->agree_mask || e->number < c->agree_mask->number))
+    c->agree_mask = e;
+}
+
+/* The instruction a completion belongs to: the oldest outstanding one of its warp with its seq
+   whose header agrees. Register writers are never ambiguous, because the scheduler keeps two
+   writers of one register from being in flight together. Instances of one instruction without
+   a destination can be, and then the oldest with a matching mask is taken. With no agreeing
+   header the oldest with the seq is returned, so that the caller reports what differs. Entries
+   issued at now are left out, and with recent those retired at now are taken in. */
+static entry_t *match(int warp, int seq, const header_t *h, uint32_t mask, int beat, int lanes,
+                      uint64_t now, int recent_too, int *ambiguous) {
+  const flight_t *f = &flight[warp];
+  candidates_t c = {NULL, NULL, NULL, 0};
+  seq &= SEQS - 1;
+  for (uint64_t n = f->head[seq]; n; n = slot_of(f, n - 1)->next_same) {
+    entry_t *e = slot_of(f, n - 1);
+    if (e->issue_cycle < now) consider(&c, e, h, mask, beat, lanes);
+  }
+  if (recent_too && recent_cycle == now) {
+    for (int i = 0; i < recent_count; i++) {
+      if (recent[i].warp != warp) continue;
+      entry_t *e = by_number(warp, recent[i].number);
+      if (e && e->seq == seq && retired_at(e, now)) consider(&c, e, h, mask, beat, lanes);
+    }
+  }
+  *ambiguous = c.agreeing > 1;
+  if (!c.agree) return c.oldest;
+  if (c.agreeing > 1 && c.agree_mask) return c.agree_mask;
+  return c.agree;
+}
+
 /* Lines that the L2 answered with a bus error, and when */
 #define BUS_ERRORS 64
 static uint32_t bus_error_line[BUS_ERRORS];
@@ -281,7 +489,7 @@ int tb_case_load(const char *cfg, const char *elf) {
   aby_mem_free(l2_mem);
   aby_mem_free(model_mem);
   aby_mem_free(initial_mem);
-  memset(entry, 0, sizeof(entry));
+  flight_clear();
   memset(kernel_cta_count, 0, sizeof(kernel_cta_count));
   issued = retired = compared_lanes = 0;
   accepted_count = kernels_started = 0;
@@ -358,8 +566,7 @@ int tb_errors(void) { return errors; }
 
 void tb_progress(void) {
   int outstanding = 0;
-  for (int w = 0; w < ABY_MAX_WARPS; w++)
-    for (int s = 0; s < SEQS; s++) outstanding += entry[w][s].valid;
+  for (int w = 0; w < ABY_MAX_WARPS; w++) outstanding += flight[w].outstanding;
   printf("cycle %llu: %llu issued, %llu retired, %d outstanding\n", (unsigned long long)cycle,
          (unsigned long long)issued, (unsigned long long)retired, outstanding);
   fflush(stdout);
@@ -466,8 +673,13 @@ void tb_warp_launch(int warp, int cta, int pc, int mask, int index, int id_x, in
   if ((uint32_t)pc != d->pc) error("warp %d launched at pc 0x%08x, kernel entry 0x%08x", warp, pc, d->pc);
   if ((uint32_t)mask != expect_mask)
     error("warp %d launched with mask 0x%08x, expected 0x%08x", warp, mask, expect_mask);
-  for (int s = 0; s < SEQS; s++)
-    if (entry[warp][s].valid) error("warp %d relaunched with seq %d outstanding", warp, s);
+  const flight_t *f = &flight[warp];
+  for (uint64_t n = f->oldest; n < f->next; n++) {
+    const entry_t *e = slot_of(f, n);
+    if (e->valid)
+      error("warp %d relaunched with issue %llu (seq %d) outstanding", warp,
+            (unsigned long long)n, e->seq);
+  }
   aby_model_launch_warp(&model, warp, cta, index, (uint32_t)pc, (uint32_t)mask);
   global_clear(warp, 0);
   warp_after_kill[warp] = 0;
@@ -527,19 +739,22 @@ static int may_issue_behind_fault(uint32_t insn) {
   }
 }
 
-void tb_issue(int warp, int seq, int pc, int mask) {
-  entry_t *e = &entry[warp][seq & (SEQS - 1)];
-  issued++;
-  dead_hints += (uint64_t)dead_hint_registers(aby_mem_read32(model_mem, (uint32_t)pc));
-  if (e->valid) {
-    error("warp %d seq %d issued while the previous instruction with that seq is outstanding",
-          warp, seq);
+void tb_issue(int warp, int seq, int pc, int mask, int unit, int rd_en, int rd, int rd_fp) {
+  if (warp < 0 || warp >= ABY_MAX_WARPS) {
+    error("issue names warp %d", warp);
     return;
   }
-  memset(e, 0, sizeof(*e));
-  e->valid = 1;
+  uint32_t insn = aby_mem_read32(model_mem, (uint32_t)pc);
+  issued++;
+  dead_hints += (uint64_t)dead_hint_registers(insn);
+  entry_t *e = flight_push(warp, seq);
   e->pc = (uint32_t)pc;
+  e->insn = insn;
   e->mask = (uint32_t)mask;
+  e->unit = unit;
+  e->rd_en = rd_en;
+  e->rd = rd;
+  e->rd_fp = rd_fp;
   e->issue_cycle = cycle;
   aby_warp_t *w = &model.warp[warp];
   if (!w->valid) {
@@ -585,7 +800,7 @@ void tb_issue(int warp, int seq, int pc, int mask) {
   for (int r = 0; r < ABY_CORE_REGS; r++)
     if (dead_before[r] != 0xFFFFFFFFu && w->dead[r] == 0xFFFFFFFFu) dead_registers++;
   if (e->expect.status == ABY_STEP_OK) {
-    global_push(warp, seq, &e->expect);
+    global_push(warp, e->number, e->seq, &e->expect);
     if (cs.read_error_line_set && line_fault_lane[warp] < 0) {
       line_fault_lane[warp] = aby_line_lowest_lane(&e->expect, cs.read_error_line);
       line_fault_pc[warp] = (uint32_t)pc;
@@ -625,16 +840,19 @@ void tb_issue(int warp, int seq, int pc, int mask) {
   }
 }
 
-static entry_t *find(int warp, int seq, const char *what) {
+static entry_t *find(int warp, int seq, const header_t *h, uint32_t mask, int beat, int lanes,
+                     const char *what) {
   if (warp < 0 || warp >= ABY_MAX_WARPS) {
     error("%s names warp %d", what, warp);
     return NULL;
   }
-  entry_t *e = &entry[warp][seq & (SEQS - 1)];
-  if (!e->valid) {
+  int ambiguous;
+  entry_t *e = match(warp, seq, h, mask, beat, lanes, cycle, 0, &ambiguous);
+  if (!e) {
     error("%s for warp %d seq %d, which is not outstanding (lost or duplicated)", what, warp, seq);
     return NULL;
   }
+  ambiguous_matches += (uint64_t)ambiguous;
   return e;
 }
 
@@ -653,14 +871,15 @@ static void collect(entry_t *e, int warp, int seq, int beat, uint32_t lane_mask,
 
 void tb_mrfwr(int warp, int seq, int rd, int beat, int lane_mask, int lanes,
               const svBitVecVal *data) {
-  entry_t *e = find(warp, seq, "MRF write from the LSU");
+  header_t h = {UNIT_LSU, 0, 0, 1, rd, 0, 0};
+  entry_t *e = find(warp, seq, &h, (uint32_t)lane_mask, beat, lanes, "MRF write from the LSU");
   if (!e || e->killed) return;
   if (!e->expect.has_rd || e->expect.rd != rd) {
     error("warp %d seq %d pc 0x%08x: LSU wrote register %d, model destination %d", warp, seq,
           e->pc, rd, e->expect.has_rd ? e->expect.rd : -1);
     return;
   }
-  uint32_t beat_mask = lanes >= 32 ? e->mask : (e->mask >> (beat * lanes)) & ((1u << lanes) - 1);
+  uint32_t beat_mask = beat_lanes(e->mask, beat, lanes);
   if ((uint32_t)lane_mask & ~beat_mask)
     error("warp %d seq %d pc 0x%08x: LSU wrote beat %d lanes 0x%x outside the issued mask 0x%08x",
           warp, seq, e->pc, beat, lane_mask, e->mask);
@@ -725,13 +944,13 @@ static void finish(entry_t *e, int warp, int seq) {
     error("warp %d seq %d pc 0x%08x insn 0x%08x: register data written, model has no destination",
           warp, seq, e->pc, x->insn);
   }
-  e->valid = 0;
+  retire(warp, e);
 }
 
 void tb_wb(int port, int warp, int seq, int pc, int mask, int rd, int rd_en, int rd_fp,
            int wr_en, int beat, int last, int lanes, const svBitVecVal *data, int killed) {
-  (void)rd_en;
-  entry_t *e = find(warp, seq, "write-back");
+  header_t h = {port, 1, (uint32_t)pc, rd_en, rd, 1, rd_fp};
+  entry_t *e = find(warp, seq, &h, (uint32_t)mask, -1, lanes, "write-back");
   if (!e) return;
   if (killed) e->killed = 1;
   if (!e->killed) {
@@ -752,15 +971,37 @@ void tb_wb(int port, int warp, int seq, int pc, int mask, int rd, int rd_en, int
   }
   if (!last) return;
   if (e->killed) {
-    e->valid = 0;
+    retire(warp, e);
     return;
   }
   finish(e, warp, seq);
 }
 
-/* A line request taken by the L1: the sequence number of its instruction when it was that
+/* The issue number of the instruction that a write-back or an LSU register write of cycle now
+   belongs to, for probes that also see the monitor's ports, or -1. It matches as the monitor
+   does, and also finds an instruction that the monitor retired earlier in the same cycle. */
+long long tb_wb_number(int port, int warp, int seq, int pc, int mask, int rd, int rd_en,
+                       int rd_fp, long long now) {
+  if (warp < 0 || warp >= ABY_MAX_WARPS) return -1;
+  header_t h = {port, 1, (uint32_t)pc, rd_en, rd, 1, rd_fp};
+  int ambiguous;
+  entry_t *e = match(warp, seq, &h, (uint32_t)mask, -1, 0, (uint64_t)now, 1, &ambiguous);
+  return e ? (long long)e->number : -1;
+}
+
+long long tb_mrfwr_number(int warp, int seq, int rd, int beat, int lane_mask, int lanes,
+                          long long now) {
+  if (warp < 0 || warp >= ABY_MAX_WARPS) return -1;
+  header_t h = {UNIT_LSU, 0, 0, 1, rd, 0, 0};
+  int ambiguous;
+  entry_t *e = match(warp, seq, &h, (uint32_t)lane_mask, beat, lanes, (uint64_t)now, 1,
+                     &ambiguous);
+  return e ? (long long)e->number : -1;
+}
+
+/* A line request taken by the L1: the issue number of its instruction when it was that
    instruction's last line, otherwise -1 */
-int tb_dmem_request(int warp, int kind) {
+long long tb_dmem_request(int warp, int kind) {
   if (warp < 0 || warp >= ABY_MAX_WARPS || global_untracked[warp]) return -1;
   if (global_count[warp] == 0) {
     error("line request of warp %d (kind %d), which has no global access left in the model", warp,
@@ -770,8 +1011,8 @@ int tb_dmem_request(int warp, int kind) {
   }
   global_access_t *a = &global_queue[warp][global_head[warp]];
   if (a->kind != kind) {
-    error("line request of warp %d has kind %d, its next global access (seq %d) has kind %d",
-          warp, kind, a->seq, a->kind);
+    error("line request of warp %d has kind %d, its next global access (issue %llu, seq %d) has "
+          "kind %d", warp, kind, (unsigned long long)a->number, a->seq, a->kind);
     global_clear(warp, 1);
     return -1;
   }
@@ -779,7 +1020,7 @@ int tb_dmem_request(int warp, int kind) {
   global_head[warp] = (global_head[warp] + 1) % GLOBAL_QUEUE;
   global_count[warp]--;
   global_matched++;
-  return a->seq;
+  return (long long)a->number;
 }
 
 /* Counters 6, 13 and 2 plus 3 as the SM read them, against the model's own run */
@@ -814,9 +1055,10 @@ int tb_counter_model_check(long long issue_used, long long fma_issues, long long
 /* Register writes that the load-store unit's response stage makes for an instruction: one per
    global line of a load or atomic with a destination, and one for the shared part of a mixed
    one. Zero when the instruction writes nothing there or its warp was killed. */
-int tb_result_lines(int warp, int seq) {
-  if (warp < 0 || warp >= ABY_MAX_WARPS) return 0;
-  const entry_t *e = &entry[warp][seq & (SEQS - 1)];
+int tb_result_lines(int warp, long long number) {
+  if (warp < 0 || warp >= ABY_MAX_WARPS || number < 0) return 0;
+  const entry_t *e = by_number(warp, (uint64_t)number);
+  if (!e) return 0;
   const aby_result_t *x = &e->expect;
   if (!e->valid || e->killed || x->status != ABY_STEP_OK || !x->has_rd || !x->global_lanes)
     return 0;
@@ -846,8 +1088,9 @@ void tb_cta_kill(int cta) {
   kills++;
   for (int w = 0; w < ABY_MAX_WARPS; w++) {
     if (!model.warp[w].valid || model.warp[w].cta != cta) continue;
-    for (int s = 0; s < SEQS; s++) {
-      const entry_t *e = &entry[w][s];
+    const flight_t *f = &flight[w];
+    for (uint64_t n = f->oldest; n < f->next; n++) {
+      const entry_t *e = slot_of(f, n);
       if (!e->valid || e->killed || e->expect.status != ABY_STEP_OK) continue;
       for (int lane = 0; lane < ABY_THREADS; lane++)
         if (e->expect.global_stores >> lane & 1)
@@ -899,9 +1142,11 @@ void tb_debug_check_reg(int warp, int reg, int lane, int value) {
 void tb_warp_done(int warp, int killed) {
   int outstanding = 0;
   last_done_cycle = cycle;
-  for (int s = 0; s < SEQS; s++) {
-    if (!entry[warp][s].valid) continue;
-    if (killed || entry[warp][s].killed) entry[warp][s].valid = 0;
+  const flight_t *f = &flight[warp];
+  for (uint64_t n = f->oldest; n < f->next; n++) {
+    entry_t *e = slot_of(f, n);
+    if (!e->valid) continue;
+    if (killed || e->killed) retire(warp, e);
     else outstanding++;
   }
   if (outstanding) error("warp %d ended with %d instructions outstanding", warp, outstanding);
@@ -969,12 +1214,13 @@ int tb_check_fault(int cause, int pc, int where) {
 void tb_report_outstanding(void) {
   int shown = 0;
   for (int w = 0; w < ABY_MAX_WARPS; w++) {
-    for (int s = 0; s < SEQS; s++) {
-      entry_t *e = &entry[w][s];
+    const flight_t *f = &flight[w];
+    for (uint64_t n = f->oldest; n < f->next; n++) {
+      const entry_t *e = slot_of(f, n);
       if (!e->valid || shown++ >= 16) continue;
-      printf("outstanding: warp %d seq %d pc 0x%08x insn 0x%08x mask 0x%08x issued at cycle %llu%s\n",
-             w, s, e->pc, e->expect.insn, e->mask, (unsigned long long)e->issue_cycle,
-             e->killed ? " (killed)" : "");
+      printf("outstanding: warp %d issue %llu seq %d pc 0x%08x insn 0x%08x mask 0x%08x issued at "
+             "cycle %llu%s\n", w, (unsigned long long)n, e->seq, e->pc, e->insn, e->mask,
+             (unsigned long long)e->issue_cycle, e->killed ? " (killed)" : "");
     }
   }
   for (int w = 0; w < ABY_MAX_WARPS; w++) {
@@ -988,11 +1234,15 @@ void tb_report_outstanding(void) {
 
 int tb_final_check(void) {
   int before = errors;
-  for (int w = 0; w < ABY_MAX_WARPS; w++)
-    for (int s = 0; s < SEQS; s++)
-      if (entry[w][s].valid && !entry[w][s].killed)
-        error("warp %d seq %d pc 0x%08x issued at cycle %llu never completed", w, s, entry[w][s].pc,
-              (unsigned long long)entry[w][s].issue_cycle);
+  for (int w = 0; w < ABY_MAX_WARPS; w++) {
+    const flight_t *f = &flight[w];
+    for (uint64_t n = f->oldest; n < f->next; n++) {
+      const entry_t *e = slot_of(f, n);
+      if (e->valid && !e->killed)
+        error("warp %d issue %llu seq %d pc 0x%08x issued at cycle %llu never completed", w,
+              (unsigned long long)n, e->seq, e->pc, (unsigned long long)e->issue_cycle);
+    }
+  }
   if (kernels_started != accepted_count)
     error("%d kernels accepted, %d started", accepted_count, kernels_started);
   for (int k = 0; k < accepted_count; k++) {
@@ -1038,9 +1288,11 @@ int tb_final_check(void) {
   if (behind_fault)
     printf("monitor: %llu instructions issued behind their warp's own fault, not compared\n",
            (unsigned long long)behind_fault);
+  printf("monitor: widest window of one warp, from its oldest outstanding instruction to its "
+         "newest, %llu issues\n", (unsigned long long)widest_span);
   if (debug_reads) printf("monitor: %llu debug register reads compared\n", (unsigned long long)debug_reads);
-  printf("monitor: %llu issued, %llu retired, %llu lanes compared, %d errors\n",
-         (unsigned long long)issued, (unsigned long long)retired,
-         (unsigned long long)compared_lanes, errors);
+  printf("monitor: %llu issued, %llu retired, %llu lanes compared, %llu ambiguous matches, %d "
+         "errors\n", (unsigned long long)issued, (unsigned long long)retired,
+         (unsigned long long)compared_lanes, (unsigned long long)ambiguous_matches, errors);
   return errors - before;
 }

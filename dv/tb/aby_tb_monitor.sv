@@ -51,11 +51,14 @@ module aby_tb_monitor
                        int'(ctx.cta_id[launch.cta].y), int'(ctx.cta_id[launch.cta].z));
       end
 
-      // issue, slot 0 first
+      // Issue, slot 0 first. The decoded fields go along, because seq wraps while a load,
+      // atomic or divide of the warp is still outstanding, and completions are matched on them.
       for (int i = 0; i < ISSUE_W; i++) begin
         if (issue.valid[i] && issue.ready[i]) begin
           tb_issue(int'(issue.inst[i].warp), int'(issue.inst[i].seq), int'(issue.inst[i].uop.pc),
-                   int'(issue.inst[i].mask));
+                   int'(issue.inst[i].mask), int'(issue.inst[i].uop.unit),
+                   int'(issue.inst[i].uop.rd_en), int'(issue.inst[i].uop.rd),
+                   int'(issue.inst[i].uop.rd_fp));
         end
       end
 

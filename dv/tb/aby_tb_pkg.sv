@@ -64,7 +64,11 @@ package aby_tb_pkg;
     input int warp,
     input int seq,
     input int pc,
-    input int mask
+    input int mask,
+    input int unit,
+    input int rd_en,
+    input int rd,
+    input int rd_fp
   );
   import "DPI-C" function void tb_wb(
     input int port,
@@ -127,13 +131,33 @@ package aby_tb_pkg;
     input longint fma_issues,
     input longint sources
   );
-  import "DPI-C" function int tb_dmem_request(
+  import "DPI-C" function longint tb_dmem_request(
     input int warp,
     input int kind
   );
   import "DPI-C" function int tb_result_lines(
     input int warp,
-    input int seq
+    input longint number
+  );
+  import "DPI-C" function longint tb_wb_number(
+    input int port,
+    input int warp,
+    input int seq,
+    input int pc,
+    input int mask,
+    input int rd,
+    input int rd_en,
+    input int rd_fp,
+    input longint now
+  );
+  import "DPI-C" function longint tb_mrfwr_number(
+    input int warp,
+    input int seq,
+    input int rd,
+    input int beat,
+    input int lane_mask,
+    input int lanes,
+    input longint now
   );
   import "DPI-C" function longint tb_dead_registers();
   import "DPI-C" function longint tb_dead_hints();

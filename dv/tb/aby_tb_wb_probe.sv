@@ -12,17 +12,16 @@ module aby_tb_wb_probe
   aby_ctx_if ctx
 );
 
-  localparam int SEQS = 256;
-
   // A load or atomic whose data went to the MRF write queue is complete once the queue has
   // taken the last beat of its last line, and a store once the L1 has taken its last line.
   // From then on it only waits for the port. We count the cycles of that wait in which the
   // port carried held data or nothing at all.
   // Cycles refused by the register path and other completions are left out, because row G10
-  // and the order of completions cover them.
-  int     lines_written [WARPS][SEQS];
-  longint complete_at   [WARPS][SEQS];
-  longint behind_at     [WARPS][SEQS];
+  // and the order of completions cover them. Instructions are keyed by their full issue number
+  // from the model, since seq wraps while a load or atomic waits for the L2.
+  int     lines_written [WARPS][longint];
+  longint complete_at   [WARPS][longint];
+  longint behind_at     [WARPS][longint];
 
   longint cycle;
   longint behind_total;
@@ -52,35 +51,40 @@ module aby_tb_wb_probe
       longest_wait <= 0;
       longest_behind <= 0;
       for (int w = 0; w < WARPS; w++) begin
-        for (int s = 0; s < SEQS; s++) begin
-          lines_written[w][s] <= 0;
-          complete_at[w][s] <= -1;
-        end
+        lines_written[w].delete();
+        complete_at[w].delete();
+        behind_at[w].delete();
       end
     end else begin
       cycle <= cycle + 1;
       if (!port_refused && !port_other) behind_total <= behind_total + 1;
       if (wb_lsu.valid && wb_lsu.ready && wb_lsu.global_load) held_beats <= held_beats + 1;
 
-      // line writes of the response stage
+      // Line writes of the response stage. The records are associative arrays, whose delete()
+      // acts at once, so they take blocking assignments and the steps below keep this order.
       if (mrfwr_lsu.valid && mrfwr_lsu.ready && int'(mrfwr_lsu.beat) == BEATS - 1) begin
         automatic int w = int'(mrfwr_lsu.warp);
-        automatic int s = int'(mrfwr_lsu.seq);
-        automatic int expected = tb_result_lines(w, s);
-        lines_written[w][s] <= lines_written[w][s] + 1;
-        if (expected > 0 && lines_written[w][s] + 1 == expected) begin
-          complete_at[w][s] <= cycle;
-          behind_at[w][s]   <= behind_total + longint'(!port_refused && !port_other);
+        automatic longint n = tb_mrfwr_number(w, int'(mrfwr_lsu.seq), int'(mrfwr_lsu.rd),
+                                              BEATS > 1 ? int'(mrfwr_lsu.beat) : 0,
+                                              int'(mrfwr_lsu.mask), LANES, cycle);
+        if (n >= 0) begin
+          automatic int expected = tb_result_lines(w, n);
+          automatic int written = lines_written[w].exists(n) ? lines_written[w][n] + 1 : 1;
+          lines_written[w][n] = written;
+          if (expected > 0 && written == expected) begin
+            complete_at[w][n] = cycle;
+            behind_at[w][n]   = behind_total + longint'(!port_refused && !port_other);
+          end
         end
       end
 
       // last line of a store taken by the L1
       if (dmem.req_valid && dmem.req_ready) begin
         automatic int w = int'(dmem.req_warp);
-        automatic int s = tb_dmem_request(w, int'(dmem.req_kind));
-        if (s >= 0 && dmem.req_kind == DMEM_STORE) begin
-          complete_at[w][s] <= cycle;
-          behind_at[w][s]   <= behind_total + longint'(!port_refused && !port_other);
+        automatic longint n = tb_dmem_request(w, int'(dmem.req_kind));
+        if (n >= 0 && dmem.req_kind == DMEM_STORE) begin
+          complete_at[w][n] = cycle;
+          behind_at[w][n]   = behind_total + longint'(!port_refused && !port_other);
           stores <= stores + 1;
         end
       end
@@ -88,10 +92,12 @@ module aby_tb_wb_probe
       // completion
       if (wb_lsu.valid && wb_lsu.ready && wb_lsu.last) begin
         automatic int w = int'(wb_lsu.warp);
-        automatic int s = int'(wb_lsu.seq);
-        if (complete_at[w][s] >= 0 && !ctx.warp_killed[w]) begin
-          automatic longint waited = cycle - complete_at[w][s];
-          automatic longint behind = behind_total - behind_at[w][s];
+        automatic longint n = tb_wb_number(3, w, int'(wb_lsu.seq), int'(wb_lsu.pc),
+                                           int'(wb_lsu.mask), int'(wb_lsu.rd),
+                                           int'(wb_lsu.rd_en), int'(wb_lsu.rd_fp), cycle);
+        if (n >= 0 && complete_at[w].exists(n) && !ctx.warp_killed[w]) begin
+          automatic longint waited = cycle - complete_at[w][n];
+          automatic longint behind = behind_total - behind_at[w][n];
           measured <= measured + 1;
           if (waited > longest_wait) longest_wait <= waited;
           if (behind > longest_behind) longest_behind <= behind;
@@ -99,19 +105,21 @@ module aby_tb_wb_probe
           else
             tb_error($sformatf(
                 "warp %0d seq %0d: tagged completion waited %0d cycles, %0d of them behind held results or an idle port (bound %0d)",
-                w, s, waited, behind, behind_limit
+                w, int'(wb_lsu.seq), waited, behind, behind_limit
             ));
         end
-        lines_written[w][s] <= 0;
-        complete_at[w][s]   <= -1;
+        if (n >= 0) begin
+          lines_written[w].delete(n);
+          complete_at[w].delete(n);
+          behind_at[w].delete(n);
+        end
       end
 
       // a relaunched slot starts clean
       if (launch.valid) begin
-        for (int s = 0; s < SEQS; s++) begin
-          lines_written[launch.warp][s] <= 0;
-          complete_at[launch.warp][s]   <= -1;
-        end
+        lines_written[launch.warp].delete();
+        complete_at[launch.warp].delete();
+        behind_at[launch.warp].delete();
       end
     end
   end

@@ -1,8 +1,6 @@
 /* Every thread streams stores, loads and AMOADDs over four lines of its own and runs integer
-   and FMA chains over more registers than the RFC holds between them. A trip's compute must
-   stay well under 128 instructions, because the monitor tells a warp's instructions apart by a
-   sequence number modulo 256 and the AMOADD is still in flight behind them. Argument words:
-   trips, compute rounds a trip, line buffer (512 bytes a thread), output (32 bytes a thread). */
+   and FMA chains over more registers than the RFC holds between them. Argument words: trips,
+   compute rounds a trip, line buffer (512 bytes a thread), output (32 bytes a thread). */
 #include "simt.inc"
   .section .text.start
   .globl _start

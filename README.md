@@ -171,7 +171,6 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - Target 3 is missed, because four collectors held about three cycles an allocation cannot feed dual issue in the large build, and in the small build two-row source reads and two-cycle warp FMAs hold it under 50% (Performance, section Target 3).
 - Memory-bound work (a memory instruction until its address check and the instructions issued behind it) is limited to three instructions in flight, counted from their pick, so that one collector and the dispatch registers always stay with other work (Design review, rows C1 and C2). It costs the large build up to 11 points of target 2 and 3.5 of target 3, and a dispatch register for memory instructions (row C5) or a release at acceptance, which would shorten what is counted, is not built.
 - Divides can hold the collectors and dispatch registers the same way, because the divider takes one warp instruction at a time (radix 2, about 142 cycles a full warp in the large build), so several warps with divides could stop every warp of the small build for over 64 cycles. `div_fp_issue` shows it on both builds, where FP issue stops for 1,221 (large) and 1,055 (small) cycles while divides of four warps wait for the divider in collectors, and it is a listed known failure.
-- The top-level monitor matches a warp's instructions in flight by warp and sequence number, which is modulo 256, so a warp that issues 256 instructions past one of its own outstanding atomics fails the monitor (`seq_alias`, listed). The RTL only carries the number along and matches results by tag, warp and register. `aby_sched_discard_checker` compares sequence numbers over half their range, which assumes fewer than 128 instructions of a warp in flight, and has not been run where that fails.
 - The load-store unit reserves a global-queue place and a return tag for every instruction it takes, so global atomics that hold the L1 also hold back other warps' shared accesses at acceptance (Design review, row Q4). The delay has not been measured.
 - Global atomics of one line take one exclusive round trip each, so a histogram whose bins fit in two lines has at most two sequences in flight.
 - The L1 takes a long stream of store lines at one line every 5 cycles (four W beats and one issuer cycle), so scattered per-thread stores are slow, and random programs keep a 1,000,000-cycle watchdog and `regs_max` a 400,000-cycle one.

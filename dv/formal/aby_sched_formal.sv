@@ -680,8 +680,9 @@ module aby_sched_formal
 `ifdef ABY_FORMAL_PROGRESS
   // Fair environment for the promotion bound: every warp with work in flight
   // sees a completion, a pending check is answered, a held issue is taken and
-  // a flush ends, each within its delay. A warp holds at most IN_FLIGHT_MAX
-  // instructions, which the unit queues enforce in the design.
+  // a flush ends, each within its delay. A warp also holds at most
+  // IN_FLIGHT_MAX instructions, which the design itself does not bound, so
+  // the proved bound covers only warps with that much work in flight.
   localparam int unsigned IN_FLIGHT_MAX = 15;
   localparam int unsigned DELAY_W = 4;
 

@@ -198,7 +198,7 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - The whole small build has not been laid out (Design review, rows D5 and H5), because even the reduced whole SM of `rtl/cfg/layout` is 690,366 cells. Its last run stopped in the floorplan's repair step at the earlier 40% utilization and was not repeated on this tree, whose layout slot went to the units.
 - Register coherence is proved on this tree for the MRF half only (`mrfpath`, unbounded). The RFC half (`rfcpath:facts` and `rfcpath:prove`) was proved unbounded on the RTL before this tree's RFC input buffers and credit ports, and on this tree only its control facts are proved unbounded (`rfcpath:facts`), while the value proof's induction step fails on an unreachable state that no written invariant excludes yet, so `make formal` checks the values by `rfcpath:bmc` to depth 6 with ten reach tasks, and `regpath:bmc`'s 7 cycles hold no read of a value written by a unit (Verification, section Formal proofs).
 - The `make formal` scheduler harness has one issue slot, so the large build's second greedy slot is covered only by the checker's one-hot assertion in simulation.
-- The promotion-bound proof (`sched:progress` in `make formal`) holds each warp to 15 instructions in flight, because its fair environment needs a limit, while the design limits a warp's loads and atomics only by the 64 return tags. Longer waits are covered only by the scheduler checker's bound in simulation.
+- The promotion-bound proof (`sched:progress` in `make formal`) holds each warp to 15 instructions in flight, because its fair environment needs a limit, while the design limits a warp's loads and atomics only by the 64 return tags. A warp with more in flight is covered only by the scheduler checker's bound in simulation.
 - The counter cross-check holds the MRF write count against the MRF's RAM writes only as a range (one to 32 for each counted write), so a missed count is caught only where a case leaves no room, and producers other than the load-store unit are covered only by their own checkers. Elided writes have only an upper bound, because an RFC entry that holds some threads of a register is elided on its own.
 - After a halt request is withdrawn, a forced or barrier demotion can pick a warp whose halt flush is already running, and counter 8 then counts a demotion for it (found by reading). The testbench's demotion range allows it.
 - Counters 2, 3, 6 and 13 count discarded instructions, up to two past each faulting memory instruction and up to two for each warp of a killed CTA after the kill, because the pickers work from registered ready bits. The interface document states the window and every top-level test checks the counters against the model within it (Design review, row E2).

@@ -138,6 +138,8 @@ static int distinct_lines(const aby_result_t *x, uint32_t lanes) {
   return lines;
 }
 
+static void error(const char *format, ...) __attribute__((format(printf, 1, 2)));
+
 static void global_clear(int warp, int untracked) {
   global_head[warp] = global_count[warp] = 0;
   global_untracked[warp] = untracked;
@@ -161,6 +163,7 @@ static void global_push(int warp, uint64_t number, int seq, const aby_result_t *
   }
   if (lines == 0 || global_untracked[warp]) return;
   if (global_count[warp] == GLOBAL_QUEUE) {
+    error("warp %d has more than %d global accesses that the L1 has not taken", warp, GLOBAL_QUEUE);
     global_clear(warp, 1);
     return;
   }
@@ -229,7 +232,6 @@ static int racy_count;
 static int racy_size;
 static int record_warp = -1;
 
-static void error(const char *format, ...) __attribute__((format(printf, 1, 2)));
 
 #include <stdarg.h>
 static void error(const char *format, ...) {

@@ -83,6 +83,11 @@ module aby_tb_l2
   bit decerr = 0;
   bit no_monitor = 0;
   int exclusive_failures = 0;
+  bit slow_set = 0;
+  logic [31:0] slow_low;
+  logic [31:0] slow_high;
+  int slow_min;
+  int slow_max;
 
   // State
   burst_t reads[$];
@@ -102,9 +107,57 @@ module aby_tb_l2
   bit [AXI_DATA_W-1:0] write_data[$];
   bit [AXI_STRB_W-1:0] write_strobe[$];
 
+  // A field of +l2_slow, hex with 0x for addresses and up to nine decimal digits for cycles.
+  // An empty field, a stray character or a longer one clears ok.
+  function automatic logic [31:0] slow_field(input string text, input bit hex, inout bit ok);
+    logic [35:0] value;
+    int first;
+    value = 0;
+    first = hex ? 2 : 0;
+    if (hex && (text.len() < 3 || text.substr(0, 1).tolower() != "0x")) ok = 0;
+    if (text.len() <= first || text.len() - first > (hex ? 8 : 9)) ok = 0;
+    for (int i = first; i < text.len() && ok; i++) begin
+      byte c;
+      int digit;
+      c = text[i];
+      digit = -1;
+      if (c >= "0" && c <= "9") digit = int'(c - "0");
+      else if (hex && c >= "a" && c <= "f") digit = int'(c - "a") + 10;
+      else if (hex && c >= "A" && c <= "F") digit = int'(c - "A") + 10;
+      if (digit < 0) ok = 0;
+      else value = value * (hex ? 16 : 10) + 36'(digit);
+    end
+    return value[31:0];
+  endfunction
+
+  function automatic void slow_parse(input string text);
+    string fields[$];
+    int start;
+    bit ok;
+    start = 0;
+    for (int i = 0; i <= text.len(); i++) begin
+      if (i == text.len() || text[i] == ":") begin
+        fields.push_back(text.substr(start, i - 1));
+        start = i + 1;
+      end
+    end
+    ok = fields.size() == 4;
+    if (ok) begin
+      slow_low  = slow_field(fields[0], 1, ok);
+      slow_high = slow_field(fields[1], 1, ok);
+      slow_min  = int'(slow_field(fields[2], 0, ok));
+      slow_max  = int'(slow_field(fields[3], 0, ok));
+    end
+    if (!ok || slow_low >= slow_high || slow_min > slow_max)
+      $fatal(1, "+l2_slow=%s: give LO:HI:MIN:MAX, LO below HI in hex with 0x and MIN to MAX cycles",
+             text);
+    slow_set = 1;
+  endfunction
+
   initial begin
     int fixed;
     string line_text;
+    string slow_text;
     void'($value$plusargs("l2_lat_min=%d", latency_min));
     void'($value$plusargs("l2_lat_max=%d", latency_max));
     if ($value$plusargs("l2_fixed=%d", fixed)) begin
@@ -122,12 +175,20 @@ module aby_tb_l2
       read_error_line_set = 1;
     end
     void'($value$plusargs("l2_excl_fail=%d", exclusive_failures));
+    if ($value$plusargs("l2_slow=%s", slow_text)) slow_parse(slow_text);
+    else if ($test$plusargs("l2_slow")) $fatal(1, "+l2_slow: give LO:HI:MIN:MAX");
     decerr = $test$plusargs("l2_decerr");
     no_monitor = $test$plusargs("l2_no_monitor");
   end
 
   function automatic longint due_time();
     return now + longint'(latency_min + $urandom_range(0, latency_max - latency_min));
+  endfunction
+
+  function automatic longint read_due_time(input logic [31:0] addr);
+    if (slow_set && addr >= slow_low && addr < slow_high)
+      return now + longint'(slow_min + $urandom_range(0, slow_max - slow_min));
+    return due_time();
   endfunction
 
   function automatic bit stall();
@@ -228,7 +289,7 @@ module aby_tb_l2
         b.len  = int'(arlen);
         b.size = int'(arsize);
         b.lock = arlock;
-        b.due  = due_time();
+        b.due  = read_due_time(araddr);
         b.beat = 0;
         read_count++;
         b.resp = (read_error_at != 0 && read_count == read_error_at) ? error_resp()

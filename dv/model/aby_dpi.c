@@ -53,6 +53,7 @@ typedef struct {
 } flight_t;
 static flight_t flight[ABY_MAX_WARPS];
 static uint64_t ambiguous_matches;
+static uint64_t ambiguous_min;
 static uint64_t widest_span;
 
 /* Retirements of the current cycle. A probe that runs after the monitor in the same clock edge
@@ -1232,6 +1233,9 @@ void tb_report_outstanding(void) {
   fflush(stdout);
 }
 
+/* Least number of ambiguous matches a case must reach, from +ambiguous_min */
+void tb_ambiguous_min(long long count) { ambiguous_min = count > 0 ? (uint64_t)count : 0; }
+
 int tb_final_check(void) {
   int before = errors;
   for (int w = 0; w < ABY_MAX_WARPS; w++) {
@@ -1291,6 +1295,9 @@ int tb_final_check(void) {
   printf("monitor: widest window of one warp, from its oldest outstanding instruction to its "
          "newest, %llu issues\n", (unsigned long long)widest_span);
   if (debug_reads) printf("monitor: %llu debug register reads compared\n", (unsigned long long)debug_reads);
+  if (ambiguous_matches < ambiguous_min)
+    error("%llu ambiguous matches, the case asks for at least %llu",
+          (unsigned long long)ambiguous_matches, (unsigned long long)ambiguous_min);
   printf("monitor: %llu issued, %llu retired, %llu lanes compared, %llu ambiguous matches, %d "
          "errors\n", (unsigned long long)issued, (unsigned long long)retired,
          (unsigned long long)compared_lanes, (unsigned long long)ambiguous_matches, errors);

@@ -16,7 +16,28 @@ module aby_tb_monitor
   aby_ctx_if ctx
 );
 
+  import "DPI-C" function void tb_ambiguous_min(input longint count);
+
   longint cycle;
+
+  // Least number of ambiguous matches, from +ambiguous_min=N, checked with the summary
+  initial begin
+    string text;
+    longint count;
+    if ($value$plusargs("ambiguous_min=%s", text)) begin
+      count = 0;
+      if (text.len() == 0 || text.len() > 9)
+        $fatal(1, "+ambiguous_min=%s: give a count of one to nine decimal digits", text);
+      for (int i = 0; i < text.len(); i++) begin
+        if (text[i] < "0" || text[i] > "9")
+          $fatal(1, "+ambiguous_min=%s: give a count of one to nine decimal digits", text);
+        count = count * 10 + longint'(text[i] - "0");
+      end
+      tb_ambiguous_min(count);
+    end else if ($test$plusargs("ambiguous_min")) begin
+      $fatal(1, "+ambiguous_min: give a count, as in +ambiguous_min=4");
+    end
+  end
 
   function automatic bit [1023:0] widen(input lane_data_t data);
     bit [1023:0] wide;

@@ -16,8 +16,6 @@ module aby_tb_monitor
   aby_ctx_if ctx
 );
 
-  import "DPI-C" function void tb_ambiguous_min(input longint count);
-
   longint cycle;
 
   // Least number of ambiguous matches, from +ambiguous_min=N, checked with the summary

@@ -159,6 +159,7 @@ package aby_tb_pkg;
     input int lanes,
     input longint now
   );
+  import "DPI-C" function void tb_ambiguous_min(input longint count);
   import "DPI-C" function longint tb_dead_registers();
   import "DPI-C" function longint tb_dead_hints();
 

@@ -26,13 +26,14 @@ module aby_mrf_wq_checker
   input logic  [MRF_BANKS-1:0]                    head_pop
 );
 
-  localparam int unsigned STAMP_W = $clog2(DEPTH) + 2;
+  localparam int unsigned STAMP_W = 64;
   localparam int unsigned NB_W = $clog2(MRF_BANKS);
 
   typedef logic [STAMP_W-1:0] stamp_t;
 
-  // Arrival stamps kept apart from the queue's own age matrix. At most DEPTH
-  // entries are live, so a signed difference orders two stamps.
+  // Arrival stamps kept apart from the queue's own age matrix. An entry can
+  // wait for its bank while any number of writes pass through the others, so
+  // the stamps count every push in 64 bits, which never wrap in a simulation.
   stamp_t next_stamp;
   stamp_t [DEPTH-1:0] stamp;
   stamp_t [PORTS-1:0] port_stamp;
@@ -62,9 +63,7 @@ module aby_mrf_wq_checker
   end
 
   function automatic logic arrived_before(stamp_t a, stamp_t b);
-    stamp_t difference;
-    difference = a - b;
-    return difference[STAMP_W-1];
+    return a < b;
   endfunction
 
   // A credit port pushes only on the credit given the cycle before, and the

@@ -2094,6 +2094,149 @@ module tb_regpath;
     if (h1_meets == 0) fail("H1 case: no read met its register on the way into the write queue");
   endtask
 
+  // Directed: warp 0's write of x4 waits for its bank while warps 1 to 3
+  // keep that bank busy with reads, two sources each, and their results
+  // retire at once through the other banks. A second write of x4 arrives
+  // after a swept number of other pushes, and the two writes must leave the
+  // bank in arrival order. The gap starts past 32 pushes and steps by 16, so
+  // that an arrival count wrapping at 32 or 64 would misorder the pair in at
+  // least one round.
+  int held_warp = -1;
+  int held_reg;
+  longint wq_pushes;
+  longint held_first_push;
+  longint held_gap;
+  int held_arrivals;
+  int held_retires;
+  bit held_met;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (held_warp >= 0) begin
+        for (int b = 0; b < NB; b++) begin
+          for (int e = 0; e < $size(u_mrf.wq_entry_valid); e++) begin
+            if (u_mrf.u_wq.head_pop[b] && u_mrf.u_wq.head_onehot[b][e] &&
+                u_mrf.u_wq.entry_warp_q[e] == warp_t'(held_warp) &&
+                u_mrf.u_wq.entry_rd_q[e] == reg_t'(held_reg) &&
+                u_mrf.u_wq.entry_beat_q[e] == '0) begin
+              held_retires++;
+            end
+          end
+        end
+        for (int k = 0; k < $size(u_mrf.u_wq.port_push); k++) begin
+          if (u_mrf.u_wq.port_push[k] && u_mrf.u_wq.port_warp[k] == warp_t'(held_warp) &&
+              u_mrf.u_wq.port_rd[k] == reg_t'(held_reg) && u_mrf.u_wq.port_beat[k] == '0) begin
+            if (held_arrivals == 0) begin
+              held_first_push = wq_pushes;
+            end else if (held_retires == 0) begin
+              held_gap = wq_pushes - held_first_push;
+              held_met = 1'b1;
+            end
+            held_arrivals++;
+          end
+        end
+      end
+      wq_pushes += $countones(u_mrf.u_wq.port_push);
+    end
+  end
+
+  // Reading warps: two sources in the held bank, destinations elsewhere
+  int held_sources[TW][2];
+  int held_dests[TW][$];
+  int held_next[TW];
+
+  task automatic feed_readers();
+    for (int w = 1; w <= 3; w++) begin
+      if (prog[w].size() < 2) begin
+        prog[w].push_back(make_inst(K_ALU, held_dests[w][held_next[w]], held_sources[w][0],
+                                    held_sources[w][1], -1, '1));
+        held_next[w] = (held_next[w] + 1) % held_dests[w].size();
+      end
+    end
+  endtask
+
+  task automatic directed_held_write();
+    int bank;
+    int saved_issue_pct;
+    int saved_ready_pct[UNITS];
+    held_reg = 4;
+    bank = held_reg % NB;
+    case_name = "held write";
+    saved_issue_pct = issue_pct;
+    issue_pct = 100;
+    for (int p = 0; p < n_units; p++) begin
+      saved_ready_pct[p] = exec_ready_pct[p];
+      exec_ready_pct[p] = 100;
+    end
+    for (int round = 0; round < 4; round++) begin
+      int gap;
+      int busy;
+      gap = 36 + 16 * round;
+      flush_all();
+      launch_all();
+      case_deadline = cycle + 20000;
+
+      // Sources of the reading warps in the MRF
+      for (int w = 1; w <= 3; w++) begin
+        int found;
+        found = 0;
+        held_dests[w].delete();
+        held_next[w] = 0;
+        for (int r = 1; r < n_regs; r++) begin
+          if ((w + r) % NB == bank) begin
+            if (found < 2) held_sources[w][found] = r;
+            found++;
+          end else begin
+            held_dests[w].push_back(r);
+          end
+        end
+        prog[w].push_back(make_inst(K_ALU, held_sources[w][0], -1, -1, -1, '1));
+        prog[w].push_back(make_inst(K_ALU, held_sources[w][1], -1, -1, -1, '1));
+      end
+      drain();
+
+      // Reads hold the bank for 16 cycles before the first write issues
+      held_warp = 0;
+      held_arrivals = 0;
+      held_retires = 0;
+      held_met = 1'b0;
+      busy = 0;
+      while (busy < 16) begin
+        @(posedge clk);
+        feed_readers();
+        busy = u_mrf.read_any[bank] ? busy + 1 : 0;
+      end
+      prog[0].push_back(make_inst(K_ALU, held_reg, -1, -1, -1, '1));
+
+      // Second write once the gap has been pushed, unless the first has left
+      while (held_retires == 0 && (held_arrivals == 0 || wq_pushes - held_first_push < gap)) begin
+        @(posedge clk);
+        feed_readers();
+      end
+      prog[0].push_back(make_inst(K_ALU, held_reg, -1, -1, -1, '1));
+      while (held_retires == 0 && held_arrivals < 2) begin
+        @(posedge clk);
+        feed_readers();
+      end
+
+      // Reads stop and the bank takes both writes
+      drain();
+      $display("held write: second x%0d write after %0d pushes, first %s", held_reg, held_gap,
+               held_met ? "still queued" : "gone");
+      if (!held_met)
+        fail($sformatf("held write: x%0d left bank %0d before a second write arrived (gap %0d)",
+                       held_reg, bank, gap));
+      if (held_retires != 2)
+        fail($sformatf("held write: %0d writes of x%0d retired, expected 2", held_retires, held_reg));
+      held_warp = -1;
+      debug_read("held write", 0, held_reg, 0, ref_value[0][held_reg][0]);
+      debug_read("held write", 0, held_reg, THREADS - 1, ref_value[0][held_reg][THREADS-1]);
+    end
+    issue_pct = saved_issue_pct;
+    for (int p = 0; p < n_units; p++) exec_ready_pct[p] = saved_ready_pct[p];
+    case_deadline = 0;
+  endtask
+
   // Directed, design review V3: an FADD of x1 (partly filled, so merged
   // first), x2 and x3 pins three of the warp's six entries in R2 while four
   // results of the warp allocate in one cycle. The results are let go when
@@ -2829,6 +2972,7 @@ module tb_regpath;
     directed_held_beats_flush();
     directed_held_flush_overlap();
     directed_evict_read();
+    directed_held_write();
     flush_all();
     check_mrf();
     report_counters("directed");

@@ -197,6 +197,7 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - Unit ports are timed against a virtual clock with one insertion delay for every unit (300 ps at WC, 210 ps at BC), while the trees measured 379 to 552 ps in `aby_fetch`, 185 to 206 ps in `aby_div` and 283 to 318 ps in `aby_ctrl` at WC, so `aby_fetch` still needs hold buffers at its inputs and `aby_div` at its outputs. A figure per unit is not built.
 - The whole small build has not been laid out (Design review, rows D5 and H5), because even the reduced whole SM of `rtl/cfg/layout` is 690,366 cells. Its last run stopped in the floorplan's repair step at the earlier 40% utilization and was not repeated on this tree, whose layout slot went to the units.
 - Register coherence is proved on this tree for the MRF half only (`mrfpath`, unbounded). The RFC half (`rfcpath:facts` and `rfcpath:prove`) was proved unbounded on the RTL before this tree's RFC input buffers and credit ports, and on this tree only its control facts are proved unbounded (`rfcpath:facts`), while the value proof's induction step fails on an unreachable state that no written invariant excludes yet, so `make formal` checks the values by `rfcpath:bmc` to depth 6 with ten reach tasks, and `regpath:bmc`'s 7 cycles hold no read of a value written by a unit (Verification, section Formal proofs).
+- A write in the MRF write queue waits for its bank as long as reads keep that bank busy while four or fewer entries are queued, because the bank arbiter lets writes go first only above four entries or when a read waits on the queue (Microarchitecture, section Bank arbiter). The regpath case `directed_held_write` holds one write past more than 90 pushes. A warp's exit and a killed CTA's release wait for its writes, so other warps reading that bank can delay them without a bound (found by reading, not measured at the top level).
 - The `make formal` scheduler harness has one issue slot, so the large build's second greedy slot is covered only by the checker's one-hot assertion in simulation.
 - The promotion-bound proof (`sched:progress` in `make formal`) holds each warp to 15 instructions in flight, because its fair environment needs a limit, while the design limits a warp's loads and atomics only by the 64 return tags. A warp with more in flight is covered only by the scheduler checker's bound in simulation.
 - The counter cross-check holds the MRF write count against the MRF's RAM writes only as a range (one to 32 for each counted write), so a missed count is caught only where a case leaves no room, and producers other than the load-store unit are covered only by their own checkers. Elided writes have only an upper bound, because an RFC entry that holds some threads of a register is elided on its own.

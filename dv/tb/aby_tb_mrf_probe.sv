@@ -64,6 +64,14 @@ module aby_tb_mrf_probe
   longint debug_reads;
   longint conflicts;
 
+  // Writes pushed while one bank's oldest write waits for its grant, longest run so far
+  longint wait_pushes[MRF_BANKS];
+  longint wait_pushes_most;
+  longint wait_pushes_min;
+  initial begin
+    if (!$value$plusargs("mrf_wait_pushes_min=%d", wait_pushes_min)) wait_pushes_min = 0;
+  end
+
   // Registers that a case expects never to reach the MRF, and the first write of one
   logic [63:0] quiet_regs;
   longint quiet_writes;
@@ -84,6 +92,8 @@ module aby_tb_mrf_probe
       conflicts <= 0;
       quiet_writes <= 0;
       quiet_first <= "";
+      foreach (wait_pushes[b]) wait_pushes[b] <= 0;
+      wait_pushes_most <= 0;
     end else begin
       int losing;
       int granted;
@@ -145,6 +155,24 @@ module aby_tb_mrf_probe
         end
       end
       foreach (pushed[c]) write_beats[c] <= write_beats[c] + pushed[c];
+
+      // pushes passing a waiting write
+      begin
+        longint arrivals;
+        longint most;
+        arrivals = 0;
+        for (int p = 0; p < PORTS; p++) arrivals += longint'(push[p]);
+        most = wait_pushes_most;
+        for (int b = 0; b < MRF_BANKS; b++) begin
+          if (write_req[b] && !write_grant[b]) begin
+            wait_pushes[b] <= wait_pushes[b] + arrivals;
+            if (wait_pushes[b] + arrivals > most) most = wait_pushes[b] + arrivals;
+          end else begin
+            wait_pushes[b] <= 0;
+          end
+        end
+        wait_pushes_most <= most;
+      end
     end
   end
 
@@ -170,6 +198,10 @@ module aby_tb_mrf_probe
       line = {line, $sformatf(" %s=%.1f", READ_NAME[c], real'(read_threads[c]) / THREADS)};
     $display("%s total=%.1f debug=%0d", line, real'(read_beats) / BEATS, debug_reads);
     $display("probe: bank conflicts %0d", conflicts);
+    $display("probe: most writes pushed while one bank's write waited %0d", wait_pushes_most);
+    if (wait_pushes_most < wait_pushes_min)
+      tb_error($sformatf("at most %0d writes were pushed while a bank's write waited, the case asks for %0d",
+                         wait_pushes_most, wait_pushes_min));
     if (quiet_regs != 0) begin
       $display("probe: mrf writes of registers 0x%016x: %0d", quiet_regs, quiet_writes);
       if (quiet_writes != 0)

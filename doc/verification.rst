@@ -22,8 +22,8 @@ Results
    :header: "check", "figure", "make target"
 
    "unit testbenches, both builds, from random initial state", "22 of 22 pass (11 units)", "``make test``"
-   "top-level runs of the SM against the model, both builds, from random initial state", "237 of 241 pass (119 of 121 large, 118 of 120 small)", "``make -f dv/top.mk`` (in ``make test``)"
-   "reference model alone, both builds", "256 of 256 runs pass", "``make -f dv/top.mk`` (in ``make test``)"
+   "top-level runs of the SM against the model, both builds, from random initial state", "249 of 251 pass (125 of 126 large, 124 of 125 small)", "``make -f dv/top.mk`` (in ``make test``)"
+   "reference model alone, both builds", "266 of 266 runs pass", "``make -f dv/top.mk`` (in ``make test``)"
    "top-level tests listed as known failures", "``div_fp_issue`` on both builds, which fails", "``dv/tests/known_failures.txt``"
    "single-thread kernels against ``qemu-riscv32``", "6 of 6 programs agree register by register", "``make isa-check`` (in ``make test``)"
    "random programs outside CI, seeds 9 to 16", "16 of 16 runs of the SM pass", "``make random SEEDS=9-16``"
@@ -396,9 +396,9 @@ Continuous integration
 ``.ci/run`` installs the packages and runs ``make lint elab``, then
 ``make test`` with ``make formal`` beside it, then ``make mutants``, with as
 many jobs as ``nproc`` gives. On a clean clone of this tree's code on 8
-cores with an empty HOME and nothing else running, it passed in 1,652 s. The
-package installation, lint and elaboration took 153 s, ``make test`` took
-1,001 s with ``make formal`` beside it (both done at 1,154 s), and ``make
+cores with an empty HOME and nothing else running, it passed in 1,062 s. The
+package installation, lint and elaboration took 81 s, ``make test`` took
+719 s with ``make formal`` beside it (both done at 800 s), and ``make
 mutants`` took the rest (29 of 30 killed, M18 waived). It has not been timed on a 2-core machine.
 
 Where things are

@@ -73,7 +73,7 @@ make formal     # SymbiYosys proofs at 4 warps and 2 lanes (rtl/cfg/formal), run
 make mutants    # the deliberate test bugs of dv/mutants/table.tsv, each on a copy
 ```
 
-On a clean clone of this tree's code on 8 cores with an empty HOME, `.ci/run` passed in 1,652 s
+On a clean clone of this tree's code on 8 cores with an empty HOME, `.ci/run` passed in 1,062 s
 (Verification, section Continuous integration). `make coverage` reports the coverage data of the last `make test` again. Outside CI:
 
 ```
@@ -118,7 +118,7 @@ tables.
 | result | figure | make target | tree |
 |---|---|---|---|
 | unit testbenches, both builds, from random initial state | 22 of 22 pass (11 units) | `make test` | this tree |
-| top-level runs of the SM against the reference model, both builds, from random initial state | 237 of 241 pass (119 of 121 large, 118 of 120 small) and the 4 others are `div_fp_issue` and `seq_alias`, listed as known failures; the model alone passes 256 of 256 | `make -f dv/top.mk` (in `make test`) | this tree |
+| top-level runs of the SM against the reference model, both builds, from random initial state | 249 of 251 pass (125 of 126 large, 124 of 125 small) and the 2 others are `div_fp_issue`, listed as a known failure; the model alone passes 266 of 266 | `make -f dv/top.mk` (in `make test`) | this tree |
 | random programs outside CI, seeds 9 to 16 | 16 of 16 runs of the SM pass | `make random SEEDS=9-16` | 96616f5 |
 | random programs outside CI, seeds 57 to 88 | 64 of 64 runs of the SM pass | `make random SEEDS=57-72`, `make random SEEDS=73-88` | 96616f5 |
 | single-thread kernels against `qemu-riscv32` | 6 of 6 agree register by register | `make isa-check` (in `make test`) | this tree |
@@ -164,7 +164,7 @@ tables.
 ## Known issues
 
 Each line is a missed target, a feature not yet built or a weakness found by a test, a probe or by
-reading, with its reason. Failing top-level tests go in `dv/tests/known_failures.txt` (`div_fp_issue` and `seq_alias` on both builds).
+reading, with its reason. Failing top-level tests go in `dv/tests/known_failures.txt` (`div_fp_issue` on both builds).
 
 - Target 1 misses writes in both builds and reads in the small build, because SGEMM's FMA accumulators, written around the RFC by rule 1 of the register path, and its demotion flushes decide the suite sums, and a read miss filling the RFC from the collector is not built (Performance, section Target 1).
 - Target 2 is missed by every kernel of both builds, because the memory-bound limit holds memory work in flight and `mhistogram` waits on two chains of exclusive atomics behind the in-order global queue (Performance, section Target 2).

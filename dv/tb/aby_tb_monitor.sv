@@ -18,6 +18,25 @@ module aby_tb_monitor
 
   longint cycle;
 
+  // Least number of ambiguous matches, from +ambiguous_min=N, checked with the summary
+  initial begin
+    string text;
+    longint count;
+    if ($value$plusargs("ambiguous_min=%s", text)) begin
+      count = 0;
+      if (text.len() == 0 || text.len() > 9)
+        $fatal(1, "+ambiguous_min=%s: give a count of one to nine decimal digits", text);
+      for (int i = 0; i < text.len(); i++) begin
+        if (text[i] < "0" || text[i] > "9")
+          $fatal(1, "+ambiguous_min=%s: give a count of one to nine decimal digits", text);
+        count = count * 10 + longint'(text[i] - "0");
+      end
+      tb_ambiguous_min(count);
+    end else if ($test$plusargs("ambiguous_min")) begin
+      $fatal(1, "+ambiguous_min: give a count, as in +ambiguous_min=4");
+    end
+  end
+
   function automatic bit [1023:0] widen(input lane_data_t data);
     bit [1023:0] wide;
     wide = '0;
@@ -51,11 +70,14 @@ module aby_tb_monitor
                        int'(ctx.cta_id[launch.cta].y), int'(ctx.cta_id[launch.cta].z));
       end
 
-      // issue, slot 0 first
+      // Issue, slot 0 first. The decoded fields go along, because seq wraps while a load,
+      // atomic or divide of the warp is still outstanding, and completions are matched on them.
       for (int i = 0; i < ISSUE_W; i++) begin
         if (issue.valid[i] && issue.ready[i]) begin
           tb_issue(int'(issue.inst[i].warp), int'(issue.inst[i].seq), int'(issue.inst[i].uop.pc),
-                   int'(issue.inst[i].mask));
+                   int'(issue.inst[i].mask), int'(issue.inst[i].uop.unit),
+                   int'(issue.inst[i].uop.rd_en), int'(issue.inst[i].uop.rd),
+                   int'(issue.inst[i].uop.rd_fp));
         end
       end
 

@@ -152,18 +152,22 @@ Execute (``aby_exec_if``)
   address, ``b`` as the source and ``c`` as the AMOCAS compare value, a CSR
   instruction names the CSR in ``imm[11:0]`` and, in its immediate form
   (``use_imm``), carries the 5-bit value in ``imm[16:12]``. GETID takes its
-  selector from ``imm[3:0]``. FP lane instructions take exactly four cycles
-  from acceptance to write-back. The divider holds one instruction at a time.
+  selector from ``imm[3:0]``. An FP lane beat takes four cycles from
+  acceptance to write-back, or longer when write-back is held or an SFU beat
+  ahead of it is not yet done. The divider holds one instruction at a time.
   It sends the warp of its instruction on ``fcsr.frm_warp`` from a register
   and reads that warp's per-thread rounding modes from the FP unit's register
   two cycles after beat 0 is accepted, so an FDIV or FSQRT spends one more
   cycle before its first pass. Its results leave from an output register
   loaded a cycle after the last pass, and the FP flags of each beat reach the
-  FP unit's fcsr a cycle after the beat is written back. The FP port takes SFU beats back to back while the
-  special-function unit has room for them (four beats), but refuses a lane
-  beat until every SFU beat before it has been written back, so FP results
-  leave in the order their beats came in. Its ``ready`` therefore depends on
-  whether the offered beat is an SFU beat.
+  FP unit's fcsr a cycle after the beat is written back. The FP port's
+  ``ready`` comes from its own flops and does not depend on the offered
+  beat. It is high while the special-function unit has room for another beat
+  (it holds four) and the FP lanes' skid register is empty, so SFU beats are
+  taken back to back and a lane beat can follow an SFU beat at once. A lane
+  beat taken behind SFU beats waits in the skid register, with the lane
+  stages stalled behind it, until those SFU results have moved to the output
+  stage, so FP results leave in the order their beats came in.
 
 Write-back (``aby_wb_if``)
   One beat of a result, or the completion of an instruction without a result

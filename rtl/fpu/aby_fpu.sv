@@ -1,11 +1,10 @@
-// The FP lanes run every FMA-lane, misc and fcsr op in four stages, so their
-// results leave in issue order and never collide. The SFU takes further SFU
-// beats while it works, but no lane beat is accepted until every SFU beat has
-// been written back. An SFU result moves to stage 4 once the lane stages ahead
-// of it are empty and is released by the SFU when it is written back, so
-// results leave in the order their beats came in. A lane beat that leaves
-// stage 3 while write-back is held waits in a skid register, so exec.ready
-// comes from flops and never waits on wb.ready.
+// The FP lanes run every FMA-lane, misc and fcsr op in four stages, and the
+// SFU works on its beats beside them. exec.ready comes from flops and does not
+// look at the offered beat, so a lane beat can be taken while older SFU beats
+// are still in the SFU. Each lane beat counts the SFU beats ahead of it and
+// waits in the skid register, with the lane stages stalled behind it, until
+// they have moved to the output stage. The skid also catches a beat that
+// leaves stage 3 while write-back is held.
 module aby_fpu
   import aby_pkg::*;
 (
@@ -21,6 +20,8 @@ module aby_fpu
   localparam int unsigned SFU_BEATS = 4;
   localparam int unsigned SFU_COUNT_W = $clog2(SFU_BEATS + 1);
   localparam int unsigned SFU_PTR_W = $clog2(SFU_BEATS);
+
+  typedef logic [SFU_COUNT_W-1:0] sfu_count_t;
 
   typedef struct packed {
     warp_t       warp;
@@ -82,6 +83,7 @@ module aby_fpu
   logic move;
   logic out_free;
   logic skid_valid;
+  logic stage3_clear;
   logic stage3_to_out;
   logic stage3_to_skid;
   logic skid_to_out;
@@ -90,7 +92,6 @@ module aby_fpu
   logic lane_load;
   logic sfu_start;
   logic sfu_ready;
-  logic [SFU_COUNT_W-1:0] sfu_beats;
   logic sfu_done;
   logic sfu_take;
   logic sfu_release;
@@ -104,32 +105,63 @@ module aby_fpu
   header_t out;
   // verilator lint_on UNUSEDSIGNAL
 
+  // SFU beats ahead of each lane beat. sfu_queued counts the SFU beats that
+  // have not yet moved to the output stage, and a lane beat takes that count
+  // when it is accepted. Every SFU take lowers all the counts by one.
+  sfu_count_t sfu_queued;
+  sfu_count_t [STAGES-2:0] stage_ahead;
+  sfu_count_t skid_ahead;
+  logic lane_first;
+
+  function automatic sfu_count_t after_take(sfu_count_t count, logic take);
+    return (take && count != '0) ? count - 1'b1 : count;
+  endfunction
+
   assign move = !skid_valid;
   assign out_free = !stage_valid[STAGES-1] || wb.ready;
-  assign exec.ready = rst_n && (is_sfu ? sfu_ready : move && (sfu_beats == '0));
+  assign exec.ready = rst_n && move && sfu_ready;
   assign accept = exec.valid && exec.ready;
   assign lane_load = accept && !is_sfu;
   assign sfu_start = accept && is_sfu;
-  assign stage3_to_out = move && stage_valid[STAGES-2] && out_free;
-  assign stage3_to_skid = move && stage_valid[STAGES-2] && !out_free;
-  assign skid_to_out = skid_valid && out_free;
-  assign sfu_take = move && out_free && (stage_valid[STAGES-2:0] == '0) && sfu_done && !out_is_sfu;
+  assign stage3_clear = stage_ahead[STAGES-2] == '0;
+  assign stage3_to_out = move && stage_valid[STAGES-2] && stage3_clear && out_free;
+  assign stage3_to_skid = move && stage_valid[STAGES-2] && !(stage3_clear && out_free);
+  assign skid_to_out = skid_valid && skid_ahead == '0 && out_free;
+  assign sfu_take = out_free && sfu_done && !out_is_sfu && !lane_first;
   assign sfu_release = wb_fire && out_is_sfu;
   assign wb_fire = wb.valid && wb.ready;
   assign out = stage[STAGES-1];
 
+  // A lane beat with no SFU beat ahead of it is older than the SFU's head
+  always_comb begin
+    lane_first = skid_valid && skid_ahead == '0;
+    for (int i = 0; i < STAGES - 1; i++) begin
+      lane_first |= stage_valid[i] && stage_ahead[i] == '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid <= '0;
+      stage_ahead <= '0;
+      skid_ahead  <= '0;
       out_is_sfu  <= 1'b0;
-      sfu_beats   <= '0;
+      sfu_queued  <= '0;
       skid_valid  <= 1'b0;
     end else begin
       if (move) begin
         stage_valid[STAGES-2:0] <= {stage_valid[STAGES-3:0], lane_load};
+        stage_ahead[0] <= after_take(sfu_queued, sfu_take);
+        for (int i = 1; i < STAGES - 1; i++) begin
+          stage_ahead[i] <= after_take(stage_ahead[i-1], sfu_take);
+        end
+      end else begin
+        for (int i = 0; i < STAGES - 1; i++) begin
+          stage_ahead[i] <= after_take(stage_ahead[i], sfu_take);
+        end
       end
       if (out_free) begin
-        stage_valid[STAGES-1] <= skid_valid || stage3_to_out || sfu_take;
+        stage_valid[STAGES-1] <= skid_to_out || stage3_to_out || sfu_take;
         out_is_sfu <= sfu_take;
       end
       if (skid_to_out) begin
@@ -137,7 +169,12 @@ module aby_fpu
       end else if (stage3_to_skid) begin
         skid_valid <= 1'b1;
       end
-      sfu_beats <= sfu_beats + SFU_COUNT_W'(sfu_start) - SFU_COUNT_W'(sfu_release);
+      if (stage3_to_skid) begin
+        skid_ahead <= after_take(stage_ahead[STAGES-2], sfu_take);
+      end else begin
+        skid_ahead <= after_take(skid_ahead, sfu_take);
+      end
+      sfu_queued <= sfu_queued + sfu_count_t'(sfu_start) - sfu_count_t'(sfu_take);
     end
   end
 

@@ -20,12 +20,11 @@ module aby_fpu_checker
     input logic                      lane_load,
     input logic                      sfu_start,
     input logic                      sfu_take,
-    input logic                      sfu_pending,
     input logic                      sfu_done,
-    input logic                      lanes_ahead,
-    input logic                      stage3_valid,
+    input logic                      lane_to_out,
     input logic                      out_is_sfu,
-    input logic                      skid_valid
+    input logic                      skid_valid,
+    input logic                      skid_behind_sfu
 );
 
   localparam int unsigned COUNT_W = 4;
@@ -37,6 +36,9 @@ module aby_fpu_checker
   beat_t [WARPS-1:0] exec_expected;
   beat_t [WARPS-1:0] wb_expected;
   logic [COUNT_W-1:0] beats_in_flight;
+  logic [COUNT_W-1:0] sfu_in_flight;
+  logic [2**COUNT_W-1:0] sfu_kind;
+  logic [2**COUNT_W-1:0] sfu_kind_next;
 
   assign exec_fire = exec_valid && exec_ready;
   assign wb_fire   = wb_valid && wb_ready;
@@ -55,6 +57,27 @@ module aby_fpu_checker
         wb_expected[wb_warp] <= wb_last ? '0 : wb_beat + 1'b1;
       end
       beats_in_flight <= beats_in_flight + COUNT_W'(exec_fire) - COUNT_W'(wb_fire);
+    end
+  end
+
+  // Kind of every beat in flight, oldest first, and the SFU beats among them
+  always_comb begin
+    sfu_kind_next = sfu_kind;
+    if (wb_fire) begin
+      sfu_kind_next = sfu_kind_next >> 1;
+    end
+    if (exec_fire) begin
+      sfu_kind_next[beats_in_flight-COUNT_W'(wb_fire)] = sfu_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sfu_kind <= '0;
+      sfu_in_flight <= '0;
+    end else begin
+      sfu_kind <= sfu_kind_next;
+      sfu_in_flight <= sfu_in_flight + COUNT_W'(sfu_start) - COUNT_W'(wb_fire && out_is_sfu);
     end
   end
 
@@ -90,28 +113,28 @@ module aby_fpu_checker
   else $error("exec beat out of order");
 
   // SFU and FMA lanes share the output stage without collision
-  assert property (@(posedge clk) disable iff (!rst_n) sfu_take |-> !stage3_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) sfu_take |-> !lane_to_out)
   else $error("SFU result and lane result meet at the output stage");
 
   // Results leave in the order their beats came in
-  assert property (@(posedge clk) disable iff (!rst_n) sfu_pending |-> !lane_load)
-  else $error("lane beat accepted while an SFU beat is pending");
-
-  assert property (@(posedge clk) disable iff (!rst_n) sfu_take |-> !lanes_ahead)
-  else $error("SFU result overtook a lane beat");
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> out_is_sfu == sfu_kind[0])
+  else $error("FP result presented out of order");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(lane_load && sfu_start))
   else $error("one beat sent to the lanes and the SFU");
 
-  assert property (@(posedge clk) disable iff (!rst_n) sfu_done |-> sfu_pending)
+  assert property (@(posedge clk) disable iff (!rst_n) sfu_done |-> sfu_in_flight != '0)
   else $error("SFU result without an SFU beat");
 
   assert property (@(posedge clk) disable iff (!rst_n) sfu_take |=> out_is_sfu && wb_valid)
   else $error("SFU result taken but not presented");
 
-  // The skid holds a lane beat only behind a held write-back
-  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> wb_valid && !out_is_sfu)
-  else $error("skid holds a beat while write-back is free or holds an SFU result");
+  // The skid holds a lane beat only behind a held write-back or an older SFU beat
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> wb_valid || skid_behind_sfu)
+  else $error("skid holds a beat while write-back is free and no SFU beat is ahead");
+
+  assert property (@(posedge clk) disable iff (!rst_n) skid_behind_sfu |-> sfu_in_flight != '0)
+  else $error("skid waits on an SFU beat that is not in flight");
 
   assert property (@(posedge clk) !rst_n |-> !exec_ready)
   else $error("exec ready during reset");
@@ -135,10 +158,9 @@ bind aby_fpu aby_fpu_checker u_checker (
     .lane_load(lane_load),
     .sfu_start(sfu_start),
     .sfu_take(sfu_take),
-    .sfu_pending(sfu_beats != '0),
     .sfu_done(sfu_done),
-    .lanes_ahead(stage_valid[2:0] != '0 || skid_valid),
-    .stage3_valid(stage_valid[2]),
+    .lane_to_out(stage3_to_out || skid_to_out),
     .out_is_sfu(out_is_sfu),
-    .skid_valid(skid_valid)
+    .skid_valid(skid_valid),
+    .skid_behind_sfu(skid_valid && skid_ahead != '0)
 );

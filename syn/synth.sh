@@ -62,7 +62,7 @@ peak_kb=0
 stopped=
 start=$(date +%s)
 while kill -0 "$pid" 2>/dev/null; do
-  rss_kb=$(ps -o rss= --sid "$pid" 2>/dev/null | awk '{ total += $1 } END { print total + 0 }')
+  rss_kb=$( (ps -o rss= --sid "$pid" 2>/dev/null || true) | awk '{ total += $1 } END { print total + 0 }')
   ((rss_kb > peak_kb)) && peak_kb=$rss_kb
   if ((rss_kb > memory_limit_kb)); then
     stopped=yes

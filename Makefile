@@ -128,46 +128,77 @@ lane-timing:
 	syn/lane_timing.sh $(BUILD_DIR)/lane_timing
 
 # Synthesis with the stock flow and slow-corner timing (outside CI). The small
-# build is synthesized whole, the large build unit by unit, one run at a time.
-# Either list can name units instead, and aby_lsu_l1d (syn/aby_lsu_l1d.sv) times
-# the load-store unit and the L1 together. SYN_TIMING=0 stops after synthesis
-# and leaves out the table.
-SYN_UNITS   := aby_sched aby_rfc aby_mrf aby_fetch aby_simt aby_alu aby_fpu aby_div aby_lsu \
-               aby_l1d aby_ctrl
-SYN_SMALL   ?= aby_sm
-SYN_LARGE   ?= $(SYN_UNITS)
-SYN_DIR     := $(BUILD_DIR)/synth
-SYN_EXPECT  := small/aby_sm $(addprefix large/,$(SYN_UNITS))
-SYN_FOUND    = $(wildcard $(SYN_DIR)/small/*/timing.rpt $(SYN_DIR)/large/*/timing.rpt)
+# build is synthesized whole and the large build unit by unit. Either list can
+# name units instead, and aby_lsu_l1d (syn/aby_lsu_l1d.sv) times the load-store
+# unit and the L1 together. SYN_TIMING=0 stops after synthesis and leaves out
+# the table, which fails on any run without a report and on negative setup slack.
+#
+# Each run is a synthesis step and then a timing step, and up to SYN_JOBS steps
+# go at once, as long as their memory adds up to no more than SYN_BUDGET_GB. A
+# step takes SYN_MEMORY_GB or STA_MEMORY_GB unless SYN_MEMORY gives its run its
+# own (build/top:synthesis:timing), and the timing step is stopped if it grows
+# past its figure.
+SYN_UNITS     := aby_sched aby_rfc aby_mrf aby_fetch aby_simt aby_alu aby_fpu aby_div aby_lsu \
+                 aby_l1d aby_ctrl
+SYN_SMALL     ?= aby_sm
+SYN_LARGE     ?= $(SYN_UNITS)
+SYN_JOBS      ?= 3
+SYN_BUDGET_GB ?= 20
+SYN_MEMORY_GB ?= 2
+STA_MEMORY_GB ?= 4
+SYN_MEMORY    ?= small/aby_sm:8:20 large/aby_alu:4:6 large/aby_lsu:6:10 large/aby_l1d:6:10 \
+                 large/aby_fpu:6:10 large/aby_mrf:6:12 large/aby_rfc:6:12
+SYN_DIR       := $(BUILD_DIR)/synth
+SYN_RUNS      := $(addprefix small/,$(SYN_SMALL)) $(addprefix large/,$(SYN_LARGE))
 
 synth:
 	@failed=; \
-	for t in $(SYN_SMALL); do syn/synth.sh $(SYN_DIR) small $$t || failed="$$failed $$t(small)"; done; \
-	for t in $(SYN_LARGE); do syn/synth.sh $(SYN_DIR) large $$t || failed="$$failed $$t(large)"; done; \
+	python3 syn/batch.py synth $(SYN_DIR) $(SYN_RUNS) --jobs $(SYN_JOBS) --budget-gb $(SYN_BUDGET_GB) \
+	  --memory-gb $(SYN_MEMORY_GB) $(STA_MEMORY_GB) --memory $(SYN_MEMORY) || failed="$$failed runs"; \
 	[ "$${SYN_TIMING:-1}" = 0 ] || $(MAKE) --no-print-directory synth-table || failed="$$failed table"; \
 	[ -z "$$failed" ] || { echo "FAIL synth:$$failed"; exit 1; }
 
-# Every timing report in the build folder, with the expected tops that have none
 synth-table:
 	@mkdir -p $(SYN_DIR)
-	@python3 syn/timing_table.py --expect $(SYN_EXPECT) -- $(SYN_FOUND) > $(SYN_DIR)/TABLE.txt; \
-	  status=$$?; cat $(SYN_DIR)/TABLE.txt; exit $$status
+	@python3 syn/timing_table.py --expect $(SYN_RUNS) -- $(wildcard $(SYN_RUNS:%=$(SYN_DIR)/%/timing.rpt)) \
+	  > $(SYN_DIR)/TABLE.txt; status=$$?; cat $(SYN_DIR)/TABLE.txt; exit $$status
 
-# Placement and routing with the stock flow (outside CI), one top at a time. The
-# default is the whole SM in its layout configuration (rtl/cfg/layout), and a unit
-# goes through on its own as PNR_TOP=aby_div. PNR_TIME_LIMIT (seconds) and
-# PNR_MEMORY_GB stop a run that grows past them.
-PNR_BUILD ?= layout
-PNR_TOP   ?= aby_sm
-PNR_DIR   := $(BUILD_DIR)/pnr
+# Placement and routing with the stock flow (outside CI). No unit fits a run here
+# at full size, so every unit is laid out on its own in the reduced configuration
+# that PNR_UNITS gives it (unit:configuration, with the run's memory limit in GB
+# where it differs from PNR_MEMORY_GB). PNR_TOP=<unit> lays out one unit and
+# PNR_BUILD=<configuration> overrides the table, so PNR_BUILD=small PNR_TOP=aby_sm
+# is the whole small build. Runs share the machine like those of make synth, and
+# each stops at its own memory limit or at PNR_TIME_LIMIT seconds. The table then
+# fails unless every layout meets every sign-off criterion.
+PNR_UNITS     := aby_sched:layout aby_rfc:narrow aby_mrf:layout aby_fetch:narrow aby_simt:narrow \
+                 aby_alu:narrow aby_fpu:narrow aby_div:layout aby_lsu:narrow aby_l1d:layout \
+                 aby_ctrl:narrow:12
+PNR_TOP       ?=
+PNR_BUILD     ?=
+PNR_JOBS      ?= 2
+PNR_BUDGET_GB ?= 20
+PNR_MEMORY_GB ?= 10
+PNR_DIR       := $(BUILD_DIR)/pnr
+pnr_field      = $(word $(2),$(subst :, ,$(1)))
+pnr_build      = $(or $(PNR_BUILD),$(call pnr_field,$(filter $(1):%,$(PNR_UNITS)),2),unlisted)
+PNR_TOPS      := $(or $(PNR_TOP),$(foreach unit,$(PNR_UNITS),$(call pnr_field,$(unit),1)))
+PNR_RUNS      := $(foreach top,$(PNR_TOPS),$(call pnr_build,$(top))/$(top))
+PNR_MEMORY    := $(foreach unit,$(PNR_UNITS),$(if $(call pnr_field,$(unit),3),\
+                   $(call pnr_field,$(unit),1):$(call pnr_field,$(unit),3)))
 
 pnr:
-	syn/pnr.sh $(PNR_DIR) $(PNR_BUILD) $(PNR_TOP)
+	@case " $(PNR_RUNS)" in *" unlisted/"*) echo "FAIL pnr: a top outside PNR_UNITS needs PNR_BUILD"; exit 1 ;; esac
+	@failed=; \
+	python3 syn/batch.py pnr $(PNR_DIR) $(PNR_RUNS) --jobs $(PNR_JOBS) --budget-gb $(PNR_BUDGET_GB) \
+	  --memory-gb $(PNR_MEMORY_GB) --memory $(PNR_MEMORY) || failed="$$failed runs"; \
+	$(MAKE) --no-print-directory pnr-table || failed="$$failed table"; \
+	[ -z "$$failed" ] || { echo "FAIL pnr:$$failed"; exit 1; }
 
 pnr-table:
-	python3 syn/pnr_table.py $(PNR_DIR)/$(PNR_BUILD)/$(PNR_TOP)/reports/asap7/$(PNR_BUILD)_$(PNR_TOP)/base \
-	  $(PNR_DIR)/$(PNR_BUILD)/$(PNR_TOP)/logs/asap7/$(PNR_BUILD)_$(PNR_TOP)/base \
-	  $(PNR_DIR)/$(PNR_BUILD)/$(PNR_TOP)/pnr_status.txt
+	@mkdir -p $(PNR_DIR)
+	@python3 syn/pnr_table.py --runs $(PNR_DIR) $(PNR_RUNS) > $(PNR_DIR)/TABLE.txt; \
+	  status=$$?; cat $(PNR_DIR)/TABLE.txt; exit $$status
 
 # Gate-level runs of a synthesized aby_sm (after make synth): one top-level case
 # against the model's final memory, and reset from unknown state, both in Icarus

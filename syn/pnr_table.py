@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Table of one layout's results and its sign-off, from the flow's reports and metrics."""
+"""Results and sign-off of one layout, or of several in one table, from the flow's reports and metrics."""
 import glob
 import json
 import math
@@ -15,6 +15,10 @@ class Missing(Exception):
     """A figure that the run should have left and did not."""
 
 
+class Unreadable(Exception):
+    """A run whose status or metrics cannot be read at all."""
+
+
 def load_metrics(log_dir):
     """Every metric of every stage, later stages last."""
     metrics = {}
@@ -23,7 +27,7 @@ def load_metrics(log_dir):
             with open(path, encoding="utf-8") as handle:
                 data = json.load(handle)
         except (OSError, ValueError) as error:
-            raise SystemExit(f"FAIL pnr table: {path} does not read ({error})")
+            raise Unreadable(f"{path} does not read ({error})") from None
         if isinstance(data, dict):
             metrics.update(data)
     return metrics
@@ -78,7 +82,7 @@ def load_power(report_dir):
 def load_status(path):
     """Stages done, run time, peak memory and the line of a stop, if any."""
     if not os.path.exists(path):
-        raise SystemExit(f"FAIL pnr table: no status file {path}")
+        raise Unreadable(f"no status file {path}")
     with open(path, encoding="utf-8") as handle:
         lines = [line.strip() for line in handle if line.strip()]
     peak_gb = 0.0
@@ -89,7 +93,7 @@ def load_status(path):
         fields = line.replace(",", "").split()
         if (len(fields) < 7 or fields[0] not in ("DONE", "STOP", "FAIL")
                 or fields[-5] != "peak" or fields[-3] != "GB" or fields[-1] != "s"):
-            raise SystemExit(f"FAIL pnr table: unparsed line in {path}: {line}")
+            raise Unreadable(f"unparsed line in {path}: {line}")
         peak_gb = max(peak_gb, float(fields[-4]))
         elapsed = int(fields[-2])
         if fields[0] == "DONE":
@@ -146,13 +150,19 @@ def is_negative(value):
     return math.copysign(1.0, value) < 0
 
 
-def main():
-    if len(sys.argv) not in (3, 4):
-        print("usage: pnr_table.py REPORT_DIR LOG_DIR [STATUS_FILE]", file=sys.stderr)
-        return 2
-    report_dir, log_dir = sys.argv[1:3]
+# Sign-off criteria, each with its limit
+CRITERIA = (
+    ("setup WNS at WC", "0 ps or more"),
+    ("hold WNS at BC", "0 ps or more"),
+    ("DRC violations after detailed routing", "0"),
+    ("unrouted nets", "0"),
+)
+
+
+def assess(report_dir, log_dir, status_path):
+    """Result rows, sign-off rows and failures of one run, each failure as (kind, text)."""
     metrics = load_metrics(log_dir)
-    status = load_status(sys.argv[3]) if len(sys.argv) == 4 else None
+    status = load_status(status_path) if status_path is not None else None
     done = status[0] if status is not None else None
     finished = done is None or "finish" in done
     routed = done is None or "route" in done
@@ -164,7 +174,7 @@ def main():
         try:
             value = read()
         except Missing as error:
-            failures.append(f"FAIL pnr table: {error}")
+            failures.append(("table", str(error)))
             rows.append((name, "missing"))
             return None
         rows.append((name, form.format(value)))
@@ -193,9 +203,6 @@ def main():
             raise Missing(f"no total power at {scene} in 6_finish.rpt")
         return 1000 * totals[scene]
 
-    def not_reached(stage):
-        raise Missing(f"the run did not reach the end of its {stage} stage")
-
     # Figures of a finished run, or those of the last timed stage before a stop.
     # The corner report and the final database exist only after the finish stage.
     if finished:
@@ -214,7 +221,7 @@ def main():
     else:
         timed = [stage for stage in done if stage in STAGE_METRICS]
         if not timed:
-            raise SystemExit("FAIL pnr table: the run reached no stage with metrics")
+            raise Unreadable("the run reached no stage with metrics")
         prefix = STAGE_METRICS[timed[-1]]
         rows.append(("last stage done", done[-1]))
         rows.append(("stopped", status[3] if status[3] else "no stop recorded"))
@@ -224,7 +231,7 @@ def main():
         add(f"setup WNS after {timed[-1]} (ps)", lambda: metric(f"{prefix}__timing__setup__ws"), "{:.1f}")
         add(f"setup TNS after {timed[-1]} (ps)", lambda: metric(f"{prefix}__timing__setup__tns"), "{:.1f}")
         add(f"hold WNS after {timed[-1]} (ps)", lambda: metric(f"{prefix}__timing__hold__ws"), "{:.1f}")
-        failures.append("FAIL pnr table: the run did not reach the end of its finish stage")
+        failures.append(("table", "the run did not reach the end of its finish stage"))
         setup = hold = unrouted = drc = None
         if routed:
             drc = add("DRC violations after routing", lambda: count("detailedroute__route__drc_errors"))
@@ -232,36 +239,92 @@ def main():
         _, elapsed, peak_gb, _ = status
         rows.append(("run time (s)", f"{elapsed:,}"))
         rows.append(("peak memory (GB)", f"{peak_gb:.1f}"))
-    print_table(("result", "figure"), rows)
 
     # Sign-off: a criterion without its figure is missed
-    criteria = [
-        ("setup WNS at WC", "0 ps or more", setup, lambda value: not is_negative(value), "{:.1f} ps"),
-        ("hold WNS at BC", "0 ps or more", hold, lambda value: not is_negative(value), "{:.1f} ps"),
-        ("DRC violations after detailed routing", "0", drc, lambda value: value == 0, "{}"),
-        ("unrouted nets", "0", unrouted, lambda value: value == 0, "{}"),
+    checks = [
+        (setup, lambda value: not is_negative(value), "{:.1f} ps"),
+        (hold, lambda value: not is_negative(value), "{:.1f} ps"),
+        (drc, lambda value: value == 0, "{}"),
+        (unrouted, lambda value: value == 0, "{}"),
     ]
     signoff = []
-    for name, limit, value, meets, form in criteria:
+    for (name, limit), (value, meets, form) in zip(CRITERIA, checks):
         if value is None:
             signoff.append((name, limit, "none", "missed"))
-            failures.append(f"FAIL pnr sign-off: {name} has no figure")
+            failures.append(("sign-off", f"{name} has no figure"))
         elif meets(value):
             signoff.append((name, limit, form.format(value), "met"))
         else:
             signoff.append((name, limit, form.format(value), "missed"))
-            failures.append(f"FAIL pnr sign-off: {name} is {form.format(value)}, against {limit}")
+            failures.append(("sign-off", f"{name} is {form.format(value)}, against {limit}"))
+    return rows, signoff, list(dict.fromkeys(failures))
+
+
+def single(report_dir, log_dir, status_path):
+    try:
+        rows, signoff, failures = assess(report_dir, log_dir, status_path)
+    except Unreadable as error:
+        raise SystemExit(f"FAIL pnr table: {error}") from None
+    print_table(("result", "figure"), rows)
     print()
     print_table(("criterion", "limit", "figure", "sign-off"), signoff)
-
     if failures:
         print()
-        for line in dict.fromkeys(failures):
-            print(line)
+        for kind, text in failures:
+            print(f"FAIL pnr {kind}: {text}")
         return 1
     print()
     print("PASS pnr sign-off: every criterion met")
     return 0
+
+
+def combined(work, runs):
+    """Each run's figures, then one sign-off table of every run in WORK/BUILD/TOP."""
+    signoff = []
+    failures = []
+    for name in runs:
+        build, _, top = name.partition("/")
+        run_dir = os.path.join(work, build, top)
+        label = f"{top} ({build})"
+        print(label)
+        print()
+        try:
+            rows, unit_signoff, unit_failures = assess(
+                os.path.join(run_dir, "reports", "asap7", f"{build}_{top}", "base"),
+                os.path.join(run_dir, "logs", "asap7", f"{build}_{top}", "base"),
+                os.path.join(run_dir, "pnr_status.txt"))
+        except Unreadable as error:
+            print(f"no figures: {error}")
+            unit_signoff = [(criterion, limit, "none", "missed") for criterion, limit in CRITERIA]
+            unit_failures = [("table", str(error))]
+            unit_failures += [("sign-off", f"{criterion} has no figure") for criterion, _ in CRITERIA]
+        else:
+            print_table(("result", "figure"), rows)
+        print()
+        signoff += [(top, build) + row for row in unit_signoff]
+        failures += [(kind, f"{label}: {text}") for kind, text in unit_failures]
+
+    print_table(("unit", "configuration", "criterion", "limit", "figure", "sign-off"), signoff)
+    print()
+    if failures:
+        for kind, text in failures:
+            print(f"FAIL pnr {kind}: {text}")
+        return 1
+    print(f"PASS pnr sign-off: every criterion met by all {len(runs)} layouts")
+    return 0
+
+
+def main():
+    if len(sys.argv) >= 4 and sys.argv[1] == "--runs":
+        if not all(name.count("/") == 1 and all(name.split("/")) for name in sys.argv[3:]):
+            print("FAIL pnr table: a run is not named BUILD/TOP", file=sys.stderr)
+            return 2
+        return combined(sys.argv[2], sys.argv[3:])
+    if len(sys.argv) not in (3, 4):
+        print("usage: pnr_table.py REPORT_DIR LOG_DIR [STATUS_FILE]\n"
+              "       pnr_table.py --runs WORK_DIR BUILD/TOP...", file=sys.stderr)
+        return 2
+    return single(sys.argv[1], sys.argv[2], sys.argv[3] if len(sys.argv) == 4 else None)
 
 
 if __name__ == "__main__":

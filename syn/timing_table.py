@@ -2,6 +2,7 @@
 """Collect the sectioned timing reports of syn/sta.tcl into one table."""
 import argparse
 import datetime
+import math
 import os
 import re
 import sys
@@ -182,11 +183,19 @@ def main():
         build, top = name.split("/", 1)
         print(f"| {build} | {top} | no readable report | | | | | |")
 
-    failing = sum(1 for s in summaries if s["worst_setup_slack"] < 0)
+    # Setup is signed off here. Hold is not, because synthesis times the slow
+    # corner on an ideal clock, and make pnr checks it at the fast corner.
+    failing = [s for s in summaries if math.copysign(1.0, s["worst_setup_slack"]) < 0]
     print()
-    print(f"{failing} of {len(summaries)} timed units have negative setup slack.")
+    print(f"{len(failing)} of {len(summaries)} timed units have negative setup slack. Hold is shown "
+          "for the slow corner on an ideal clock and is signed off in layout at the fast corner.")
     if untimed:
         print(f"{len(untimed)} expected units have no readable report in this build folder.")
+    for summary in failing:
+        errors.append(f"{summary['build']}/{summary['top']}: worst setup slack is "
+                      f"{summary['worst_setup_slack']:.1f} ps")
+    for name in untimed:
+        errors.append(f"{name}: no readable timing report")
 
     for summary in summaries:
         print()
@@ -209,7 +218,7 @@ def main():
 
     if errors:
         print()
-        print("Not in the table:")
+        print("Failed:")
         for error in errors:
             print(f"- {error}")
             print(f"FAIL timing table: {error}", file=sys.stderr)

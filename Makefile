@@ -137,7 +137,8 @@ lane-timing:
 # go at once, as long as their memory adds up to no more than SYN_BUDGET_GB. A
 # step takes SYN_MEMORY_GB or STA_MEMORY_GB unless SYN_MEMORY gives its run its
 # own (build/top:synthesis:timing), and the timing step is stopped if it grows
-# past its figure.
+# past its figure. Either figure given on the command line or in the
+# environment applies to every run instead.
 SYN_UNITS     := aby_sched aby_rfc aby_mrf aby_fetch aby_simt aby_alu aby_fpu aby_div aby_lsu \
                  aby_l1d aby_ctrl
 SYN_SMALL     ?= aby_sm
@@ -150,11 +151,12 @@ SYN_MEMORY    ?= small/aby_sm:8:20 large/aby_alu:4:6 large/aby_lsu:6:10 large/ab
                  large/aby_fpu:6:10 large/aby_mrf:6:12 large/aby_rfc:6:12
 SYN_DIR       := $(BUILD_DIR)/synth
 SYN_RUNS      := $(addprefix small/,$(SYN_SMALL)) $(addprefix large/,$(SYN_LARGE))
+SYN_OWN       := $(if $(filter command environment%,$(origin SYN_MEMORY_GB) $(origin STA_MEMORY_GB)),,$(SYN_MEMORY))
 
 synth:
 	@failed=; \
 	python3 syn/batch.py synth $(SYN_DIR) $(SYN_RUNS) --jobs $(SYN_JOBS) --budget-gb $(SYN_BUDGET_GB) \
-	  --memory-gb $(SYN_MEMORY_GB) $(STA_MEMORY_GB) --memory $(SYN_MEMORY) || failed="$$failed runs"; \
+	  --memory-gb $(SYN_MEMORY_GB) $(STA_MEMORY_GB) --memory $(SYN_OWN) || failed="$$failed runs"; \
 	[ "$${SYN_TIMING:-1}" = 0 ] || $(MAKE) --no-print-directory synth-table || failed="$$failed table"; \
 	[ -z "$$failed" ] || { echo "FAIL synth:$$failed"; exit 1; }
 
@@ -166,7 +168,8 @@ synth-table:
 # Placement and routing with the stock flow (outside CI). No unit fits a run here
 # at full size, so every unit is laid out on its own in the reduced configuration
 # that PNR_UNITS gives it (unit:configuration, with the run's memory limit in GB
-# where it differs from PNR_MEMORY_GB). PNR_TOP=<unit> lays out one unit and
+# where it differs from PNR_MEMORY_GB, which overrides it when it is given on
+# the command line or in the environment). PNR_TOP=<unit> lays out one unit and
 # PNR_BUILD=<configuration> overrides the table, so PNR_BUILD=small PNR_TOP=aby_sm
 # is the whole small build. Runs share the machine like those of make synth, and
 # each stops at its own memory limit or at PNR_TIME_LIMIT seconds. The table then
@@ -184,14 +187,15 @@ pnr_field      = $(word $(2),$(subst :, ,$(1)))
 pnr_build      = $(or $(PNR_BUILD),$(call pnr_field,$(filter $(1):%,$(PNR_UNITS)),2),unlisted)
 PNR_TOPS      := $(or $(PNR_TOP),$(foreach unit,$(PNR_UNITS),$(call pnr_field,$(unit),1)))
 PNR_RUNS      := $(foreach top,$(PNR_TOPS),$(call pnr_build,$(top))/$(top))
-PNR_MEMORY    := $(foreach unit,$(PNR_UNITS),$(if $(call pnr_field,$(unit),3),\
-                   $(call pnr_field,$(unit),1):$(call pnr_field,$(unit),3)))
+PNR_OWN       := $(if $(filter command environment%,$(origin PNR_MEMORY_GB)),,\
+                   $(foreach unit,$(PNR_UNITS),$(if $(call pnr_field,$(unit),3),\
+                     $(call pnr_field,$(unit),1):$(call pnr_field,$(unit),3))))
 
 pnr:
 	@case " $(PNR_RUNS)" in *" unlisted/"*) echo "FAIL pnr: a top outside PNR_UNITS needs PNR_BUILD"; exit 1 ;; esac
 	@failed=; \
 	python3 syn/batch.py pnr $(PNR_DIR) $(PNR_RUNS) --jobs $(PNR_JOBS) --budget-gb $(PNR_BUDGET_GB) \
-	  --memory-gb $(PNR_MEMORY_GB) --memory $(PNR_MEMORY) || failed="$$failed runs"; \
+	  --memory-gb $(PNR_MEMORY_GB) --memory $(PNR_OWN) || failed="$$failed runs"; \
 	$(MAKE) --no-print-directory pnr-table || failed="$$failed table"; \
 	[ -z "$$failed" ] || { echo "FAIL pnr:$$failed"; exit 1; }
 

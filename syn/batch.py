@@ -9,6 +9,9 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 SCRIPTS = {"synth": "syn/synth.sh", "pnr": "syn/pnr.sh"}
+# What the tables read, removed before any run starts so that a run that is
+# refused or never reached cannot be judged by an earlier result
+RESULTS = {"synth": "timing.rpt", "pnr": "pnr_status.txt"}
 POLL_SECONDS = 5
 
 
@@ -99,6 +102,11 @@ def main():
         raise SystemExit(f"FAIL batch: stopped by signal {signum}")
 
     signal.signal(signal.SIGTERM, stop)
+
+    for run in runs:
+        result = os.path.join(work, run.build, run.top, RESULTS[args.kind])
+        if os.path.exists(result):
+            os.remove(result)
 
     # A step that can never fit the budget fails its run at once
     for run in runs:

@@ -128,9 +128,10 @@ def read_report(path, wanted, expected_crossings):
         for name in reported:
             if name not in expected:
                 raise ReportError(f"{path}: boundary {name} is not in {CROSSINGS}")
-        for slack, _, name, _, _, _ in crossings:
-            if slack is None:
-                raise ReportError(f"{path}: boundary {name} has no timed path")
+        untimed = [name for slack, _, name, _, _, _ in crossings if slack is None]
+        if untimed:
+            raise ReportError(f"{path}: {len(untimed)} boundaries have no timed path "
+                              f"({', '.join(untimed)})")
     return summary, sorted(paths), crossings
 
 

@@ -166,13 +166,78 @@ smallest unit of the small build (``aby_div``, 33,966 cells, about 12 GB by
 the rate above) fits. Every unit is therefore laid out in ``layout`` where
 that fits and in ``narrow`` otherwise.
 
+Layout runs
+-----------
+
+A plain ``make pnr`` lays out all eleven units, each on its own and in the
+configuration that the table ``PNR_UNITS`` in the Makefile gives it. Today
+that is ``layout`` for ``aby_sched``, ``aby_div``, ``aby_mrf`` and
+``aby_l1d``, and ``narrow`` for the other seven. Each unit goes through
+``syn/pnr.sh``, which synthesizes it in its configuration, times the netlist
+at WC as ``make synth`` does, and then runs the flow's floorplan, place, cts,
+grt, route and finish stages.
+
+The runs share the machine. ``syn/batch.py`` starts a run when fewer than
+``PNR_JOBS`` are going and its memory limit, added to those of the runs
+already going, stays within ``PNR_BUDGET_GB``. Runs start in the order of the
+table, and one that does not fit yet waits while later ones that do fit
+start. Every run is stopped at its own memory limit and at its wall-clock
+limit, and a stopped run has failed. The log of each run is ``run.log`` in
+its folder (``build/pnr/<configuration>/<unit>``), beside the
+``pnr_status.txt`` that records each stage reached, its peak memory and what
+stopped it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - variable
+     - default
+     - meaning
+   * - ``PNR_JOBS``
+     - 2
+     - layouts at once
+   * - ``PNR_BUDGET_GB``
+     - 20
+     - sum of the memory limits of the layouts running at once
+   * - ``PNR_MEMORY_GB``
+     - 10
+     - memory limit of a layout, its timing step included. A third field in
+       a ``PNR_UNITS`` entry gives a unit its own (``aby_ctrl:narrow:12``),
+       unless ``PNR_MEMORY_GB`` is set on the command line or in the
+       environment.
+   * - ``PNR_TIME_LIMIT``
+     - 5,400
+     - wall-clock limit of a layout in seconds, synthesis included
+   * - ``NUM_CORES``
+     - cores divided by ``PNR_JOBS``
+     - threads of each layout
+   * - ``PNR_TOP``
+     - every unit of ``PNR_UNITS``
+     - the units to lay out
+   * - ``PNR_BUILD``
+     - the unit's entry in ``PNR_UNITS``
+     - configuration of every unit laid out
+   * - ``PNR_STAGES``
+     - ``floorplan place cts grt route finish``
+     - stages run after synthesis
+
+For example, ``make pnr PNR_TOP=aby_div`` lays out the divider in
+``layout``, ``make pnr PNR_TOP=aby_alu PNR_BUILD=layout`` takes the integer
+lanes in ``layout`` instead of ``narrow``, and ``make pnr PNR_BUILD=small
+PNR_TOP=aby_sm`` takes the whole small build. A run that stops after an early
+stage (``PNR_STAGES=floorplan``) gives the figures of that stage and fails
+sign-off, because it has no routed result.
+
 Sign-off
 --------
 
-``make pnr`` ends with ``make pnr-table``, which prints the run's figures
-followed by a sign-off table, and both fail unless every criterion below is
-met. A figure that is missing counts as a miss, and so does a run that
-stopped before the end of its finish stage. Each miss gets its own FAIL line.
+``make pnr`` ends with ``make pnr-table``, which reads every unit that was
+laid out into one table (``build/pnr/TABLE.txt``). It gives each unit's
+figures and then one sign-off table with a row for each unit and criterion
+below. Both fail if any run failed or any unit misses a criterion. A figure
+that is missing counts as a miss, and so do a unit that was not laid out and
+a run that stopped before the end of its finish stage. Each miss gets its own
+FAIL line, which names the unit.
 
 .. list-table::
    :header-rows: 1

@@ -84,7 +84,7 @@ make random SEEDS=100-199                            # random programs of a seed
 make isa-check                                       # single-thread kernels against qemu-riscv32
 make model                                           # Murphi model of the L1's same-line ordering and MSHR rules
 make synth                                           # ASAP7 synthesis and slow-corner timing, then make synth-table
-make pnr PNR_BUILD=layout PNR_TOP=aby_sm             # placement and routing with the stock flow, then make pnr-table
+make pnr                                             # placement and routing of every unit with the stock flow, then make pnr-table
 make gate-sim                                        # synthesized small build: cell check, saxpy, reset from unknown state
 make lane-timing                                     # slow-corner timing of the FP lane modules at 2.5 ns
 ```
@@ -95,17 +95,37 @@ example `make unit BUILD=large TEST=l1d RAND_SEED=1885638947` (Verification, sec
 
 `make synth` and `make pnr` use the stock OpenROAD flow from one configuration and one SDC
 (`syn/config.mk`, `syn/constraints.sdc`) with a 2,500 ps clock and separate minimum and maximum
-delays on every port. Synthesis takes the small build whole and the large build unit by unit at
-full size (Performance, section Timing). Layout times setup at the WC corner and hold at the BC
-corner, and takes the whole small build (`PNR_BUILD=small`) and the large build's units at the
-reduced parameters of `rtl/cfg/layout` or `rtl/cfg/narrow` (`PNR_BUILD=layout`, `narrow`),
-because no unit fits a run here at full size (Layout). Each layout run has a wall-clock and a
-memory limit (`PNR_TIME_LIMIT`, `PNR_MEMORY_GB`) and records in `pnr_status.txt` the stage it
-reached, its peak memory and what stopped it. `make pnr` ends with `make pnr-table`, which reads
-a run into one table with a sign-off row for each criterion. Both fail if the setup WNS at WC or
-the hold WNS at BC is negative, if detailed routing leaves a DRC violation or an unrouted net, or
-if any of these figures is missing (Layout, section Sign-off). `make gate-sim` runs the small
-build's netlist in Icarus (Verification, section Gate-level simulation).
+delays on every port.
+
+`make synth` synthesizes the small build whole and the large build's eleven units one by one at
+full size, and times each netlist at the WC corner (Performance, section Timing). Each run is a
+synthesis step and then a timing step. Up to `SYN_JOBS` steps (3) run at once, as long as the
+memory reserved for them stays within `SYN_BUDGET_GB` (20). A synthesis step reserves
+`SYN_MEMORY_GB` (2) and a timing step `STA_MEMORY_GB` (4), unless `SYN_MEMORY` in the Makefile
+gives the run its own figures (8 and 20 GB for the whole small build), and either variable set on
+the command line or in the environment applies to every run. A timing step that grows past its
+figure is stopped and fails. `make synth-table` then collects the reports into
+`build/synth/TABLE.txt`, and it fails if a run left no readable report, if the whole small build
+or any unit has a negative worst setup slack, or if a unit boundary of the small build has no
+timed path. The table lists hold but does not judge it, because synthesis times only the WC
+corner on an ideal clock. Hold is signed off in layout.
+
+`make pnr` lays out each of the eleven units on its own, in the reduced configuration
+(`rtl/cfg/layout` or `rtl/cfg/narrow`) that the table `PNR_UNITS` in the Makefile gives it. No
+unit fits a layout run here at full size, and the units of even the `layout` configuration add
+up to far more cells than one run can route (Layout, section Layout runs). Layout times setup at
+the WC corner and hold at the BC corner. Up to `PNR_JOBS` layouts run at once within
+`PNR_BUDGET_GB`, and each has its own memory limit (`PNR_MEMORY_GB` or its table entry) and
+wall-clock limit (`PNR_TIME_LIMIT`) and records in `pnr_status.txt` the stage it reached, its
+peak memory and what stopped it. `make pnr` ends with `make pnr-table`, which reads every unit
+into one table with a sign-off row for each unit and criterion. Both fail if a run fails, or if
+any unit has a negative setup WNS at WC or hold WNS at BC, a DRC violation or an unrouted net
+after detailed routing, or lacks any of these figures (Layout, section Sign-off).
+`make pnr PNR_TOP=aby_div` lays out one unit, `PNR_BUILD` overrides the table's configuration,
+and `make pnr PNR_BUILD=small PNR_TOP=aby_sm` takes the whole small build.
+
+`make gate-sim` runs the small build's netlist in Icarus (Verification, section Gate-level
+simulation).
 
 ## Measured results
 

@@ -41,6 +41,27 @@ def memory_table(entries, fields):
     return table
 
 
+def descendants(pid):
+    """Every live process below pid, read from /proc."""
+    children = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat", encoding="utf-8") as handle:
+                parent = int(handle.read().rsplit(")", 1)[1].split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        children.setdefault(parent, []).append(int(entry))
+    found = []
+    pending = [pid]
+    while pending:
+        below = children.get(pending.pop(), [])
+        found += below
+        pending += below
+    return found
+
+
 def tail(path, count=20):
     try:
         with open(path, encoding="utf-8", errors="replace") as handle:
@@ -94,14 +115,21 @@ def main():
     running = []
     started = time.time()
 
+    # The scripts start the flow's tools in sessions of their own, which an
+    # interrupt of make does not reach, so we end every process below each run.
     def stop(signum, _frame):
         for run in running:
-            run.process.send_signal(signal.SIGTERM)
+            for pid in [run.process.pid] + descendants(run.process.pid):
+                try:
+                    os.kill(pid, signal.SIGTERM)
+                except ProcessLookupError:
+                    pass
         for run in running:
             run.process.wait()
         raise SystemExit(f"FAIL batch: stopped by signal {signum}")
 
     signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
 
     for run in runs:
         result = os.path.join(work, run.build, run.top, RESULTS[args.kind])

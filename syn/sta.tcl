@@ -122,6 +122,17 @@ stage "worst paths"
 # syn/crossings.txt. The netlist is read flat, so a unit is the set of cells
 # whose names start with its instance name. aby_lsu_l1d holds just the
 # load-store unit and the L1, so it gets the boundaries between those two.
+#
+# Synthesis keeps a unit as its own module (u_fetch/u_ibuf/...) only when its
+# logic outside its own kept submodules passes the flow's keep size. Otherwise
+# the unit is flattened into the top and its names are joined with a dot
+# (u_rfc.bypass, u_rfc.u_wstage/...), so we take the unit up to the first
+# slash or dot.
+proc unit_of {name} {
+  regexp {^[^/.]+} $name unit
+  return $unit
+}
+
 if {$top == "aby_sm" || $top == "aby_lsu_l1d"} {
   set crossings {}
   set handle [open $::env(CROSSINGS)]
@@ -141,13 +152,10 @@ if {$top == "aby_sm" || $top == "aby_lsu_l1d"} {
   set registers [dict create]
   set cells [dict create]
   foreach inst [get_cells *] {
-    set name [get_full_name $inst]
-    set unit [lindex [split $name /] 0]
-    dict lappend cells $unit $inst
+    dict lappend cells [unit_of [get_full_name $inst]] $inst
   }
   foreach inst [all_registers -cells] {
-    set unit [lindex [split [get_full_name $inst] /] 0]
-    dict lappend registers $unit $inst
+    dict lappend registers [unit_of [get_full_name $inst]] $inst
   }
   foreach crossing $crossings {
     set first [lindex $crossing 0]

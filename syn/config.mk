@@ -74,6 +74,13 @@ export TNS_END_PERCENT  = 100
 export HOLD_SLACK_MARGIN  ?= 20
 export SETUP_SLACK_MARGIN ?= 0
 
+# Hold is repaired once more on the routed design, timed with extracted wires,
+# and the nets it touches are routed again (syn/pnr_route_hold.tcl). The
+# router's own variables are cleared in that stage, so these carry our names.
+export POST_DETAIL_ROUTE_TCL = $(SYN_DIR)/pnr_route_hold.tcl
+export ABY_ROUTE_HOLD_MARGIN ?= 10
+export ABY_ROUTE_HOLD_ROUNDS ?= 2
+
 # Detailed routing stops after 24 passes instead of the flow's 64. A run that
 # reaches the cap ends with its violations counted and fails sign-off. We keep
 # the cap because the units converge within a few passes at this density, and

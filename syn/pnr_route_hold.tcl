@@ -47,8 +47,13 @@ for {set round 1} {$round <= $rounds} {incr round} {
     break
   }
 
-  # Buffer hold misses with the routed wires, keeping setup at zero or above
+  # Buffer hold misses with the routed wires, keeping setup at zero or above.
+  # Hold repair only adds buffers, so an unchanged count means nothing to route.
+  set cells_before [llength [$block getInsts]]
   log_cmd repair_timing -hold -hold_margin $hold_margin -setup_margin 0 -verbose
+  if {[llength [$block getInsts]] == $cells_before} {
+    break
+  }
 
   log_cmd global_route -start_incremental
   log_cmd detailed_placement

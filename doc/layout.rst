@@ -199,10 +199,90 @@ database by the same rule (a signal net with two or more pins and no wire),
 and a count that disagrees with that check fails the table. A slack that the
 corner report rounds to -0.0 ps is negative and misses.
 
+Hold after routing
+------------------
+
+The flow repairs hold after clock tree synthesis and again after global
+routing, with a margin of 20 ps (``HOLD_SLACK_MARGIN``) and with wire
+parasitics estimated from the placement or the global routes. On the
+registered outputs of the units that margin is not reached. At BC the output
+flops of ``aby_alu`` are clocked about 99 ps after the edge, while the port
+wants the data no earlier than 210 ps, so each of these flops drives its port
+through a chain of six ``BUFx2`` hold buffers. A buffer gives about 12 ps at
+BC and costs about 27 ps at WC, or 38 ps where it drives the port load. The
+repairer adds a hold buffer only while the endpoint's setup slack is larger
+than that WC delay. After global routing ``wb.data[2]`` had 40.3 ps of setup
+slack, so the repair stopped at +12.3 ps of hold slack and logged RSZ-0064.
+A larger margin does not move that limit, which is why
+``HOLD_SLACK_MARGIN=40`` left ``aby_alu`` at -0.8 ps. The extracted wires of
+the routed design then took 13 ps from these paths (-0.9 ps at
+``wb.data[4]``).
+
+We therefore repair hold once more on the routed design, where the extracted
+wires leave room for further buffers. ``syn/pnr_route_hold.tcl`` runs after
+detailed routing (``POST_DETAIL_ROUTE_TCL``). It extracts the wires with
+OpenRCX as the final report does, and where the hold WNS at BC is under
+10 ps (``ABY_ROUTE_HOLD_MARGIN``) it repairs hold to that margin with a
+setup margin of zero. The new buffers are legalized, their global routes are
+updated incrementally, and the design is routed again with the same router
+settings. A second ``detailed_route`` in one process routes every net again
+in this build, so the hook clears all signal wires first, and the second pass
+takes about as long as the first. The hook stops when the margin is met,
+when a repair adds no buffer, or after two rounds
+(``ABY_ROUTE_HOLD_ROUNDS``). Before each round and at the end, the route log
+gives the hold and setup WNS and the worst hold endpoints.
+
+The 10 ps margin is a target, and the outputs seldom reach it for the reason
+above, but every buffer that fits is added. The DRC count in the table is that
+of the last routing pass, and the corner report and the unrouted nets are
+taken from the final database as before.
+
 Results
 -------
 
-The runs below were made on tree 17b2d46 with ``PNR_MEMORY_GB=9 NUM_CORES=3
+The runs below were made with the hold repair after routing, with
+``PNR_MEMORY_GB=8 NUM_CORES=3 PNR_TIME_LIMIT=5400 syn/pnr.sh <folder>
+<configuration> <unit>`` (what ``make pnr`` runs) and read with
+``make pnr-table``. The run time covers synthesis through the finish stage
+on a machine shared with other jobs, and both routing passes are in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - configuration (cells)
+     - area (um2)
+     - standard cells
+     - utilization
+     - setup WNS / TNS at WC (ps)
+     - hold WNS / TNS at BC (ps)
+     - DRC violations
+     - unrouted nets
+     - power WC / BC (mW)
+     - run time (s)
+     - peak memory (GB)
+     - sign-off
+   * - ``aby_alu``
+     - ``narrow`` (12,009)
+     - 1,598.0
+     - 14,053
+     - 32.9%
+     - +8.1 / 0
+     - +4.7 / 0
+     - 0
+     - 0
+     - 3.17 / 5.23
+     - 4,508
+     - 5.3
+     - met
+In ``aby_alu`` the routed design started at -0.9 ps, the first round added
+15 buffers and the routed result held +4.7 ps with setup at +8.1 ps. The
+second round found no buffer that setup allowed. That run was made before
+the hook learned to stop there, so it routed a third time with the same
+netlist and the same result, which is part of its run time.
+
+The runs below were made before the hold repair after routing, on tree
+17b2d46 with ``PNR_MEMORY_GB=9 NUM_CORES=3
 PNR_TIME_LIMIT=7200 make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>``
 (``PNR_MEMORY_GB=12 PNR_TIME_LIMIT=9000`` for ``aby_ctrl``, whose detailed
 routing peaks at 10.1 GB) and read with ``make pnr-table``. The cell count
@@ -291,26 +371,15 @@ synthesis through the finish stage, on a machine shared with other jobs.
      - 10.1
      - missed (hold)
 
-Every unit is routed with no DRC violation and no unrouted net and meets
-setup, but every unit misses hold at BC on a registered output. The worst
-hold paths end at ``wb.data[4]`` (``aby_alu``), ``fault.pc[4]``
-(``aby_simt``), ``issue.inst[15]`` (``aby_sched``), ``wb.pc[13]``
-(``aby_div``) and ``ctx.kparam[234]`` (``aby_ctrl``). At BC these flops are
-clocked 85 to 127 ps after the edge, against the 210 ps that the port timing
-expects, so each registered output reaches its port through hold buffers
-(60 to 75 ps in the four smaller units). The flow repairs hold only up to
-global routing, where its hold metric still gave +12.3 ps (``aby_alu``) and
-+19.0 to +20.1 ps (the other four). The extracted wires of the routed paths
-took all of it and 1 to 3 ps more in the four smaller units, and 36.5 ps in
-``aby_ctrl``.
-
-A second run of ``aby_alu`` with twice the hold margin
-(``HOLD_SLACK_MARGIN=40 make pnr PNR_BUILD=narrow PNR_TOP=aby_alu``, then
-``make pnr-table``, on 17b2d46) ended at -0.8 ps (TNS -2.4 ps) with setup at
-+19.9 ps, no DRC violation and no unrouted net. A larger margin therefore
-does not close these outputs. They need a port timing that follows each
-unit's own tree, or a hold repair after detailed routing, which the flow here
-does not run.
+Each of these units was routed with no DRC violation and no unrouted net and
+met setup, but missed hold at BC on a registered output (section Hold after
+routing). The worst hold paths ended at ``wb.data[4]`` (``aby_alu``),
+``fault.pc[4]`` (``aby_simt``), ``issue.inst[15]`` (``aby_sched``),
+``wb.pc[13]`` (``aby_div``) and ``ctx.kparam[234]`` (``aby_ctrl``), whose
+flops are clocked 85 to 127 ps after the edge at BC. After global routing the
+flow's hold metric still gave +12.3 ps (``aby_alu``) and +19.0 to +20.1 ps
+(the other four), and the extracted wires took all of it and 1 to 3 ps more
+in the four smaller units, and 36.5 ps in ``aby_ctrl``.
 
 Run on 96616f5
 --------------

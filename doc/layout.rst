@@ -275,6 +275,7 @@ on a machine shared with other jobs, and both routing passes are in it.
      - 4,508
      - 5.3
      - met
+
 In ``aby_alu`` the routed design started at -0.9 ps, the first round added
 15 buffers and the routed result held +4.7 ps with setup at +8.1 ps. The
 second round found no buffer that setup allowed. That run was made before

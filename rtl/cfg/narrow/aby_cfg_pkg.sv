@@ -3,6 +3,9 @@
 package aby_cfg_pkg;
 
   localparam int unsigned THREADS = 4;
+
+  // aby_mrf needs two lanes and aby_div two divider lanes to elaborate, so
+  // both are laid out in the layout configuration instead
   localparam int unsigned LANES = 1;
   localparam int unsigned WARPS = 2;
   localparam int unsigned ACTIVE_DEFAULT = 2;
@@ -10,11 +13,13 @@ package aby_cfg_pkg;
   localparam int unsigned MRF_PHYS_BANKS = 2;
   localparam int unsigned MRF_BANKS = 2;
   localparam int unsigned MRF_BANK_LANES = 1;
-  localparam int unsigned MRF_ROWS = 32;
+
+  // RAMs stay at macro size as in the layout configuration
+  localparam int unsigned MRF_ROWS = 256;
   localparam int unsigned ISSUE_WIDTH = 1;
-  localparam int unsigned SMEM_BYTES = 1024;
+  localparam int unsigned SMEM_BYTES = 2048;
   localparam int unsigned SMEM_BANKS = 2;
-  localparam int unsigned L1_BYTES = 2048;
+  localparam int unsigned L1_BYTES = 8192;
   localparam int unsigned L1_MSHRS = 4;
   localparam int unsigned L1_FILL_BUFFERS = 2;
   localparam int unsigned L1_READ_BYTES = 32;

@@ -12,10 +12,11 @@ A layout run here may take 9 GB and 3 threads, because the machine is shared.
 Detailed routing decides the peak, and it grows by roughly 0.3 GB for every
 1,000 standard cells. No unit of either build fits at full size, so we build
 each unit from the same RTL at smaller parameters. ``rtl/cfg/layout`` has 4
-threads on 2 lanes, 4 warps, 2 RFC slots, 2 MRF banks of 32 rows, one issue
-slot, 2 CTAs, one SFU lane and 2 divider lanes, a 2 KB L1 with 4 MSHRs and 2
-fill buffers, and 1 KB of shared memory. ``rtl/cfg/narrow`` is the same on one
-lane and 2 warps, with one divider lane and one MRF lane a bank.
+threads on 2 lanes, 4 warps, 2 RFC slots, 2 MRF banks of 256 rows, one issue
+slot, 2 CTAs, one SFU lane and 2 divider lanes, an 8 KB L1 with 32-byte reads,
+4 MSHRs and 2 fill buffers, and 2 KB of shared memory in 2 banks.
+``rtl/cfg/narrow`` is the same on one lane and 2 warps, with one divider lane
+and one MRF lane a bank.
 
 Port timing
 -----------
@@ -100,71 +101,148 @@ size in the large build.
    * - ``aby_div``
      - 51,092
      - 33,966
-     - 11,305
-     -
+     - 11,539
+     - does not elaborate
    * - ``aby_ctrl``
      - 66,335
      - 56,451
-     - 29,456
-     - 29,205
+     - 29,450
+     - 29,095
    * - ``aby_simt``
      - 133,288
      - 47,417
-     - 21,000
-     - 11,886
+     - 21,008
+     - 11,894
    * - ``aby_fetch``
      - 172,113
      - 77,492
-     - 42,303
-     - 36,503
+     - 42,121
+     - 36,384
    * - ``aby_sched``
      - 174,050
      - not synthesized
-     - 10,425
-     -
+     - 10,627
+     - 5,526
    * - ``aby_alu``
      - 320,396
      - 161,047
-     - 22,276
-     - 11,965
+     - 22,226
+     - 12,009
    * - ``aby_lsu``
      - 618,871
      - not synthesized
-     - 129,758
-     - 131,709
+     - 88,323
+     - 87,267
    * - ``aby_l1d``
      - 685,793
      - not synthesized
-     - 276,064
-     - not synthesized
+     - 194,371
+     - 194,370
    * - ``aby_fpu``
      - 752,085
      - not synthesized
-     - 54,701
-     - 39,571
+     - 54,655
+     - 39,814
    * - ``aby_mrf``
      - 851,296
      - not synthesized
-     - 99,818
-     - does not synthesize
+     - 79,600
+     - does not elaborate
    * - ``aby_rfc``
      - 1,230,540
      - not synthesized
-     - 44,571
-     - 42,372
+     - 31,734
+     - 26,558
 
 The small build's load-store unit and L1 together (``aby_lsu_l1d``) are
-1,024,520 cells. Some units shrink far less than the lanes and warps. The
-instruction cache has a fixed 16 KB in 16 macros in every configuration, and
-every line path of the load-store unit and the L1 is 128 bytes wide whatever
-the lane count. ``aby_mrf`` does not synthesize in ``narrow``, because the
-slang frontend stops on a construct it does not implement at one MRF lane a
-bank.
+1,024,520 cells. ``aby_div`` does not elaborate with one divider lane, nor
+``aby_mrf`` with one lane (its debug read takes a lane index of no bits), so
+both are laid out in ``layout``.
 
-At 9 GB a run can route about 25,000 cells after synthesis, so not even the
-smallest unit of the small build (``aby_div``, 33,966 cells, about 12 GB by
-the rate above) fits. Every unit is therefore laid out in ``layout`` where
-that fits and in ``narrow`` otherwise.
+Both layout configurations keep every RAM above 4,096 bits, the size from
+which ``aby_sram_1p`` builds it from ``fakeram7_256x32`` macros. A smaller
+RAM becomes a flop per bit and a read multiplexer, which costs more cells
+than the same RAM at full size. The MRF therefore keeps its 256 rows, one
+macro per lane. Shared memory has two banks of 256 words, and the L1 has the
+small build's geometry, 16 sets with eight word columns of 256 rows. At the
+earlier 32 MRF rows, 1 KB of shared memory and a 2 KB L1 these arrays were
+flops, and the macros saved the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - configuration
+     - cells with flop arrays
+     - cells with macros
+     - arrays that became macros
+   * - ``aby_mrf``
+     - ``layout``
+     - 102,099
+     - 79,600
+     - 4 MRF lanes of 1,024 bits, 5,774 cells each
+   * - ``aby_lsu``
+     - ``narrow``
+     - 133,111
+     - 87,267
+     - 2 shared memory banks of 4,096 bits, 23,009 cells each
+   * - ``aby_l1d``
+     - ``layout``
+     - 279,505
+     - 194,371
+     - 8 L1 word columns of 2,048 bits, 11,522 cells each (the MSHRs grow from 5,334 to 12,249 cells with 16 sets instead of 4)
+
+No other unit holds a RAM that these parameters size, and their counts are
+unchanged (``aby_ctrl`` is 29,094 cells in ``narrow`` with the earlier
+parameters and 29,095 now).
+
+Units over 30,000 cells
+-----------------------
+
+A run of 9 to 10 GB routes about 30,000 cells (``aby_ctrl`` peaked at 10.1 GB
+with 29,094), and five units stay above that in every configuration that
+elaborates. Their size is set by parts that no parameter of the
+configuration package reaches, as the synthesis statistics show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - configuration (cells)
+     - largest parts (cells)
+     - what fixes their size
+   * - ``aby_fetch``
+     - ``narrow`` (36,384)
+     - I-cache control 23,125, with 4,005 flops
+     - the tags of 32 sets of 4 ways and the 1,024-bit line buffer, from the 16 KB ``ICACHE_BYTES`` of ``aby_pkg``
+   * - ``aby_fpu``
+     - ``narrow`` (39,814)
+     - SFU lane 22,411 (its constant table 6,287), FMA 10,089
+     - one FP lane and one SFU lane, the fewest the RTL takes
+   * - ``aby_mrf``
+     - ``layout`` (79,600)
+     - collectors 32,692, write queue 28,278, dispatch 14,724
+     - six holders of three whole-warp sources, four write ports and an 8-entry write queue searched by every source
+   * - ``aby_lsu``
+     - ``narrow`` (87,267)
+     - return path 46,794, global and shared queues 21,197
+     - the 64 tags of ``aby_lsu_pkg`` (5,269 flops) and the queue entries
+   * - ``aby_l1d``
+     - ``narrow`` (194,370)
+     - atomics 82,224, reader 30,643, write queue 30,288, fill 18,502, MSHRs 12,249
+     - 128-byte lines in four atomic slots, four write-queue entries and two fill buffers, with one atomic engine per word of the line
+
+Each of these needs an RTL change before it fits. The I-cache size could be
+taken from the configuration package like the L1's, which at 4 KB would keep
+8 sets of tags and four data macros. The LSU tag count could be taken from it
+as well, and the L1's atomic engine could work per thread instead of per word
+of the line. The MRF collectors hold a whole warp per source, so they shrink
+only with the thread count. ``aby_fpu`` is at its smallest and needs a run of
+about 13 GB by the rate above, or its SFU lane laid out as a block of its own.
+
+Every unit is laid out in ``narrow``, except ``aby_div`` and ``aby_mrf``,
+which do not elaborate there, and ``aby_sched``, which already fits in
+``layout``.
 
 Sign-off
 --------

@@ -456,7 +456,7 @@ the setup repair of its clock tree step at -736.9 ps, and ``aby_mrf`` in
 ``narrow`` (39,571 cells) passed its 10 GB limit 70% of the way through its
 first detailed routing pass, and ``aby_lsu`` in ``narrow`` (131,709 cells)
 was run through global routing only, because its detailed routing would need
-about 43 GB. ``aby_l1d`` (276,064 cells in ``layout``) has not been run.
+about 43 GB. ``aby_l1d`` (194,371 cells in ``layout``) has not been run.
 
 The whole small build has not been laid out. After synthesis it has
 2,821,865 cells, and its run waits for a machine with the memory to spare.

@@ -43,7 +43,11 @@ if {![info exists ::all_args]} {
 for {set round 1} {$round <= $rounds} {incr round} {
   aby_read_routed_parasitics
   aby_report_hold "routed hold round $round"
-  if {[aby_worst_slack BC min] >= $hold_margin} {
+
+  # The margin sets the first repair's target. A later round runs only while
+  # hold still fails, because each one routes the whole block again.
+  set target [expr {$round == 1 ? $hold_margin : 0}]
+  if {[aby_worst_slack BC min] >= $target} {
     break
   }
 

@@ -370,9 +370,10 @@ setup margin of zero. The new buffers are legalized, their global routes are
 updated incrementally, and the design is routed again with the same router
 settings. A second ``detailed_route`` in one process routes every net again
 in this build, so the hook clears all signal wires first, and the second pass
-takes about as long as the first. The hook stops when the margin is met,
-when a repair adds no buffer, or after two rounds
-(``ABY_ROUTE_HOLD_ROUNDS``). Before each round and at the end, the route log
+takes about as long as the first. The first round repairs toward the margin,
+and a later one runs only while hold still fails, because each round routes
+the whole block again. The hook also stops when a repair adds no buffer, and
+after two rounds (``ABY_ROUTE_HOLD_ROUNDS``). Before each round and at the end, the route log
 gives the hold and setup WNS and the worst hold endpoints.
 
 The 10 ps margin is a target, and the outputs seldom reach it for the reason
@@ -418,6 +419,26 @@ on a machine shared with other jobs, and both routing passes are in it.
      - 4,508
      - 5.3
      - met
+   * - ``aby_div``
+     - ``layout`` (11,539)
+     - 1,453.5
+     - 12,814
+     - 32.1%
+     - +3.8 / 0
+     - +8.2 / 0
+     - 0
+     - 0
+     - 2.89 / 4.63
+     - 4,278
+     - 4.9
+     - met
+
+``aby_div`` was made on this tree with ``PNR_TIME_LIMIT=6000
+PNR_MEMORY_GB=7 make pnr PNR_TOP="aby_div aby_simt"``. In the same run
+``aby_simt`` was ended in its first detailed routing pass by the machine's
+out-of-memory killer at 4.9 GB while other jobs ran, so it has no figure.
+``aby_sched`` ran out a 5,400 s limit in its second routing pass, and
+``aby_ctrl`` has not been run with the repair.
 
 In ``aby_alu`` the routed design started at -0.9 ps, the first round added
 15 buffers and the routed result held +4.7 ps with setup at +8.1 ps. The

@@ -164,22 +164,23 @@ tables.
 | FP lane slack at 2,500 ps, one lane, ideal clock | FMA +616.7 ps, compare and convert +1,260.9 ps, SFU +457.8 ps | `make lane-timing` | 96616f5 |
 | `aby_rfc`, large build, worst setup slack at 2,500 ps with the unit port budgets | -773.2 ps (805,600 cells, 81,489 flops, 0 macros), 16.4 cells a stored bit with 7 read and 4 write ports | `make synth SYN_SMALL= SYN_LARGE=aby_rfc` | this tree |
 | `aby_mrf`, same | -351.8 ps (970,858 cells, 51,256 flops, 128 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_mrf` | this tree |
-| `aby_sched`, same | +17.8 ps (175,763 cells, 19,361 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_sched` | this tree |
-| `aby_ctrl`, same | +17.1 ps (69,487 cells, 7,604 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_ctrl` | fb00a97, whose control unit this tree keeps |
-| `aby_alu`, same | +17.7 ps (322,597 cells, 7,765 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_alu` | 236426a, whose integer lanes this tree keeps |
-| `aby_div`, same | +17.1 ps (54,717 cells, 5,898 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_div` | 81d9ed1, whose divider this tree keeps |
-| `aby_l1d`, same | +25.7 ps (706,987 cells, 51,068 flops, 39 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_l1d` | 38a0e27, whose L1 this tree keeps |
-| `aby_fetch`, same | -71.8 ps (171,908 cells, 18,115 flops, 16 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_fetch` | 602e0c2, before the fetch pick from registered warp bits |
-| `aby_fpu`, same | -132.6 ps (755,579 cells, 43,476 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_fpu` | this tree |
-| `aby_lsu`, `aby_simt`, same | not timed with the unit port budgets | `make synth SYN_SMALL= SYN_LARGE=<unit>` | |
+| `aby_sched`, same | +17.8 ps (175,763 cells, 19,361 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_sched` | f8f5008, whose scheduler this tree keeps |
+| `aby_ctrl`, same | +17.1 ps (69,487 cells, 7,604 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_ctrl` | f8f5008, whose control unit this tree keeps |
+| `aby_alu`, same | +17.7 ps (322,598 cells, 7,765 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_alu` | f8f5008, whose integer lanes this tree keeps |
+| `aby_div`, same | +17.1 ps (54,718 cells, 5,898 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_div` | f8f5008, whose divider this tree keeps |
+| `aby_l1d`, same | +25.7 ps (706,987 cells, 51,068 flops, 39 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_l1d` | f8f5008, whose L1 this tree keeps |
+| `aby_fetch`, same | +27.0 ps (172,060 cells, 18,163 flops, 16 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_fetch` | f8f5008, whose fetch unit this tree keeps |
+| `aby_fpu`, same | +7.7 ps (755,654 cells, 43,488 flops, 0 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_fpu` | this tree |
+| `aby_lsu`, same | -1,158.4 ps (629,277 cells, 53,602 flops, 64 macros), worst at the `count.smem_replay` output (33 cells after the shared queue's read pointer) | `make synth SYN_SMALL= SYN_LARGE=aby_lsu` | f8f5008, whose load-store unit this tree keeps |
+| `aby_simt`, same | +26.0 ps (133,322 cells, 12,424 flops, 9 macros) | `make synth SYN_SMALL= SYN_LARGE=aby_simt` | f8f5008, whose SIMT control this tree keeps |
 | whole small build, synthesis | 2,821,865 cells (191,705 flops, 204 clock gates, 82 fakeram macros), 349,467 um2 | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_TIMING=0` | ced70fa |
-| whole small build at 2,500 ps, OpenSTA alone, no repair or wire delay | setup -1,782.5 ps with 11 of 18 unit crossings negative, hold +47.9 ps | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1 STA_ENGINE=opensta STA_MEMORY_GB=12` | ced70fa |
+| whole small build at 2,500 ps, repaired ports and wide nets, no wire delay | setup -787.9 ps (2,610,910 cells), every path under zero inside `aby_rfc` (R1 hit-data read, 79 cells) or ending there (`u_sched->u_rfc` -184.3 ps, `u_ctrl->u_rfc` -179.3 ps); the other 47 of 49 unit crossings +516.7 ps or more; hold +68.4 ps | `make synth SYN_SMALL=aby_sm SYN_LARGE= SYN_REUSE=1` | f8f5008 (the FP lanes' ready changed since) |
 | whole small build's netlist, reset from unknown state in Icarus | passes, the 11 control outputs known from the last reset cycle on for 33 cycles | `make gate-reset` | ced70fa |
 | whole small build's netlist, saxpy in Icarus | passes in 7,115 cycles, as the RTL does, final memory matches the model | `make gate-saxpy` | ced70fa |
 | cell rewrites for gate-level simulation | 169 combinational cells proved equal to their Liberty functions, all 185 cells agree in both forms | `make gate-cells` | 0f93c0c |
-| layout of the large build's units, reduced parameters, with the unit port budgets, checked for sign-off | none passes. `aby_alu`, `aby_simt` (`narrow`), `aby_sched`, `aby_div` (`layout`) and `aby_ctrl` (`narrow`) are routed with no DRC violation or unrouted net and meet setup at WC (+27.2, +47.9, +36.4, +39.4 and +89.7 ps), but miss hold at BC (-0.9, -2.4, -2.5, -1.6 and -16.5 ps) (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | 17b2d46 |
-| layout of the large build's units, reduced parameters, with the unit port budgets | `aby_fetch` (`narrow`) not routed, stopped at its 9 GB limit in detailed routing (Layout) | `make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>`, then `make pnr-table` | 96616f5 with the virtual port clock |
-| layout of the whole small build | not run on this tree | `make pnr PNR_BUILD=small PNR_TOP=aby_sm` | |
+| layout of the units, reduced parameters, with the unit port budgets, checked for sign-off | `aby_div` (`layout`) passes: setup +3.8 ps at WC, hold +8.2 ps at BC, no DRC violation or unrouted net, 12,814 cells, 4,278 s, 4.9 GB. `aby_alu` (`narrow`) passes: setup +8.1 ps, hold +4.7 ps, no DRC violation or unrouted net, 4,508 s, 5.3 GB (Layout) | `make pnr PNR_TOP=aby_div`; `aby_alu` by `syn/pnr.sh` with the hook before its second-round rule | this tree; `aby_alu` on the branch before the second-round rule of `syn/pnr_route_hold.tcl` |
+| layout of the other nine units | not passed on this tree. `aby_simt` (`narrow`) was ended by the machine's out-of-memory killer in detailed routing at 4.9 GB while other jobs ran, `aby_sched` (`layout`) and `aby_rfc` (`narrow`) ran out their time limits, and the rest were not run (Layout) | `make pnr PNR_TOP=<unit>` | this tree |
+| layout of the whole small build | not run, because it is 2.6 million cells; `make pnr` lays out every unit in a reduced configuration instead | | |
 
 ## Known issues
 
@@ -197,25 +198,19 @@ reading, with its reason. Failing top-level tests go in `dv/tests/known_failures
 - The L1's whole-stream load figure (large 26.5 bytes a cycle) is below 32, because the first 200-cycle round trip is in it. The sustained figure after it is 31.9.
 - `aby_rfc` misses 2,500 ps by 773.2 ps alone with the unit port budgets, the better of two attempts (-819.3 ps before R2's outputs were registered), because reading the hit data as R1 moves to R2 puts the FIFO and tag state, the source match, the entry select and the OR of the slots into one cycle that ends at R2's data register (80 cells). Reading in R2 into a registered output would add a cycle from issue to dispatch.
 - `aby_mrf` misses 2,500 ps by 351.8 ps alone with the RFC's credit ports on its write queue, because a queue entry's valid flop runs through the bank's oldest-entry pick and the row select to the macro address pins (69 cells). Storing the row in the entry at push time is the planned fix (Microarchitecture, section Timing at 2.5 ns).
-- `aby_fpu` misses 2,500 ps by 132.6 ps alone, because its `exec.ready` still depends on whether the offered beat is an SFU beat, a 10-cell path from the `exec.inst` port to the ready port that the 200 ps and 900 ps budgets do not allow.
-- `aby_lsu` and `aby_simt` have not been synthesized with the unit port budgets, nor `aby_fetch` since its pick moved to registered warp bits, because the synthesis runs went to the RFC, the MRF, the FP lanes and the whole small build.
-- The whole small build has not been timed on this tree, because its synthesis (about 45 minutes at 6 GB) was stopped once by the out-of-memory killer beside the unit runs and its second run had not finished at release. On commit ced70fa, before the boundary flops, it missed 2,500 ps by 1,782.5 ps with 11 of 18 unit crossings negative (OpenSTA alone, no repair or wire delay, because OpenROAD's own timing of the whole SM does not fit the machine's memory; Performance, section Whole small build).
+- `aby_lsu` misses 2,500 ps by 1,158.4 ps alone, because `count.smem_replay` and other outputs are computed after their flops (33 cells from the shared queue's read pointer), against the 200 ps of a registered port.
+- The whole small build misses 2,500 ps by 787.9 ps, because of the RFC's R1 hit-data read above. Every other unit crossing has +516.7 ps or more. `make synth` therefore fails, as do its `aby_rfc`, `aby_mrf` and `aby_lsu` rows.
 - `make synth` maps with `syn/abc_fast.script` instead of the flow's area script, because the choice step did not finish in an hour on the register-path and L1 units, so its slacks are somewhat pessimistic (about 9% more delay on an integer lane).
 - The ports-only timing step (`STA_REPAIR=0`) is pessimistic, because it lacks the repair step's buffering and sizing of wide nets (`aby_lsu_l1d` +329.9 ps against +642.6 ps).
 - Do not pass `-t` in `YOSYS_FLAGS` to `make synth`, because the flow reads module lists back from the Yosys output and the timestamps make it fail with "module not found".
 - The flattened synthesis pass runs with `-nofsm`, because Yosys 0.69 crashes in `fsm_extract` on the flat small SM.
 - `make gate-saxpy` runs in Icarus at about 2 cycles a second (about an hour for saxpy), because Verilator's first pass would need about 16 GB for the whole SM.
 - The gate-level saxpy starts from zero, because from unknown state the netlist ran 11,000 cycles without finishing the kernel, which we take to be unknowns the gates cannot resolve (not traced to a flop).
-- No unit layout passes sign-off. `aby_alu`, `aby_simt` (`narrow`), `aby_sched`, `aby_div` (`layout`) and `aby_ctrl` (`narrow`) are routed with no DRC violation or unrouted net and meet setup, but miss hold at BC by 0.9, 2.4, 2.5, 1.6 and 16.5 ps at registered outputs (worst at `wb.data[4]`, `fault.pc[4]`, `issue.inst[15]`, `wb.pc[13]`, `ctx.kparam[234]`), because their trees clock the output flops 85 to 127 ps after the edge at BC against the 210 ps the port timing expects, and the flow repairs hold only up to global routing, whose 12 to 20 ps of margin the routed wires used up. A second attempt with `HOLD_SLACK_MARGIN=40` left `aby_alu` at -0.8 ps, the best figure, so the repair does not reach these ports (Layout).
-- `aby_fetch` (`narrow`) has not been routed, because detailed routing takes about 0.3 GB per 1,000 cells on a shared 24 GB machine and its run on 96616f5 stopped at its 9 GB limit in detailed routing (Layout).
-- The layout of `aby_fetch` ran on the RTL before its boundary flops, so its setup misses at `dbg.pc` and `ibuf.head` (-413 to -922 ps after global routing) belong to that RTL.
-- `aby_mrf` (`layout`) stopped in clock tree synthesis at the repairer's buffer limit with -118.5 ps of hold left, under the earlier port timing against the ideal clock, and has not been run again. Its detailed routing would need about 31 GB.
-- `aby_fpu` (`narrow`) was stopped by its 10 GB limit in detailed routing, because over half of it is its SFU lane and that lane's table of constants, which no parameter makes smaller.
-- `aby_lsu` (`narrow`) has been run through global routing only (setup -2.2 ps), because its detailed routing would need about 43 GB.
-- `aby_rfc` (`narrow`) has no finished layout, and its detailed routing is expected to pass 10 GB like `aby_fpu`'s. After placement its setup slack was -445.6 ps with ideal clocks.
-- `aby_l1d` has not been laid out, because the one slot kept for global-routing runs went to `aby_mrf` and `aby_lsu`. It has not been synthesized in `narrow` either.
+- `make pnr` fails, because only `aby_div` and `aby_alu` pass sign-off on this tree. Each routed unit's registered outputs now get a hold repair with the routed wires after detailed routing (`syn/pnr_route_hold.tcl`), which closed hold on both. `aby_alu`'s figure is from the hook before its rule that a second round runs only while hold fails. `aby_sched`, `aby_simt` and `aby_ctrl` have not finished a layout with the repair (Layout).
+- `aby_fetch` (36,384 cells in `narrow`), `aby_fpu` (39,814), `aby_mrf` (79,600 in `layout`), `aby_lsu` (87,267 in `narrow`) and `aby_l1d` (194,370) stay over 30,000 cells at every reduced configuration, because of sizes fixed in the RTL (16 KB instruction cache, 64 load-store return tags, the L1's per-word atomic engines and queue depths), and detailed routing needs about 0.3 GB per 1,000 cells, so they have not been laid out (Layout).
+- `aby_rfc` (`narrow`) ran out its 7,200 s limit in global routing with setup at -733 ps, because its `issue.ready` is made from the `operand.ready` input in the same cycle (R2 fire to R1 move), which the 1,100 ps and 900 ps ready budgets cannot meet together. It is also the worst path of the small build's RFC (-791.1 ps).
 - Unit ports are timed against a virtual clock with one insertion delay for every unit (300 ps at WC, 210 ps at BC), while the trees measured 379 to 552 ps in `aby_fetch`, 185 to 206 ps in `aby_div` and 283 to 318 ps in `aby_ctrl` at WC, so `aby_fetch` still needs hold buffers at its inputs and `aby_div` at its outputs. A figure per unit is not built.
-- The whole small build has not been laid out (Design review, rows D5 and H5), because even the reduced whole SM of `rtl/cfg/layout` is 690,366 cells. Its last run stopped in the floorplan's repair step at the earlier 40% utilization and was not repeated on this tree, whose layout slot went to the units.
+- The whole small build is not laid out whole (Design review, rows D5 and H5), because it is 2.6 million cells and even the reduced whole SM of `rtl/cfg/layout` was 690,366, so `make pnr` lays out every unit on its own in a reduced configuration, as the requirements allow past 40,000 cells.
 - Register coherence is proved on this tree for the MRF half only (`mrfpath`, unbounded). The RFC half (`rfcpath:facts` and `rfcpath:prove`) was proved unbounded on the RTL before this tree's RFC input buffers and credit ports, and on this tree only its control facts are proved unbounded (`rfcpath:facts`), while the value proof's induction step fails on an unreachable state that no written invariant excludes yet, so `make formal` checks the values by `rfcpath:bmc` to depth 6 with ten reach tasks, and `regpath:bmc`'s 7 cycles hold no read of a value written by a unit (Verification, section Formal proofs).
 - A write in the MRF write queue waits for its bank as long as reads keep that bank busy while four or fewer entries are queued, because the bank arbiter lets writes go first only above four entries or when a read waits on the queue (Microarchitecture, section Bank arbiter). The regpath case `directed_held_write` holds one write past more than 90 pushes. A warp's exit and a killed CTA's release wait for its writes, so other warps reading that bank can delay them without a bound (found by reading, not measured at the top level).
 - The `make formal` scheduler harness has one issue slot, so the large build's second greedy slot is covered only by the checker's one-hot assertion in simulation.

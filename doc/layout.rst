@@ -12,10 +12,11 @@ A layout run here may take 9 GB and 3 threads, because the machine is shared.
 Detailed routing decides the peak, and it grows by roughly 0.3 GB for every
 1,000 standard cells. No unit of either build fits at full size, so we build
 each unit from the same RTL at smaller parameters. ``rtl/cfg/layout`` has 4
-threads on 2 lanes, 4 warps, 2 RFC slots, 2 MRF banks of 32 rows, one issue
-slot, 2 CTAs, one SFU lane and 2 divider lanes, a 2 KB L1 with 4 MSHRs and 2
-fill buffers, and 1 KB of shared memory. ``rtl/cfg/narrow`` is the same on one
-lane and 2 warps, with one divider lane and one MRF lane a bank.
+threads on 2 lanes, 4 warps, 2 RFC slots, 2 MRF banks of 256 rows, one issue
+slot, 2 CTAs, one SFU lane and 2 divider lanes, an 8 KB L1 with 32-byte reads,
+4 MSHRs and 2 fill buffers, and 2 KB of shared memory in 2 banks.
+``rtl/cfg/narrow`` is the same on one lane and 2 warps, with one divider lane
+and one MRF lane a bank.
 
 Port timing
 -----------
@@ -100,79 +101,221 @@ size in the large build.
    * - ``aby_div``
      - 51,092
      - 33,966
-     - 11,305
-     -
+     - 11,539
+     - does not elaborate
    * - ``aby_ctrl``
      - 66,335
      - 56,451
-     - 29,456
-     - 29,205
+     - 29,450
+     - 29,095
    * - ``aby_simt``
      - 133,288
      - 47,417
-     - 21,000
-     - 11,886
+     - 21,008
+     - 11,894
    * - ``aby_fetch``
      - 172,113
      - 77,492
-     - 42,303
-     - 36,503
+     - 42,121
+     - 36,384
    * - ``aby_sched``
      - 174,050
      - not synthesized
-     - 10,425
-     -
+     - 10,627
+     - 5,526
    * - ``aby_alu``
      - 320,396
      - 161,047
-     - 22,276
-     - 11,965
+     - 22,226
+     - 12,009
    * - ``aby_lsu``
      - 618,871
      - not synthesized
-     - 129,758
-     - 131,709
+     - 88,323
+     - 87,267
    * - ``aby_l1d``
      - 685,793
      - not synthesized
-     - 276,064
-     - not synthesized
+     - 194,371
+     - 194,370
    * - ``aby_fpu``
      - 752,085
      - not synthesized
-     - 54,701
-     - 39,571
+     - 54,655
+     - 39,814
    * - ``aby_mrf``
      - 851,296
      - not synthesized
-     - 99,818
-     - does not synthesize
+     - 79,600
+     - does not elaborate
    * - ``aby_rfc``
      - 1,230,540
      - not synthesized
-     - 44,571
-     - 42,372
+     - 31,734
+     - 26,558
 
 The small build's load-store unit and L1 together (``aby_lsu_l1d``) are
-1,024,520 cells. Some units shrink far less than the lanes and warps. The
-instruction cache has a fixed 16 KB in 16 macros in every configuration, and
-every line path of the load-store unit and the L1 is 128 bytes wide whatever
-the lane count. ``aby_mrf`` does not synthesize in ``narrow``, because the
-slang frontend stops on a construct it does not implement at one MRF lane a
-bank.
+1,024,520 cells. ``aby_div`` does not elaborate with one divider lane, nor
+``aby_mrf`` with one lane (its debug read takes a lane index of no bits), so
+both are laid out in ``layout``.
 
-At 9 GB a run can route about 25,000 cells after synthesis, so not even the
-smallest unit of the small build (``aby_div``, 33,966 cells, about 12 GB by
-the rate above) fits. Every unit is therefore laid out in ``layout`` where
-that fits and in ``narrow`` otherwise.
+Both layout configurations keep every RAM above 4,096 bits, the size from
+which ``aby_sram_1p`` builds it from ``fakeram7_256x32`` macros. A smaller
+RAM becomes a flop per bit and a read multiplexer, which costs more cells
+than the same RAM at full size. The MRF therefore keeps its 256 rows, one
+macro per lane. Shared memory has two banks of 256 words, and the L1 has the
+small build's geometry, 16 sets with eight word columns of 256 rows. At the
+earlier 32 MRF rows, 1 KB of shared memory and a 2 KB L1 these arrays were
+flops, and the macros saved the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - configuration
+     - cells with flop arrays
+     - cells with macros
+     - arrays that became macros
+   * - ``aby_mrf``
+     - ``layout``
+     - 102,099
+     - 79,600
+     - 4 MRF lanes of 1,024 bits, 5,774 cells each
+   * - ``aby_lsu``
+     - ``narrow``
+     - 133,111
+     - 87,267
+     - 2 shared memory banks of 4,096 bits, 23,009 cells each
+   * - ``aby_l1d``
+     - ``layout``
+     - 279,505
+     - 194,371
+     - 8 L1 word columns of 2,048 bits, 11,522 cells each (the MSHRs grow from 5,334 to 12,249 cells with 16 sets instead of 4)
+
+No other unit holds a RAM that these parameters size, and their counts are
+unchanged (``aby_ctrl`` is 29,094 cells in ``narrow`` with the earlier
+parameters and 29,095 now).
+
+Units over 30,000 cells
+-----------------------
+
+A run of 9 to 10 GB routes about 30,000 cells (``aby_ctrl`` peaked at 10.1 GB
+with 29,094), and five units stay above that in every configuration that
+elaborates. Their size is set by parts that no parameter of the
+configuration package reaches, as the synthesis statistics show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - configuration (cells)
+     - largest parts (cells)
+     - what fixes their size
+   * - ``aby_fetch``
+     - ``narrow`` (36,384)
+     - I-cache control 23,125, with 4,005 flops
+     - the tags of 32 sets of 4 ways and the 1,024-bit line buffer, from the 16 KB ``ICACHE_BYTES`` of ``aby_pkg``
+   * - ``aby_fpu``
+     - ``narrow`` (39,814)
+     - SFU lane 22,411 (its constant table 6,287), FMA 10,089
+     - one FP lane and one SFU lane, the fewest the RTL takes
+   * - ``aby_mrf``
+     - ``layout`` (79,600)
+     - collectors 32,692, write queue 28,278, dispatch 14,724
+     - six holders of three whole-warp sources, four write ports and an 8-entry write queue searched by every source
+   * - ``aby_lsu``
+     - ``narrow`` (87,267)
+     - return path 46,794, global and shared queues 21,197
+     - the 64 tags of ``aby_lsu_pkg`` (5,269 flops) and the queue entries
+   * - ``aby_l1d``
+     - ``narrow`` (194,370)
+     - atomics 82,224, reader 30,643, write queue 30,288, fill 18,502, MSHRs 12,249
+     - 128-byte lines in four atomic slots, four write-queue entries and two fill buffers, with one atomic engine per word of the line
+
+Each of these needs an RTL change before it fits. The I-cache size could be
+taken from the configuration package like the L1's, which at 4 KB would keep
+8 sets of tags and four data macros. The LSU tag count could be taken from it
+as well, and the L1's atomic engine could work per thread instead of per word
+of the line. The MRF collectors hold a whole warp per source, so they shrink
+only with the thread count. ``aby_fpu`` is at its smallest and needs a run of
+about 13 GB by the rate above, or its SFU lane laid out as a block of its own.
+
+Every unit is laid out in ``narrow``, except ``aby_div`` and ``aby_mrf``,
+which do not elaborate there, and ``aby_sched``, which already fits in
+``layout``.
+
+Layout runs
+-----------
+
+A plain ``make pnr`` lays out all eleven units, each on its own and in the
+configuration that the table ``PNR_UNITS`` in the Makefile gives it. Today
+that is ``layout`` for ``aby_sched``, ``aby_div``, ``aby_mrf`` and
+``aby_l1d``, and ``narrow`` for the other seven. Each unit goes through
+``syn/pnr.sh``, which synthesizes it in its configuration, times the netlist
+at WC as ``make synth`` does, and then runs the flow's floorplan, place, cts,
+grt, route and finish stages.
+
+The runs share the machine. ``syn/batch.py`` starts a run when fewer than
+``PNR_JOBS`` are going and its memory limit, added to those of the runs
+already going, stays within ``PNR_BUDGET_GB``. Runs start in the order of the
+table, and one that does not fit yet waits while later ones that do fit
+start. Every run is stopped at its own memory limit and at its wall-clock
+limit, and a stopped run has failed. The log of each run is ``run.log`` in
+its folder (``build/pnr/<configuration>/<unit>``), beside the
+``pnr_status.txt`` that records each stage reached, its peak memory and what
+stopped it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - variable
+     - default
+     - meaning
+   * - ``PNR_JOBS``
+     - 2
+     - layouts at once
+   * - ``PNR_BUDGET_GB``
+     - 20
+     - sum of the memory limits of the layouts running at once
+   * - ``PNR_MEMORY_GB``
+     - 10
+     - memory limit of a layout, its timing step included. A third field in
+       a ``PNR_UNITS`` entry gives a unit its own (``aby_ctrl:narrow:12``),
+       unless ``PNR_MEMORY_GB`` is set on the command line or in the
+       environment.
+   * - ``PNR_TIME_LIMIT``
+     - 5,400
+     - wall-clock limit of a layout in seconds, synthesis included
+   * - ``NUM_CORES``
+     - cores divided by ``PNR_JOBS``
+     - threads of each layout
+   * - ``PNR_TOP``
+     - every unit of ``PNR_UNITS``
+     - the units to lay out
+   * - ``PNR_BUILD``
+     - the unit's entry in ``PNR_UNITS``
+     - configuration of every unit laid out
+   * - ``PNR_STAGES``
+     - ``floorplan place cts grt route finish``
+     - stages run after synthesis
+
+For example, ``make pnr PNR_TOP=aby_div`` lays out the divider in
+``layout``, ``make pnr PNR_TOP=aby_alu PNR_BUILD=layout`` takes the integer
+lanes in ``layout`` instead of ``narrow``, and ``make pnr PNR_BUILD=small
+PNR_TOP=aby_sm`` takes the whole small build. A run that stops after an early
+stage (``PNR_STAGES=floorplan``) gives the figures of that stage and fails
+sign-off, because it has no routed result.
 
 Sign-off
 --------
 
-``make pnr`` ends with ``make pnr-table``, which prints the run's figures
-followed by a sign-off table, and both fail unless every criterion below is
-met. A figure that is missing counts as a miss, and so does a run that
-stopped before the end of its finish stage. Each miss gets its own FAIL line.
+``make pnr`` ends with ``make pnr-table``, which reads every unit that was
+laid out into one table (``build/pnr/TABLE.txt``). It gives each unit's
+figures and then one sign-off table with a row for each unit and criterion
+below. Both fail if any run failed or any unit misses a criterion. A figure
+that is missing counts as a miss, and so do a unit that was not laid out and
+a run that stopped before the end of its finish stage. Each miss gets its own
+FAIL line, which names the unit.
 
 .. list-table::
    :header-rows: 1
@@ -199,10 +342,112 @@ database by the same rule (a signal net with two or more pins and no wire),
 and a count that disagrees with that check fails the table. A slack that the
 corner report rounds to -0.0 ps is negative and misses.
 
+Hold after routing
+------------------
+
+The flow repairs hold after clock tree synthesis and again after global
+routing, with a margin of 20 ps (``HOLD_SLACK_MARGIN``) and with wire
+parasitics estimated from the placement or the global routes. On the
+registered outputs of the units that margin is not reached. At BC the output
+flops of ``aby_alu`` are clocked about 99 ps after the edge, while the port
+wants the data no earlier than 210 ps, so each of these flops drives its port
+through a chain of six ``BUFx2`` hold buffers. A buffer gives about 12 ps at
+BC and costs about 27 ps at WC, or 38 ps where it drives the port load. The
+repairer adds a hold buffer only while the endpoint's setup slack is larger
+than that WC delay. After global routing ``wb.data[2]`` had 40.3 ps of setup
+slack, so the repair stopped at +12.3 ps of hold slack and logged RSZ-0064.
+A larger margin does not move that limit, which is why
+``HOLD_SLACK_MARGIN=40`` left ``aby_alu`` at -0.8 ps. The extracted wires of
+the routed design then took 13 ps from these paths (-0.9 ps at
+``wb.data[4]``).
+
+We therefore repair hold once more on the routed design, where the extracted
+wires leave room for further buffers. ``syn/pnr_route_hold.tcl`` runs after
+detailed routing (``POST_DETAIL_ROUTE_TCL``). It extracts the wires with
+OpenRCX as the final report does, and where the hold WNS at BC is under
+10 ps (``ABY_ROUTE_HOLD_MARGIN``) it repairs hold to that margin with a
+setup margin of zero. The new buffers are legalized, their global routes are
+updated incrementally, and the design is routed again with the same router
+settings. A second ``detailed_route`` in one process routes every net again
+in this build, so the hook clears all signal wires first, and the second pass
+takes about as long as the first. The first round repairs toward the margin,
+and a later one runs only while hold still fails, because each round routes
+the whole block again. The hook also stops when a repair adds no buffer, and
+after two rounds (``ABY_ROUTE_HOLD_ROUNDS``). Before each round and at the end, the route log
+gives the hold and setup WNS and the worst hold endpoints.
+
+The 10 ps margin is a target, and the outputs seldom reach it for the reason
+above, but every buffer that fits is added. The DRC count in the table is that
+of the last routing pass, and the corner report and the unrouted nets are
+taken from the final database as before.
+
 Results
 -------
 
-The runs below were made on tree 17b2d46 with ``PNR_MEMORY_GB=9 NUM_CORES=3
+The runs below were made with the hold repair after routing, with
+``PNR_MEMORY_GB=8 NUM_CORES=3 PNR_TIME_LIMIT=5400 syn/pnr.sh <folder>
+<configuration> <unit>`` (what ``make pnr`` runs) and read with
+``make pnr-table``. The run time covers synthesis through the finish stage
+on a machine shared with other jobs, and both routing passes are in it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - configuration (cells)
+     - area (um2)
+     - standard cells
+     - utilization
+     - setup WNS / TNS at WC (ps)
+     - hold WNS / TNS at BC (ps)
+     - DRC violations
+     - unrouted nets
+     - power WC / BC (mW)
+     - run time (s)
+     - peak memory (GB)
+     - sign-off
+   * - ``aby_alu``
+     - ``narrow`` (12,009)
+     - 1,598.0
+     - 14,053
+     - 32.9%
+     - +8.1 / 0
+     - +4.7 / 0
+     - 0
+     - 0
+     - 3.17 / 5.23
+     - 4,508
+     - 5.3
+     - met
+   * - ``aby_div``
+     - ``layout`` (11,539)
+     - 1,453.5
+     - 12,814
+     - 32.1%
+     - +3.8 / 0
+     - +8.2 / 0
+     - 0
+     - 0
+     - 2.89 / 4.63
+     - 4,278
+     - 4.9
+     - met
+
+``aby_div`` was made on this tree with ``PNR_TIME_LIMIT=6000
+PNR_MEMORY_GB=7 make pnr PNR_TOP="aby_div aby_simt"``. In the same run
+``aby_simt`` was ended in its first detailed routing pass by the machine's
+out-of-memory killer at 4.9 GB while other jobs ran, so it has no figure.
+``aby_sched`` ran out a 5,400 s limit in its second routing pass, and
+``aby_ctrl`` has not been run with the repair.
+
+In ``aby_alu`` the routed design started at -0.9 ps, the first round added
+15 buffers and the routed result held +4.7 ps with setup at +8.1 ps. The
+second round found no buffer that setup allowed. That run was made before
+the hook learned to stop there, so it routed a third time with the same
+netlist and the same result, which is part of its run time.
+
+The runs below were made before the hold repair after routing, on tree
+17b2d46 with ``PNR_MEMORY_GB=9 NUM_CORES=3
 PNR_TIME_LIMIT=7200 make pnr PNR_BUILD=<configuration> PNR_TOP=<unit>``
 (``PNR_MEMORY_GB=12 PNR_TIME_LIMIT=9000`` for ``aby_ctrl``, whose detailed
 routing peaks at 10.1 GB) and read with ``make pnr-table``. The cell count
@@ -291,26 +536,15 @@ synthesis through the finish stage, on a machine shared with other jobs.
      - 10.1
      - missed (hold)
 
-Every unit is routed with no DRC violation and no unrouted net and meets
-setup, but every unit misses hold at BC on a registered output. The worst
-hold paths end at ``wb.data[4]`` (``aby_alu``), ``fault.pc[4]``
-(``aby_simt``), ``issue.inst[15]`` (``aby_sched``), ``wb.pc[13]``
-(``aby_div``) and ``ctx.kparam[234]`` (``aby_ctrl``). At BC these flops are
-clocked 85 to 127 ps after the edge, against the 210 ps that the port timing
-expects, so each registered output reaches its port through hold buffers
-(60 to 75 ps in the four smaller units). The flow repairs hold only up to
-global routing, where its hold metric still gave +12.3 ps (``aby_alu``) and
-+19.0 to +20.1 ps (the other four). The extracted wires of the routed paths
-took all of it and 1 to 3 ps more in the four smaller units, and 36.5 ps in
-``aby_ctrl``.
-
-A second run of ``aby_alu`` with twice the hold margin
-(``HOLD_SLACK_MARGIN=40 make pnr PNR_BUILD=narrow PNR_TOP=aby_alu``, then
-``make pnr-table``, on 17b2d46) ended at -0.8 ps (TNS -2.4 ps) with setup at
-+19.9 ps, no DRC violation and no unrouted net. A larger margin therefore
-does not close these outputs. They need a port timing that follows each
-unit's own tree, or a hold repair after detailed routing, which the flow here
-does not run.
+Each of these units was routed with no DRC violation and no unrouted net and
+met setup, but missed hold at BC on a registered output (section Hold after
+routing). The worst hold paths ended at ``wb.data[4]`` (``aby_alu``),
+``fault.pc[4]`` (``aby_simt``), ``issue.inst[15]`` (``aby_sched``),
+``wb.pc[13]`` (``aby_div``) and ``ctx.kparam[234]`` (``aby_ctrl``), whose
+flops are clocked 85 to 127 ps after the edge at BC. After global routing the
+flow's hold metric still gave +12.3 ps (``aby_alu``) and +19.0 to +20.1 ps
+(the other four), and the extracted wires took all of it and 1 to 3 ps more
+in the four smaller units, and 36.5 ps in ``aby_ctrl``.
 
 Run on 96616f5
 --------------
@@ -378,7 +612,7 @@ the setup repair of its clock tree step at -736.9 ps, and ``aby_mrf`` in
 ``narrow`` (39,571 cells) passed its 10 GB limit 70% of the way through its
 first detailed routing pass, and ``aby_lsu`` in ``narrow`` (131,709 cells)
 was run through global routing only, because its detailed routing would need
-about 43 GB. ``aby_l1d`` (276,064 cells in ``layout``) has not been run.
+about 43 GB. ``aby_l1d`` (194,371 cells in ``layout``) has not been run.
 
 The whole small build has not been laid out. After synthesis it has
 2,821,865 cells, and its run waits for a machine with the memory to spare.

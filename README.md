@@ -73,7 +73,7 @@ make formal     # SymbiYosys proofs at 4 warps and 2 lanes (rtl/cfg/formal), run
 make mutants    # the deliberate test bugs of dv/mutants/table.tsv, each on a copy
 ```
 
-On a clean clone of this tree's code on 8 cores with an empty HOME, `.ci/run` passed in 1,062 s
+On a clean clone of this tree's code on 8 cores with an empty HOME, `make test` passed in 1,582 s and `make formal` by 1,856 s, on a machine loaded at the start of the run
 (Verification, section Continuous integration). `make coverage` reports the coverage data of the last `make test` again. Outside CI:
 
 ```

@@ -152,11 +152,27 @@ def is_negative(value):
 
 # Sign-off criteria, each with its limit
 CRITERIA = (
-    ("setup WNS at WC", "0 ps or more"),
-    ("hold WNS at BC", "0 ps or more"),
-    ("DRC violations after detailed routing", "0"),
-    ("unrouted nets", "0"),
+    ("setup WNS at WC", "0 ps or more", lambda value: not is_negative(value), "{:.1f} ps"),
+    ("hold WNS at BC", "0 ps or more", lambda value: not is_negative(value), "{:.1f} ps"),
+    ("DRC violations after detailed routing", "0", lambda value: value == 0, "{}"),
+    ("unrouted nets", "0", lambda value: value == 0, "{}"),
 )
+
+
+def judge(values):
+    """Sign-off rows and failures for the criteria's figures, None where one is missing."""
+    signoff = []
+    failures = []
+    for (name, limit, meets, form), value in zip(CRITERIA, values):
+        if value is None:
+            signoff.append((name, limit, "none", "missed"))
+            failures.append(("sign-off", f"{name} has no figure"))
+        elif meets(value):
+            signoff.append((name, limit, form.format(value), "met"))
+        else:
+            signoff.append((name, limit, form.format(value), "missed"))
+            failures.append(("sign-off", f"{name} is {form.format(value)}, against {limit}"))
+    return signoff, failures
 
 
 def assess(report_dir, log_dir, status_path):
@@ -241,22 +257,8 @@ def assess(report_dir, log_dir, status_path):
         rows.append(("peak memory (GB)", f"{peak_gb:.1f}"))
 
     # Sign-off: a criterion without its figure is missed
-    checks = [
-        (setup, lambda value: not is_negative(value), "{:.1f} ps"),
-        (hold, lambda value: not is_negative(value), "{:.1f} ps"),
-        (drc, lambda value: value == 0, "{}"),
-        (unrouted, lambda value: value == 0, "{}"),
-    ]
-    signoff = []
-    for (name, limit), (value, meets, form) in zip(CRITERIA, checks):
-        if value is None:
-            signoff.append((name, limit, "none", "missed"))
-            failures.append(("sign-off", f"{name} has no figure"))
-        elif meets(value):
-            signoff.append((name, limit, form.format(value), "met"))
-        else:
-            signoff.append((name, limit, form.format(value), "missed"))
-            failures.append(("sign-off", f"{name} is {form.format(value)}, against {limit}"))
+    signoff, judged = judge((setup, hold, drc, unrouted))
+    failures += judged
     return rows, signoff, list(dict.fromkeys(failures))
 
 
@@ -295,9 +297,8 @@ def combined(work, runs):
                 os.path.join(run_dir, "pnr_status.txt"))
         except Unreadable as error:
             print(f"no figures: {error}")
-            unit_signoff = [(criterion, limit, "none", "missed") for criterion, limit in CRITERIA]
-            unit_failures = [("table", str(error))]
-            unit_failures += [("sign-off", f"{criterion} has no figure") for criterion, _ in CRITERIA]
+            unit_signoff, judged = judge([None] * len(CRITERIA))
+            unit_failures = [("table", str(error))] + judged
         else:
             print_table(("result", "figure"), rows)
         print()
